@@ -71,7 +71,6 @@ module ery_ro_derand
 
   // Accept stage
   logic l1a_q;
-  logic xing_start_q;
   logic taken;
   logic second;
   logic full;
@@ -115,19 +114,17 @@ module ery_ro_derand
   logic [SUB_W-1:0] sub;
   logic [AXIS_W-1:0] header;
 
-  // Register the accept against the crossing it fell in
+  // Register the accept, so it meets the crossing start and sequence of its own cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      l1a_q        <= 1'b0;
-      xing_start_q <= 1'b0;
+      l1a_q <= 1'b0;
     end else begin
-      l1a_q        <= l1a;
-      xing_start_q <= xing_start;
+      l1a_q <= l1a;
     end
   end
 
   assign l1a_received = l1a_q && phase_locked;
-  assign second = taken && !xing_start_q;
+  assign second = taken && !xing_start;
   assign full = occupancy == OCC_W'(EVENTS);
   assign take = l1a_received && !second && !full;
   assign l1a_dropped = l1a_received && !take;
@@ -136,7 +133,7 @@ module ery_ro_derand
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken <= 1'b0;
-    end else if (xing_start_q) begin
+    end else if (xing_start) begin
       taken <= l1a_received;
     end else if (l1a_received) begin
       taken <= 1'b1;

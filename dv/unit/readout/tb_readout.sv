@@ -113,7 +113,8 @@ module tb_readout;
   assign ctrl.phase_locked = running;
   assign ctrl.bcid_locked = running;
   assign ctrl.link_locked = '1;
-  assign ctrl.xing_start = running && phase == 0;
+  // Mark the start one cycle late with the new sequence number, as the link receiver does
+  assign ctrl.xing_start = running && phase == 1;
   assign ctrl.xing_seq = seq_reg;
   assign ctrl.xing_bcid = BCID_W'(xing < 0 ? 0 : xing % ORBIT_LENGTH_RESET);
 
