@@ -84,7 +84,8 @@ on, and a few runs start the design from a random state.
    * - ``readout_bursts``
      - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped
    * - ``readout_consecutive``
-     - Accepts in 8 consecutive crossings, then two accepts in one crossing
+     - Accepts in 8 consecutive crossings, two accepts in one crossing, then accepts in the last
+       cycle of a crossing and the first cycle of the next, which are both served
    * - ``readout_overflow``
      - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag
    * - ``readout_random``
