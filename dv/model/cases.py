@@ -231,9 +231,30 @@ class Builder:
                 had[row, col] = 255
         return em, had
 
+    # Transfers pinned to a setup cycle, counted from the start of crossing index
+    def pin(self, index, phase, op):
+        crossing = index + phase // spec.XING_CYCLES
+        self.at(crossing).append(Command("A", [phase % spec.XING_CYCLES]))
+        self.at(crossing).append(op)
+
+    def pinned_action(self, action):
+        index, phase = action["at"], action["phase"]
+        ops = []
+        if "write" in action:
+            ops.append(self.raw_op(["W"] + [str(v) for v in action["write"]]))
+        for read in action.get("reads", []):
+            ops.append(self.raw_op(["R"] + [str(v) for v in read]))
+        step = action.get("step_cycles", 2)
+        for op in ops:
+            self.pin(index, phase, op)
+            phase += step
+
     # Actions
     def apply_action(self, action):
         index = action["at"]
+        if "phase" in action:
+            self.pinned_action(action)
+            return
         if "menu" in action:
             menu = self.menus[action["menu"]]
             self.spread(index, self.menu_ops(menu, self.current_menu))

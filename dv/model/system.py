@@ -233,9 +233,23 @@ class Player:
                 self.xs.append((start, cmd))
                 self.strobes[start] = cmd.bc0
                 apb_free = start if apb_free is None else max(apb_free, start)
+                pinned = None
                 for op in pending:
-                    if op.kind in ("W", "R", "K"):
+                    if op.kind == "A":
+                        pinned = start + op.args[0]
+                        if not 0 <= op.args[0] < spec.XING_CYCLES:
+                            raise CaseError(f"A phase {op.args[0]} is outside the crossing")
+                        if apb_free > pinned:
+                            raise CaseError(f"the transfer pinned to cycle {pinned} meets a transfer still in progress")
+                        apb_free = pinned
+                    elif op.kind in ("W", "R", "K"):
                         cycles = self.apb_cycles(op)
+                        # A pinned register transfer has no wait state, so its timing is exact
+                        if pinned is not None:
+                            if op.kind != "K" and op.args[0] >= REG_DETA_BASE:
+                                raise CaseError("only a register transfer can be pinned to a cycle")
+                            cycles = 2
+                            pinned = None
                         self.apb.setdefault(apb_free + cycles - 1, []).append(op)
                         op.x_index = index
                         apb_free += cycles
@@ -251,6 +265,8 @@ class Player:
                         self.ready_changes[start] = op.args[0]
                     elif op.kind == "Z":
                         self.resets.append((start + op.args[1], start + op.args[1] + op.args[0]))
+                if pinned is not None:
+                    raise CaseError("an A line with no transfer after it")
                 pending = []
                 last = start
             elif cmd.kind == "S":

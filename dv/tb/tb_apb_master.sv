@@ -28,6 +28,7 @@ module tb_apb_master
     bit                    error;
     longint                earliest;
     int                    probe_cycles;
+    bit                    exact;
   } transfer_t;
 
   transfer_t queue           [$];
@@ -56,21 +57,26 @@ module tb_apb_master
                             input logic [APB_STRB_W-1:0] strb, input bit error,
                             input longint earliest);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
-                    earliest: earliest, probe_cycles: 0});
+                    earliest: earliest, probe_cycles: 0, exact: 0});
   endtask
 
   task automatic post_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                            input logic [APB_DATA_W-1:0] mask, input bit error,
                            input longint earliest);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
-                    earliest: earliest, probe_cycles: 0});
+                    earliest: earliest, probe_cycles: 0, exact: 0});
   endtask
+
+  // Require the last queued transfer to have its setup phase exactly at its earliest cycle
+  function automatic void pin_last();
+    if (queue.size() != 0) queue[queue.size()-1].exact = 1;
+  endfunction
 
   // Queue a read whose setup phase is exactly at cycle at and whose access phase lasts cycles
   // cycles without completing; the bus is then released
   task automatic post_probe(input logic [APB_ADDR_W-1:0] addr, input longint at, input int cycles);
     queue.push_back('{write: 0, addr: addr, data: '0, mask: '0, strb: '0, error: 0,
-                    earliest: at, probe_cycles: cycles});
+                    earliest: at, probe_cycles: cycles, exact: 1});
   endtask
 
   function automatic bit idle();
@@ -82,6 +88,11 @@ module tb_apb_master
   // signal gets one assignment per edge.
   task automatic transfer(input transfer_t item);
     int waits;
+    if (item.exact && item.earliest != cycle + 1) begin
+      $error("apb: %s %04h for cycle %0d starts at cycle %0d", item.write ? "write" : "read",
+             item.addr, item.earliest, cycle + 1);
+      errors++;
+    end
     active = 1;
     psel <= 1'b1;
     penable <= 1'b0;

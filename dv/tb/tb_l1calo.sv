@@ -332,6 +332,13 @@ module tb_l1calo;
               parse_error(n + 1, "value out of range");
           end
         end
+        "A": begin
+          if (fields.size() != 2 || !parse_dec(fields[1], number) || number >= XING) begin
+            parse_error(n + 1, "A needs one phase below the crossing length");
+          end else begin
+            command.arg[0] = number;
+          end
+        end
         "Q": begin
           if (fields.size() != 3 || !parse_dec(fields[1], number)) begin
             parse_error(n + 1, "Q needs phase and cycles");
@@ -445,6 +452,7 @@ module tb_l1calo;
   task automatic play_crossing(input command_t crossing, input longint start, input int pending[$],
                                inout bit restart);
     bit reset_here;
+    longint pinned;
     if (cycle > start - LEAD) begin
       errors++;
       $error("tb: crossing at cycle %0d scheduled late (cycle %0d)", start, cycle);
@@ -452,17 +460,21 @@ module tb_l1calo;
     wait_cycle(start - LEAD);
 
     reset_here = 0;
+    pinned = -1;
     foreach (pending[p]) begin
       command_t command;
+      longint   earliest;
       command = script[pending[p]];
+      earliest = (pinned >= 0) ? pinned : start;
       case (command.kind)
+        "A": pinned = start + command.arg[0];
         "W":
         u_apb.post_write(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
-                         APB_STRB_W'(command.arg[2]), command.arg[3] != 0, start);
+                         APB_STRB_W'(command.arg[2]), command.arg[3] != 0, earliest);
         "R":
         u_apb.post_read(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
-                        APB_DATA_W'(command.arg[2]), command.arg[3] != 0, start);
-        "K": u_apb.post_write(REG_CTRL, APB_DATA_W'(1) << CTRL_MENU_ARM, '1, 0, start);
+                        APB_DATA_W'(command.arg[2]), command.arg[3] != 0, earliest);
+        "K": u_apb.post_write(REG_CTRL, APB_DATA_W'(1) << CTRL_MENU_ARM, '1, 0, earliest);
         "L": begin
           u_l1a.pulse(start + command.arg[0]);
           accepts++;
@@ -476,6 +488,16 @@ module tb_l1calo;
         end
         default: ;
       endcase
+
+      // Pin the transfer that follows an A line to its setup cycle
+      if (pinned >= 0 && command.kind inside {"W", "R", "K"}) begin
+        u_apb.pin_last();
+        pinned = -1;
+      end
+    end
+    if (pinned >= 0) begin
+      errors++;
+      $error("tb: an A line with no transfer after it, in front of the crossing at cycle %0d", start);
     end
 
     u_timing.schedule_strobe(start, crossing.arg[2] != 0);
