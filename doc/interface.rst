@@ -231,6 +231,11 @@ Once locked, the link expects a header at phase ``p`` of every crossing ``j``, w
 ``ID(j) - L`` (mod ``ORBIT_LENGTH``), and stores that frame for crossing ``j - L``. The expected
 ID therefore advances by one every crossing whether a frame arrives or not.
 
+Link words are timed at the input. A word in cycle ``c`` is the value of ``link_valid``,
+``link_start`` and ``link_data`` in that cycle, and ``h`` is the cycle of a header word. An
+attempt whose header is in cycle ``h`` and that succeeds locks the link from cycle ``h + 11``,
+the first cycle in which a ``LINK_LOCKED`` read shows it.
+
 A frame of a locked link is good when every check below passes. Each failed check is counted
 once per frame, in the link's counter for that kind.
 
@@ -264,14 +269,124 @@ once per frame, in the link's counter for that kind.
      - 6
      - The header's alignment slot still holds a frame that the read side has not read.
 
-A start flag counts only in a cycle with ``link_valid`` high. A missing header and a start
-flag at another phase are counted as they happen, within 3 cycles. The other kinds are counted
-within 3 cycles of the frame's trailer, so a frame cut short by a resync, a realign or a reset
-counts only its missing header or stray start.
+A start flag counts only in a cycle with ``link_valid`` high. Each error is counted in a
+fixed cycle, given below for the crossing whose header is expected in cycle ``h``. A count
+made in cycle ``c`` is seen by a register read whose setup phase is in cycle ``c + 1`` or
+later.
+
+.. list-table:: Cycle in which a link error is counted
+   :header-rows: 1
+
+   * - Error
+     - Counted in cycle
+   * - MISSING
+     - ``h + 2``.
+   * - FRAMING, for a start flag in cycle ``s`` (``h < s <= h + 9``) after a missing header
+     - ``s + 2``. Only the first such flag of the crossing is counted.
+   * - CRC, BCID, LINK_ID, SOURCE, OVERFLOW and FRAMING of a frame whose header is in cycle ``h``
+     - ``h + 11``, two cycles after the trailer.
+
+A frame cut short by a resync, a realign, a reset or a disable never reaches its trailer, so
+none of the errors counted at the trailer is counted for it.
+
+Realign and link enable
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A link stays locked whatever its errors, until ``CTRL.REALIGN``, ``CTRL.RESYNC``, a reset, or
-a clear of its ``LINK_ENABLE`` bit, after which it locks again as above. A disabled link
-counts nothing.
+a clear of its ``LINK_ENABLE`` bit. A disabled link counts nothing and is bad in every
+crossing.
+
+A command of this kind splits the words of the link at a boundary. Words up to the boundary
+are received, checked and counted under the old setting, and later words under the new one.
+For a write whose access phase is in cycle ``t``, the boundary and its effects are as follows.
+
+.. list-table:: Link commands
+   :header-rows: 1
+
+   * - Write
+     - Last word under the old setting
+     - ``LINK_LOCKED`` reads 0 from
+     - Link bad in crossings whose read starts in
+   * - ``CTRL.REALIGN`` or ``CTRL.RESYNC``
+     - ``t - 1``
+     - ``t + 1``
+     - ``t + 1`` or later, until relocked
+   * - ``LINK_ENABLE`` bit cleared
+     - ``t``
+     - ``t + 3``
+     - ``t + 1`` or later
+   * - ``LINK_ENABLE`` bit set
+     - ``t``
+     - Not locked
+     - Every crossing until the link locks
+
+A frame whose header is up to the boundary and whose trailer is after it is cut short. It is
+not stored and counts none of the errors that are counted at the trailer. Every frame that the
+link stored before the boundary is discarded, so a crossing whose read starts in cycle
+``t + 1`` or later is good for the link only when its frame was received after the boundary.
+A crossing whose read starts in cycle ``t`` or earlier keeps its result.
+
+After the boundary, an enabled link starts a lock attempt at its first header, once the
+crossing ID is locked, and locks as described in *Link lock*. The frame of a successful
+attempt is stored for its crossing and can make that crossing good.
+
+The table below gives the outcome for a source that sends a frame every crossing, with the
+header of one frame in cycle ``h`` and the write's access phase in cycle ``t = h + d``. For
+``REALIGN`` and a cleared bit the link is locked and expects its header in cycle ``h``. For a
+set bit the link was disabled.
+
+.. list-table:: Link commands near a header
+   :header-rows: 1
+   :widths: 16 10 26 28 20
+
+   * - Write
+     - ``d``
+     - Frame with header ``h - 10``
+     - Frame with header ``h``
+     - First lock attempt
+   * - ``REALIGN``
+     - -4 to -1
+     - Cut short.
+     - Lock attempt.
+     - ``h``, locked from ``h + 11``
+   * - ``REALIGN``
+     - 0
+     - Complete. Its errors are counted in ``h + 1``. Discarded.
+     - Lock attempt.
+     - ``h``, locked from ``h + 11``
+   * - ``REALIGN``
+     - 1 to 4
+     - Complete, as for ``d`` = 0.
+     - Cut short. If its header is missing, MISSING is counted in ``h + 2``.
+     - ``h + 10``, locked from ``h + 21``
+   * - ``LINK_ENABLE`` cleared
+     - -4 to -2
+     - Cut short.
+     - Not received.
+     - None
+   * - ``LINK_ENABLE`` cleared
+     - -1
+     - Complete. Its errors are counted in ``h + 1``.
+     - Not received.
+     - None
+   * - ``LINK_ENABLE`` cleared
+     - 0 to 4
+     - Complete, as for ``d`` = -1.
+     - Cut short. If its header is missing, MISSING is counted in ``h + 2``.
+     - None
+   * - ``LINK_ENABLE`` set
+     - -4 to -1
+     - Not received.
+     - Lock attempt.
+     - ``h``, locked from ``h + 11``
+   * - ``LINK_ENABLE`` set
+     - 0 to 4
+     - Not received.
+     - Not received.
+     - ``h + 10``, locked from ``h + 21``
+
+A lock attempt here is one that passes. The crossing of the frame with header ``h`` is then
+good when the attempt is at ``h``, and bad when it is at ``h + 10``.
 
 Alignment and read side
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -474,6 +589,11 @@ A transfer is refused with ``pslverr`` high, and then changes nothing and reads 
 * it writes ``CTRL`` with ``MENU_ARM`` set while a switch is armed or in flight;
 * it writes a delta-eta bank that is in use (see below);
 * it reads the spy RAM while a capture is armed.
+
+A register transfer has its access phase in the cycle after its setup phase. A write whose
+access phase is in cycle ``t`` changes its register at the end of that cycle, so a read whose
+setup phase is in cycle ``t + 1`` or later returns the new value. Where this document times an
+effect from a write in cycle ``t``, ``t`` is the cycle of its access phase.
 
 A register read returns the value the register held in the cycle of the setup phase. Reserved
 bits read as zero and ignore writes. A refused ``CTRL`` write starts none of its
@@ -753,7 +873,9 @@ Defined outcomes where requests meet
      - Re-arms. The capture is of the next crossing with ID ``SPY_BCID`` whose read starts after
        the write completed.
    * - Counter clear against an increment in the same cycle
-     - The clear wins and the increment is lost.
+     - A ``COUNTER_CLEAR`` write in cycle ``t`` clears every counter at the end of cycle ``t``.
+       An event counted in cycle ``t`` is lost, and one counted in cycle ``t + 1`` or later is
+       kept. A read whose setup phase is in cycle ``t + 1`` returns zero.
    * - Two ``l1a`` in one crossing
      - The first is served as usual, or dropped when the derandomizer is full. The second is
        always dropped.
@@ -768,3 +890,37 @@ Defined outcomes where requests meet
      - The slot's frame is bad for its crossing, and an ``OVERFLOW`` error is counted.
 
 Counters saturate at their largest value. Global counters are 32 bits, link counters 16 bits.
+Each event is counted in one cycle, given below, and a read whose setup phase is in a later
+cycle includes it.
+
+.. list-table:: Cycle in which an event is counted
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Counted in cycle
+   * - ``LINK_ERR``
+     - Link error
+     - As in the table *Cycle in which a link error is counted*.
+   * - ``STROBE_ERRORS``
+     - ``bx_strobe`` in cycle ``s`` at an unexpected phase
+     - ``s + 1``
+   * - ``BC0_ERRORS``
+     - ``bc0`` in cycle ``b`` at an unexpected crossing
+     - ``b + 1``
+   * - ``L1A_COUNT``
+     - ``l1a`` in cycle ``a``, counted when the phase is locked in cycle ``a + 1``
+     - ``a + 1``
+   * - ``L1A_DROPPED``
+     - ``l1a`` in cycle ``a`` that is dropped
+     - ``a + 1``
+   * - ``EVENT_COUNT``
+     - Last word of an event taken by the sink in cycle ``e``
+     - ``e``
+   * - ``BUSY_CYCLES``
+     - ``busy`` high in cycle ``b``, other than the first cycle after reset
+     - ``b``
+
+The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
+so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of
+a resync's access phase is not.
