@@ -861,17 +861,26 @@ Defined outcomes where requests meet
        that the matrix does not use, and completes within 24 wait states. No crossing ever sees
        a partly written row.
    * - Spy capture against an APB read of the spy RAM
-     - While ``SPY_ARMED`` the read is refused. ``SPY_DONE`` is set when the whole crossing is
-       stored, and clears on the next ``SPY_ARM``.
+     - A spy RAM read whose setup phase is in a cycle in which ``SPY_ARMED`` is set is refused.
+       This is from cycle ``t + 1`` after a ``SPY_ARM`` write in cycle ``t`` up to cycle
+       ``R + 9`` of the captured crossing. A read whose setup phase is in cycle ``R + 10`` or
+       later returns the capture.
    * - Spy status during a capture
-     - ``SPY_ARMED`` stays set until the last row group of the captured crossing is stored,
-       and clears in the cycle in which ``SPY_DONE`` sets. A write to ``SPY_BCID`` while armed
-       applies to the pending capture if the chosen crossing has not started yet.
+     - The captured crossing ``n`` has its read start in cycle ``R = S(n) + ALIGN_DELAY``, and
+       its last row group is stored in cycle ``R + 9``. A ``STATUS`` read whose setup phase is
+       in cycle ``t + 1`` to ``R + 9`` shows ``SPY_ARMED`` set and ``SPY_DONE`` clear. From
+       cycle ``R + 10`` it shows ``SPY_ARMED`` clear and ``SPY_DONE`` set, until the next
+       ``SPY_ARM``.
+   * - Which crossing the spy captures
+     - A ``SPY_ARM`` write in cycle ``t`` captures the first crossing whose read starts in cycle
+       ``t + 1`` or later and whose crossing ID equals ``SPY_BCID`` as held in cycle
+       ``R + 2``. A ``SPY_BCID`` write in cycle ``w`` therefore applies to crossings whose read
+       starts in cycle ``w - 1`` or later, unless a capture has already started.
    * - A spy RAM read before any capture since reset
      - Reads zero without an error.
    * - ``SPY_ARM`` while armed
-     - Re-arms. The capture is of the next crossing with ID ``SPY_BCID`` whose read starts after
-       the write completed.
+     - Re-arms, also during a capture, which is then abandoned. The capture is of the crossing
+       given in the row above for the new write.
    * - Counter clear against an increment in the same cycle
      - A ``COUNTER_CLEAR`` write in cycle ``t`` clears every counter at the end of cycle ``t``.
        An event counted in cycle ``t`` is lost, and one counted in cycle ``t + 1`` or later is
