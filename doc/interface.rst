@@ -234,7 +234,9 @@ ID therefore advances by one every crossing whether a frame arrives or not.
 Link words are timed at the input. A word in cycle ``c`` is the value of ``link_valid``,
 ``link_start`` and ``link_data`` in that cycle, and ``h`` is the cycle of a header word. An
 attempt whose header is in cycle ``h`` and that succeeds locks the link from cycle ``h + 11``,
-the first cycle in which a ``LINK_LOCKED`` read shows it.
+the first cycle in which a ``LINK_LOCKED`` read shows it. A header can start an attempt when
+the crossing ID is locked in its cycle, which includes the cycle of the strobe and ``bc0`` that
+lock it.
 
 A frame of a locked link is good when every check below passes. Each failed check is counted
 once per frame, in the link's counter for that kind.
@@ -867,10 +869,10 @@ Defined outcomes where requests meet
        later returns the capture.
    * - Spy status during a capture
      - The captured crossing ``n`` has its read start in cycle ``R = S(n) + ALIGN_DELAY``, and
-       its last row group is stored in cycle ``R + 9``. A ``STATUS`` read whose setup phase is
-       in cycle ``t + 1`` to ``R + 9`` shows ``SPY_ARMED`` set and ``SPY_DONE`` clear. From
-       cycle ``R + 10`` it shows ``SPY_ARMED`` clear and ``SPY_DONE`` set, until the next
-       ``SPY_ARM``.
+       its last row group is stored in cycle ``R + 9``. After a ``SPY_ARM`` write in cycle
+       ``t``, a ``STATUS`` read whose setup phase is in cycle ``t + 1`` to ``R + 9`` shows
+       ``SPY_ARMED`` set and ``SPY_DONE`` clear. From cycle ``R + 10`` it shows ``SPY_ARMED``
+       clear and ``SPY_DONE`` set, until the next ``SPY_ARM``.
    * - Which crossing the spy captures
      - A ``SPY_ARM`` write in cycle ``t`` captures the first crossing whose read starts in cycle
        ``t + 1`` or later and whose crossing ID equals ``SPY_BCID`` as held in cycle
