@@ -51,9 +51,15 @@ REG_RESET = {"orbit_length": spec.ORBIT_LENGTH_RESET, "align_delay": spec.ALIGN_
 DRAIN_LIMIT = 20000
 SETUP_TIME = -1
 SPY_ROW_WORDS = spec.NUM_COLS // 2
-# A capture is stored over the 8 read cycles and the read latency; STATUS and the spy RAM are
-# not defined in that window, so a script must not read them there
-SPY_SETTLE = 16
+# Cycles of a capture after the read start of its crossing
+SPY_DECIDE = 2
+SPY_DONE_DELAY = 10
+# Cycles from a LINK_ENABLE clear to the LINK_LOCKED read that shows it
+DISABLE_LOCK_VIEW = 3
+# Cycles from an error's frame to its count: a missing header, a stray start, a trailer
+MISSING_DELAY = 2
+STRAY_DELAY = 2
+TRAILER_DELAY = 2
 
 
 class CaseError(Exception):
@@ -150,7 +156,8 @@ class LinkState:
     frame_target: int = None
     frame_errors: set = field(default_factory=set)
     frame_data: object = None
-    unlock_time: int = None
+    expected: int = None
+    stray_counted: int = None
 
 
 @dataclass
@@ -200,8 +207,14 @@ class Player:
         self.taken = set()
         self.spy_armed = False
         self.spy_arm_time = None
-        self.spy_capture = None
+        self.spy_candidate = None
+        self.spy_view = [(SETUP_TIME, False, False)]
         self.spy_ram = [0] * SPY_WORDS
+        self.scheduled = {}
+        self.enable_changes = []
+        self.discards = set()
+        self.link_enabled = self.regs["link_enable"]
+        self.locked_view = [[(SETUP_TIME, 0)] for _ in range(spec.NUM_LINKS)]
 
     def in_flight(self, t):
         return self.in_flight_until is not None and t <= self.in_flight_until
@@ -250,7 +263,9 @@ class Player:
                                 raise CaseError("only a register transfer can be pinned to a cycle")
                             cycles = 2
                             pinned = None
-                        self.apb.setdefault(apb_free + cycles - 1, []).append(op)
+                        # A read shows the cycle of its setup phase, a write acts in its last cycle
+                        when = apb_free if op.kind == "R" else apb_free + cycles - 1
+                        self.apb.setdefault(when, []).append(op)
                         op.x_index = index
                         apb_free += cycles
                     elif op.kind == "Q":
@@ -356,29 +371,36 @@ class Player:
 
     def status(self, t):
         busy = (spec.DERAND_EVENTS - len(self.derand)) < self.regs["busy_threshold"]
-        self.check_spy_settled(t, "STATUS")
+        spy_armed, spy_done = self.spy_status(t)
         return (int(self.phase_locked) | (int(self.bcid_locked) << 1) | (int(self.armed) << 2)
-                | (int(self.in_flight(t)) << 3) | (int(self.spy_armed) << 4) | (int(self.spy_done) << 5)
+                | (int(self.in_flight(t)) << 3) | (int(spy_armed) << 4) | (int(spy_done) << 5)
                 | (int(busy) << 6))
 
-    # Spy
-    @property
-    def spy_done(self):
-        return not self.spy_armed and self.spy_capture is not None
+    # Latest entry of a view of (first cycle, value...) that a read in cycle t sees
+    @staticmethod
+    def view_at(view, t):
+        return max((entry[0], order, entry) for order, entry in enumerate(view) if entry[0] <= t)[2]
 
-    def check_spy_settled(self, t, what):
-        capture = self.spy_capture
-        if capture is not None and capture[0] <= t <= capture[0] + SPY_SETTLE:
-            raise CaseError(f"{what} is read at cycle {t}, while the spy stores the crossing read at {capture[0]}")
+    # Spy
+    def spy_status(self, t):
+        return self.view_at(self.spy_view, t)[1:]
 
     def spy_arm(self, t):
+        # Reads are refused until the next capture has rewritten every word, and a capture in
+        # progress is abandoned with its words partly written
+        self.spy_ram = [None] * SPY_WORDS
+        self.spy_view = [entry for entry in self.spy_view if entry[0] <= t] + [(t + 1, True, False)]
         self.spy_armed = True
         self.spy_arm_time = t
-        self.spy_capture = None
+        self.spy_candidate = None
 
-    def spy_store(self, crossing, t):
+    def spy_decide(self, t):
+        crossing, read_time = self.spy_candidate
+        self.spy_candidate = None
+        if crossing.bcid != self.regs["spy_bcid"]:
+            return
         self.spy_armed = False
-        self.spy_capture = (t, crossing.index)
+        self.spy_view.append((read_time + SPY_DONE_DELAY, False, True))
         for row in range(spec.NUM_ROWS):
             for word in range(SPY_ROW_WORDS):
                 if crossing.dont_care:
@@ -390,8 +412,7 @@ class Player:
                 self.spy_ram[SPY_ROW_WORDS * row + word] = value
 
     def read_spy(self, addr, t):
-        self.check_spy_settled(t, "the spy RAM")
-        if self.spy_armed:
+        if self.spy_status(t)[0]:
             return 0, 1
         value = self.spy_ram[(addr - REG_SPY_BASE) // 4]
         if value is None:
@@ -421,7 +442,7 @@ class Player:
         if addr == REG_STATUS:
             value = self.status(t)
         elif addr == REG_LINK_LOCKED:
-            value = sum(1 << i for i, link in enumerate(self.links) if link.mode == "locked")
+            value = self.link_locked(t)
         elif kind == "rw":
             value = self.regs[RW_REGISTERS[addr][0]]
         elif kind == "counter":
@@ -459,9 +480,7 @@ class Player:
                 for crossing in self.unread:
                     crossing.dont_care = True
             if name == "link_enable":
-                for link in range(spec.NUM_LINKS):
-                    if not (value >> link) & 1 and (self.regs[name] >> link) & 1:
-                        self.unlock(link, t)
+                self.enable_changes.append(value)
             self.regs[name] = value
             return 0
         if kind == "menu":
@@ -511,20 +530,40 @@ class Player:
             op.result = [value, err]
 
     # Links
-    def unlock(self, link, t):
-        state = self.links[link]
-        if state.mode != "unlocked":
-            state.unlock_time = t
-        self.links[link] = LinkState(unlock_time=state.unlock_time)
+    def unlock(self, link, t, view_delay=1):
+        self.links[link] = LinkState()
+        self.locked_view[link].append((t + view_delay, 0))
+        self.discards.add(link)
+
+    # Drop what a link stored before its boundary, after the read side has used this cycle
+    def discard(self):
+        for link in self.discards:
+            self.stored[link] = {}
+            self.slots[link] = {}
+        self.discards = set()
+
+    def apply_enable(self, t):
+        for value in self.enable_changes:
+            for link in range(spec.NUM_LINKS):
+                if not (value >> link) & 1 and (self.link_enabled >> link) & 1:
+                    self.unlock(link, t, DISABLE_LOCK_VIEW)
+            self.link_enabled = value
+        self.enable_changes = []
+
+    def link_locked(self, t):
+        return sum(self.view_at(view, t)[1] << link for link, view in enumerate(self.locked_view))
 
     def count_link(self, kind, link):
         index = spec.LINK_ERR_KINDS.index(kind)
         self.link_errors[index][link] = min(spec.LINK_COUNTER_MAX, self.link_errors[index][link] + 1)
 
+    def count_link_later(self, t, kind, link):
+        self.schedule(t, lambda: self.count_link(kind, link))
+
     def try_attempt(self, link, word, t):
         state = self.links[link]
         crossing = self.current
-        if crossing is None or not self.bcid_locked or not (self.regs["link_enable"] >> link) & 1:
+        if crossing is None or not self.bcid_locked or not (self.link_enabled >> link) & 1:
             return
         frame = word.frame
         lag = (crossing.bcid - frame.header_id) % self.regs["orbit_length"]
@@ -546,7 +585,7 @@ class Player:
         word = self.words[link].get(t)
         valid = word is not None and word.valid
         start = word is not None and word.start
-        enabled = (self.regs["link_enable"] >> link) & 1
+        enabled = (self.link_enabled >> link) & 1
 
         if state.mode == "attempt":
             offset = t - state.attempt_start
@@ -560,6 +599,7 @@ class Player:
                     target = crossing.index - state.lag
                     self.occupy(link, target)
                     self.store(link, target, word.frame, True, t)
+                    self.locked_view[link].append((state.attempt_start + spec.FRAME_WORDS + 1, 1))
                 else:
                     state.mode = "unlocked"
                 return
@@ -584,11 +624,12 @@ class Player:
                 if valid and word.frame is state.frame_data and not word.frame.crc_ok:
                     state.frame_errors.add("CRC")
                 for kind in state.frame_errors:
-                    self.count_link(kind, link)
+                    self.count_link_later(t + TRAILER_DELAY, kind, link)
                 self.store(link, state.frame_target, state.frame_data, not state.frame_errors, t)
                 state.frame_start = None
             return
         if at_phase:
+            state.expected = t
             target = crossing.index - state.lag
             if valid and start:
                 frame = word.frame
@@ -608,12 +649,13 @@ class Player:
                 state.frame_errors = errors
                 state.frame_data = frame
             else:
-                self.count_link("MISSING", link)
-                if valid and start:
-                    self.count_link("FRAMING", link)
+                self.count_link_later(t + MISSING_DELAY, "MISSING", link)
             return
-        if valid and start:
-            self.count_link("FRAMING", link)
+
+        # Count only the first stray start after a missing header
+        if valid and start and (state.expected is None or state.stray_counted != state.expected):
+            state.stray_counted = state.expected
+            self.count_link_later(t + STRAY_DELAY, "FRAMING", link)
 
     def occupy(self, link, target):
         slot = target % spec.SLOTS
@@ -640,7 +682,7 @@ class Player:
                 self.bcid_locked = True
                 bcid = 0
             elif bcid != 0:
-                self.count("BC0_ERRORS")
+                self.count_later(t + 1, "BC0_ERRORS")
         crossing = Crossing(index=self.next_index, epoch=self.epoch, seq=seq, start=t, bcid=bcid,
                             bcid_locked=self.bcid_locked, read_time=None, frame_time=None)
         self.next_index += 1
@@ -663,18 +705,15 @@ class Player:
             entry = self.stored[link].pop(crossing.index, None)
             if self.slots[link].get(crossing.index % spec.SLOTS) == crossing.index:
                 del self.slots[link][crossing.index % spec.SLOTS]
-            good = (entry is not None and entry[0] and entry[1] <= t - 2 and state.mode == "locked"
-                    and (self.regs["link_enable"] >> link) & 1)
-            if entry is not None and state.unlock_time is not None and entry[1] < state.unlock_time <= t:
-                crossing.dont_care = True
+            good = entry is not None and entry[0] and entry[1] <= t - 2 and (self.link_enabled >> link) & 1
             if good:
                 em[:, link] = entry[2].em
                 had[:, link] = entry[2].had
             else:
                 bad |= 1 << link
         crossing.em, crossing.had, crossing.bad_links = em, had, bad
-        if self.spy_armed and crossing.bcid == self.regs["spy_bcid"] and t > self.spy_arm_time:
-            self.spy_store(crossing, t)
+        if self.spy_armed and self.spy_candidate is None and t > self.spy_arm_time:
+            self.spy_candidate = (crossing, t)
 
         # Menu switch
         if self.armed and crossing.bcid == 0 and crossing.bcid_locked and t > self.arm_time:
@@ -711,25 +750,37 @@ class Player:
     def count(self, name, amount=1):
         self.counters[name] = min(spec.COUNTER_MAX, self.counters[name] + amount)
 
+    def schedule(self, t, action):
+        self.scheduled.setdefault(t, []).append(action)
+
+    def count_later(self, t, name):
+        self.schedule(t, lambda: self.count(name))
+
     # Readout
     def accept(self, t):
         crossing = self.current
         if crossing is None or not self.phase_locked:
             return
-        number = self.counters["L1A_COUNT"]
-        self.count("L1A_COUNT")
         target = self.by_index.get(crossing.index - self.regs["l1_latency"])
         if target is None or target.epoch != crossing.epoch:
             raise CaseError(f"accept at cycle {t} points before the phase locked")
+        event = None
         if len(self.derand) < spec.DERAND_EVENTS and crossing.index not in self.taken:
             self.taken.add(crossing.index)
-            event = Event(number=number, target=target, dropped=self.pending_drop, accept_time=t)
+            event = Event(number=None, target=target, dropped=self.pending_drop, accept_time=t)
             self.pending_drop = False
             self.derand.append(event)
             self.events.append(event)
         else:
-            self.count("L1A_DROPPED")
+            self.count_later(t + 1, "L1A_DROPPED")
             self.pending_drop = True
+
+        # Number the event with the count it finds in the cycle in which it is counted
+        def counted():
+            if event is not None:
+                event.number = self.counters["L1A_COUNT"]
+            self.count("L1A_COUNT")
+        self.schedule(t + 1, counted)
 
     def readout_cycle(self, t):
         if not self.derand:
@@ -809,8 +860,14 @@ class Player:
         if self.in_flight_until is not None and t > self.in_flight_until:
             self.in_flight_until = None
 
+        # Compare the capture's crossing ID with SPY_BCID as held in this cycle
+        if self.spy_candidate is not None and t == self.spy_candidate[1] + SPY_DECIDE:
+            self.spy_decide(t)
+
         for op in self.apb.get(t, []):
             self.apb_op(op, t)
+        for action in self.scheduled.pop(t, []):
+            action()
 
         # Crossing timing
         strobe = t in self.strobes
@@ -820,9 +877,9 @@ class Player:
                 self.start_crossing(t, bc0)
             else:
                 if strobe:
-                    self.count("STROBE_ERRORS")
+                    self.count_later(t + 1, "STROBE_ERRORS")
                 if bc0:
-                    self.count("BC0_ERRORS")
+                    self.count_later(t + 1, "BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
             self.phase_locked = True
             self.epoch += 1
@@ -847,6 +904,8 @@ class Player:
         self.readout_cycle(t)
         if (spec.DERAND_EVENTS - len(self.derand)) < self.regs["busy_threshold"]:
             self.count("BUSY_CYCLES")
+        self.apply_enable(t)
+        self.discard()
         if self.clear_pending:
             for name in self.counters:
                 self.counters[name] = 0
