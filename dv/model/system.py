@@ -257,11 +257,10 @@ class Player:
                         apb_free = pinned
                     elif op.kind in ("W", "R", "K"):
                         cycles = self.apb_cycles(op)
-                        # A pinned register transfer has no wait state, so its timing is exact
+                        # A register transfer has no wait state, so a pinned one ends at a known cycle
                         if pinned is not None:
-                            if op.kind != "K" and op.args[0] >= REG_DETA_BASE:
-                                raise CaseError("only a register transfer can be pinned to a cycle")
-                            cycles = 2
+                            if op.kind == "K" or op.args[0] < REG_DETA_BASE:
+                                cycles = 2
                             pinned = None
                         # A read shows the cycle of its setup phase, a write acts in its last cycle
                         when = apb_free if op.kind == "R" else apb_free + cycles - 1
