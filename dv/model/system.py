@@ -336,12 +336,12 @@ class Player:
                     frame.link_id = link ^ 1
                 elif code == 5:
                     frame.source_error = True
-                elif code not in (0, 7, 8):
+                elif code not in (0, 7, 8, 9):
                     raise CaseError(f"unknown fault code {code}")
                 base = start + self.params[f"skew{link}"]
                 for word in range(spec.FRAME_WORDS):
-                    valid = not (code == 8 and word == 5)
-                    start_flag = word == 0 or (code == 7 and word == 4)
+                    valid = not (code == 8 and word == 5) and not (code == 9 and word == 0)
+                    start_flag = word == 0 or (code == 7 and word == 4) or (code == 9 and word in (3, 6))
                     if base + word in self.words[link]:
                         raise CaseError(f"link {link} frames overlap at cycle {base + word}")
                     self.words[link][base + word] = Word(valid, start_flag, frame, word)

@@ -18,6 +18,8 @@ module tb_link
   localparam int WORD_TRAILER = FRAME_WORDS - 1;
   localparam int WORD_EXTRA_START = 4;
   localparam int WORD_GAP = 5;
+  localparam int WORD_STRAY_FIRST = 3;
+  localparam int WORD_STRAY_SECOND = 6;
   localparam int HEADER_BCID_FLIP = 1;
   localparam int BCID_SHIFT = 2;
 
@@ -114,6 +116,13 @@ module tb_link
     if (fault == FAULT_GAP) begin
       frame.valid[WORD_GAP] = 1'b0;
       frame.words[WORD_GAP] = '0;
+    end
+
+    // Drop the header's valid under its start flag and add two stray starts
+    if (fault == FAULT_STRAY_STARTS) begin
+      frame.valid[WORD_HEADER] = 1'b0;
+      frame.start[WORD_STRAY_FIRST] = 1'b1;
+      frame.start[WORD_STRAY_SECOND] = 1'b1;
     end
 
     frames.push_back(frame);

@@ -14,7 +14,8 @@ package tb_vector_pkg;
   localparam int FAULT_NOT_SENT = 6;
   localparam int FAULT_EXTRA_START = 7;
   localparam int FAULT_GAP = 8;
-  localparam int FAULT_LAST = FAULT_GAP;
+  localparam int FAULT_STRAY_STARTS = 9;
+  localparam int FAULT_LAST = FAULT_STRAY_STARTS;
 
   localparam int HEX_MAX_DIGITS = 32;
   localparam byte CHAR_TAB = 8'd9;
