@@ -190,3 +190,92 @@ def test_probe_must_lie_inside_a_reset():
     case["actions"][0]["probe"] = [3, 20]
     with pytest.raises(system.CaseError):
         play(case)
+
+
+# Link commands, counters and the spy status against the cycles of the specification
+def run_player(case):
+    commands = cases.Builder(case).build()
+    player = system.Player(commands, system.Timing(slow=False))
+    player.run()
+    return commands, player
+
+
+def first_lock(player, link, after):
+    return min(cycle for cycle, value in player.locked_view[link] if value and cycle > after)
+
+
+def headers_near(player, link, t):
+    start = player.xs[0][0]
+    skew = player.params[f"skew{link}"]
+    return [start + 10 * n + skew for n in range(len(player.xs)) if -4 <= t - (start + 10 * n + skew) <= 4]
+
+
+@pytest.mark.parametrize("command", ["realign", "enable_set"])
+@pytest.mark.parametrize("phase", [0, 5])
+def test_first_lock_after_a_link_command_at_every_offset(command, phase):
+    skews = [i % 10 for i in range(spec.NUM_LINKS)]
+    actions = [{"at": 30, "phase": phase, "write": ["0x0008", "0x2"] if command == "realign"
+                else ["0x001C", "0xFFFFFF"]}]
+    if command == "enable_set":
+        actions.insert(0, {"at": 20, "write": ["0x001C", "0x0"]})
+    _, player = run_player(make_case(crossings=40, skew=skews, final_reads=False, actions=actions))
+    t = player.xs[30][0] + phase + 1
+    seen = set()
+    for link in range(spec.NUM_LINKS):
+        for h in headers_near(player, link, t):
+            d = t - h
+            seen.add(d)
+            late = d >= 1 if command == "realign" else d >= 0
+            assert first_lock(player, link, t) == h + (21 if late else 11), (link, d)
+    assert seen == set(range(-4, 5))
+
+
+def test_enable_clear_shows_in_link_locked_three_cycles_later():
+    _, player = run_player(make_case(crossings=40, final_reads=False,
+                                     actions=[{"at": 30, "phase": 3, "write": ["0x001C", "0xFFFFFE"]}]))
+    t = player.xs[30][0] + 4
+    assert player.link_locked(t + 2) & 1 == 1
+    assert player.link_locked(t + 3) & 1 == 0
+
+
+def test_counter_clear_loses_the_count_of_its_own_cycle():
+    lost = make_case(crossings=50, registers={"l1_latency": 20}, final_reads=False,
+                     actions=[{"at": 30, "l1a": 4}, {"at": 30, "phase": 4, "write": ["0x0008", "0x8"],
+                                                      "reads": [["0x0040"], ["0x0040"]]}])
+    commands, _ = run_player(lost)
+    assert [cmd.result[0] for cmd in commands if cmd.kind == "R"] == [0, 0]
+    kept = dict(lost, actions=[{"at": 30, "l1a": 5}, lost["actions"][1]])
+    commands, _ = run_player(kept)
+    assert [cmd.result[0] for cmd in commands if cmd.kind == "R"] == [0, 1]
+
+
+def test_missing_header_counts_two_cycles_after_it():
+    skews = [5] * spec.NUM_LINKS
+    case = make_case(crossings=50, skew=skews, final_reads=False,
+                     actions=[{"at": 30, "faults": [[2, 6]]},
+                              {"at": 30, "phase": 7, "reads": [["0x0388"], ["0x0388"]], "step_cycles": 1}])
+    with pytest.raises(system.CaseError):
+        run_player(case)
+    case["actions"][1] = {"at": 30, "phase": 7, "reads": [["0x0388"]]}
+    commands, _ = run_player(case)
+    assert [cmd.result[0] for cmd in commands if cmd.kind == "R"] == [0]
+    case["actions"][1] = {"at": 30, "phase": 8, "reads": [["0x0388"]]}
+    commands, _ = run_player(case)
+    assert [cmd.result[0] for cmd in commands if cmd.kind == "R"] == [1]
+
+
+def test_spy_status_and_reads_change_at_r_plus_10():
+    # Crossing 25 has ID 5 and its read starts in R = S(27), with ALIGN_DELAY 20
+    def read_at(addr, offset):
+        case = make_case(crossings=60, final_reads=False, skew=[9] * spec.NUM_LINKS, actions=[
+            {"at": 3, "write": ["0x002C", "0x5"]},
+            {"at": 20, "phase": 4, "write": ["0x0008", "0x10"]},
+            {"at": 27, "phase": offset, "reads": [[addr]]}])
+        commands, player = run_player(case)
+        assert player.regs["align_delay"] == 20
+        return [cmd.result for cmd in commands if cmd.kind == "R"][-1]
+
+    assert (read_at("0x000C", 9)[0] >> 4) & 3 == 1
+    assert (read_at("0x000C", 10)[0] >> 4) & 3 == 2
+    assert read_at("0x2000", 9)[1] == 1
+    assert read_at("0x2000", 10)[1] == 0
