@@ -71,9 +71,6 @@ Verification limits
      - Instance 0 breaks a fully equal row at core phi 0. A plateau that fills exactly the 24
        columns of instance 0 without filling the ring can give a second seed in instance 5.
        Narrower plateaus and the full ring give one seed.
-   * - Spy status timing
-     - The model refuses status and spy reads within 16 cycles of a capture's read start, so
-       the exact cycle at which ``SPY_ARMED`` clears and ``SPY_DONE`` sets is not checked.
    * - ``STATUS`` in the first cycle after reset
      - The top-level cases do not read ``STATUS`` with its setup phase in the first cycle
        after reset.
@@ -81,10 +78,6 @@ Verification limits
      - The model's slowest readout timing forces long gaps between accept bursts at 25 %
        ready, so that case never fills the derandomizer. ``readout_overflow`` fills it with
        the sink held not ready.
-   * - Link commands near a header
-     - ``REALIGN`` and a ``LINK_ENABLE`` change give a predictable result in the model only
-       when no link header falls within about 3 cycles of the write. ``link_control`` keeps
-       its headers away from the write.
    * - Accept right after reset
      - An accept of a crossing whose frame was never written since reset sends zero frame
        words. The model does not generate such scripts, so this is not tested at the top

@@ -52,7 +52,7 @@ on, and a few runs start the design from a random state.
    * - ``hot_halo``
      - Hot towers masked in the halo and the core next to large deposits
    * - ``link_control``
-     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes
+     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes. A REALIGN, a LINK_ENABLE clear and a LINK_ENABLE set each take effect at every offset from 4 cycles before to 4 cycles after a header, on links at six header phases, with LINK_LOCKED read every cycle until all links have relocked and the errors of the cut frames read back. COUNTER_CLEAR lands in the cycle of a MISSING, a CRC and an L1A_COUNT increment and one cycle before one, and link error counts are read in the cycle of their count and the next, for a missing header, the first of two stray starts after it and a CRC error
    * - ``link_drop_spurious``
      - One dropped frame and one spurious start flag
    * - ``link_faults``
@@ -106,7 +106,7 @@ on, and a few runs start the design from a random state.
    * - ``skew_orbit_wrap``
      - Four crossings of skew between links across several orbit wraps with an orbit of 20
    * - ``spy_capture``
-     - Tower spy read before any capture, then armed under traffic: capture of crossing ID 7 with two bad links, status bits, refused reads while armed, all 384 words read back, re-armed within the matching crossing itself and read back again
+     - Tower spy read before any capture, then armed under traffic: capture of crossing ID 7 with two bad links, status bits, refused reads while armed, all 384 words read back, re-armed within the matching crossing itself and read back again. STATUS is read in every cycle from 4 cycles before to 14 cycles after the captured crossing's read start, spy RAM reads are placed at 1 cycle after the arming write and on both sides of the end of a capture, SPY_BCID is written 1 and 2 cycles after a read start, and a re-arm during a capture abandons it before all 384 words of the next capture are read back
    * - ``window_n5``
      - Random events at N = 5 with pileup subtraction on
    * - ``window_n7``
