@@ -43,6 +43,8 @@ on, and a few runs start the design from a random state.
      - Purpose
    * - ``basic_n3``
      - Random events at N = 3 with light pileup, overlap removal off, identification registers read at start
+   * - ``counter_clear``
+     - A strobe phase step of 3 cycles, with COUNTER_CLEAR one cycle before a STROBE_ERRORS and BC0_ERRORS increment and in its cycle, the counters read on both sides, then a resync
    * - ``egamma_cuts``
      - Electrons exactly on the H/E, isolation and ET cuts and one step either side
    * - ``gain_near_two``
