@@ -54,7 +54,7 @@ on, and a few runs start the design from a random state.
    * - ``hot_halo``
      - Hot towers masked in the halo and the core next to large deposits
    * - ``link_control``
-     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes. A REALIGN, a LINK_ENABLE clear and a LINK_ENABLE set each take effect at every offset from 4 cycles before to 4 cycles after a header, on links at six header phases, with LINK_LOCKED read every cycle until all links have relocked and the errors of the cut frames read back. COUNTER_CLEAR lands in the cycle of a MISSING, a CRC and an L1A_COUNT increment and one cycle before one, and link error counts are read in the cycle of their count and the next, for a missing header, the first of two stray starts after it and a CRC error
+     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes. A REALIGN, a LINK_ENABLE clear and a LINK_ENABLE set each take effect at every offset from 4 cycles before to 4 cycles after a header, on links at six header phases, with LINK_LOCKED read every cycle until all links have relocked, the errors of the cut frames read back, and the crossings read in the cycle of the write and the next checked. COUNTER_CLEAR lands in the cycle of a MISSING, a CRC and an L1A_COUNT increment and one cycle before one, and link error counts are read in the cycle of their count and the next, for a missing header, the first of two stray starts after it and a CRC error
    * - ``link_drop_spurious``
      - One dropped frame and one spurious start flag
    * - ``link_faults``
