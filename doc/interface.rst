@@ -324,8 +324,9 @@ For a write whose access phase is in cycle ``t``, the boundary and its effects a
 
 A frame whose header is up to the boundary and whose trailer is after it is cut short. It is
 not stored and counts none of the errors that are counted at the trailer. Every frame that the
-link stored before the boundary is discarded, so a crossing whose read starts in cycle
-``t + 1`` or later is good for the link only when its frame was received after the boundary.
+link stored before the boundary is discarded and its slot is freed, so it can cause no
+``OVERFLOW``, and a crossing whose read starts in cycle ``t + 1`` or later is good for the link
+only when its frame was received after the boundary.
 A crossing whose read starts in cycle ``t`` or earlier keeps its result.
 
 After the boundary, an enabled link starts a lock attempt at its first header, once the
