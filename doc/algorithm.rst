@@ -122,6 +122,14 @@ towers of the centre row are equal, the comparisons inside the centre row are re
 centre passes them if its core phi is 0 and fails them otherwise. Rows above and below are
 compared as usual. Every other instance always uses the column order.
 
+The rule is exact only for plateaus narrower than 24 columns and for a row that is equal around
+the whole ring. A row plateau that covers all 24 columns seen by instance 0 (global phi 92 to 95
+and 0 to 19) and does not fill the ring gives two seeds. Instance 0 seeds at core phi 0 (global
+phi 0), because its whole row is equal. Instance 5 seeds at core phi 12 (global phi 92), the
+first column of the plateau, because the tower before it in its own view is lower. Instances 1
+to 4 give none. This holds for every window size and for e/gamma seeds. A wider plateau that
+covers those 24 columns behaves the same way, with the second seed at its first column.
+
 Jets
 ----
 

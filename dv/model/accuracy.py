@@ -24,6 +24,8 @@ def heavy_menu(rng, size_code):
 # Jet energies are chosen so that most jets land between 20 and 30 GeV after subtraction
 HEAVY_MIX = {
     0: {"pileup_em": 3.0, "pileup_had": 3.5, "jets": 14, "jet_gev": [20, 30], "jet_sigma": [0.6, 1.1], "egs": 2},
+    1: {"pileup_em": 3.0, "pileup_had": 3.5, "jets": 12, "jet_gev": [14, 26], "jet_sigma": [0.6, 1.1], "egs": 2},
+    2: {"pileup_em": 3.0, "pileup_had": 3.5, "jets": 12, "jet_gev": [8, 20], "jet_sigma": [0.6, 1.1], "egs": 2},
     3: {"pileup_em": 3.0, "pileup_had": 3.5, "jets": 10, "jet_gev": [2, 14], "jet_sigma": [0.6, 1.1], "egs": 2},
 }
 
@@ -64,7 +66,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=2024)
     args = parser.parse_args(argv)
     failed = False
-    for size_code in (0, 3):
+    for size_code in range(4):
         checked, misses = measure(size_code, args.crossings, args.seed + size_code)
         fraction = 1 - len(misses) / checked if checked else 0.0
         ok = checked > 0 and fraction >= TARGET_FRACTION

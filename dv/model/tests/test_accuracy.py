@@ -5,7 +5,7 @@ import pytest
 from model import accuracy
 
 
-@pytest.mark.parametrize("size_code", [0, 3])
+@pytest.mark.parametrize("size_code", range(4))
 def test_jet_et_within_two_percent(size_code):
     checked, misses = accuracy.measure(size_code, 250, 7000 + size_code)
     fraction = 1 - len(misses) / checked

@@ -160,6 +160,17 @@ def test_full_row_plateau_outside_instance_0_has_no_in_row_seed():
     assert seeds == [(0, 12, 0, 0)]
 
 
+# Instance 0 breaks the row at core phi 0, while instance 5 sees a zero before global phi 92
+@pytest.mark.parametrize("size_code", range(4))
+def test_plateau_over_the_columns_of_instance_0_gives_two_seeds(size_code):
+    ring = events.Ring()
+    for phi in list(range(92, 96)) + list(range(0, 20)):
+        ring.em[10, phi] = 30
+    seeds = ring_seeds(ring, Menu(jet_size=size_code))
+    print(f"N = {2 * size_code + 3}: plateau over global phi 92 to 19 seeds {seeds}")
+    assert seeds == [(0, 10, 0, 0), (5, 10, 12, 92)]
+
+
 def test_jet_candidate_fields_and_thresholds():
     em = np.zeros((32, 24), int)
     had = np.zeros((32, 24), int)
