@@ -264,6 +264,8 @@ class Builder:
             first_reads = [self.raw_op(["R", addr]) for addr in action.get("first_reads", [])]
             self.at(release).extend(first_reads + self.setup_ops(menu, after_reset=True))
             self.current_menu = menu
+            if "release_reads" in action:
+                self.release_reads(index, cycles + phase, action["release_reads"])
         for link, code in action.get("faults", []):
             self.faults.setdefault(index, {})[link] = code
         if "silent" in action:
@@ -276,6 +278,14 @@ class Builder:
             reads = [Command("R", [system.REG_SPY_BASE + 4 * word, None, 0xFFFFFFFF, None])
                      for word in range(system.SPY_WORDS)]
             self.spread(index, reads, action.get("per_crossing", REGISTER_OPS_PER_XING))
+
+    # Reads whose setup phase is in the first cycle after a reset
+    def release_reads(self, index, release, addresses):
+        crossing = index + release // spec.XING_CYCLES
+        ops = [Command("A", [release % spec.XING_CYCLES])] + [self.raw_op(["R", addr]) for addr in addresses]
+        pending = self.at(crossing)
+        first = next((n for n, op in enumerate(pending) if op.kind in ("W", "R", "K")), len(pending))
+        pending[first:first] = ops
 
     def counter_reads(self):
         ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in COUNTER_READS]
@@ -344,6 +354,9 @@ class Builder:
                                                                   "jets": 4, "egs": 3}}])
         commands = [Command("P", ["instance", self.instance]), Command("P", ["align_delay", self.align_delay]),
                     Command("P", ["ready_pct", case.get("ready_pct", 100)]), Command("P", ["seed", case.get("seed", 1)])]
+        for name in ("ready_pattern", "busy_check"):
+            if case.get(name):
+                commands.append(Command("P", [name, 1]))
         commands += [Command("P", [f"skew{i}", skew]) for i, skew in enumerate(self.skews)]
         commands += idle_setup
         commands.append(Command("D", [case.get("lead_idle", 10)]))

@@ -6,7 +6,7 @@ import numpy as np
 
 from . import spec
 
-PARAM_NAMES = ("instance", "align_delay", "ready_pct", "seed") + tuple(f"skew{i}" for i in range(spec.NUM_LINKS))
+PARAM_NAMES = ("instance", "align_delay", "ready_pct", "seed", "ready_pattern", "busy_check") + tuple(f"skew{i}" for i in range(spec.NUM_LINKS))
 
 
 @dataclass
@@ -74,7 +74,7 @@ def format_command(cmd):
         return f"X {a[0]} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)}"
     if cmd.kind == "K":
         return "K"
-    if cmd.kind in ("L", "T", "S", "D"):
+    if cmd.kind in ("L", "T", "S", "D", "A"):
         return f"{cmd.kind} {a[0]}"
     if cmd.kind in ("Z", "Q"):
         return f"{cmd.kind} {a[0]} {a[1]}"
@@ -99,7 +99,7 @@ def parse_command(line, number=0):
                            em=em, had=had)
         if kind == "K" and len(fields) == 1:
             return Command("K")
-        if kind in ("L", "T", "S", "D") and len(fields) == 2:
+        if kind in ("L", "T", "S", "D", "A") and len(fields) == 2:
             return Command(kind, [int(fields[1])])
         if kind in ("Z", "Q") and len(fields) == 3:
             return Command(kind, [int(fields[1]), int(fields[2])])

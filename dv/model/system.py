@@ -60,6 +60,22 @@ class CaseError(Exception):
     """The stimulus leaves an outcome that the specification does not define."""
 
 
+def pattern_ready(seed, t, pct):
+    """Sink ready of the fixed pattern, the same function as the testbench's sink."""
+    mask = 0xFFFFFFFF
+    x = (t * 0x9E3779B1 + seed * 0x85EBCA77 + 0x165667B1) & mask
+    x ^= x >> 15
+    x = (x * 0x2C1B3C6D) & mask
+    x ^= x >> 12
+    x = (x * 0x297A2D39) & mask
+    x ^= x >> 15
+    return x % 100 < pct
+
+
+# A slow design may leave up to two idle cycles between words while the pattern sink is ready
+PATTERN_SLOW_GAP = 3
+
+
 @dataclass
 class Timing:
     """Bounds on what the testbench may choose: APB and readout speed."""
@@ -135,6 +151,7 @@ class Event:
     accept_time: int
     sent: int = 0
     done_time: int = None
+    zero: bool = False
 
 
 @dataclass
@@ -167,7 +184,11 @@ class Player:
     def __init__(self, commands, timing):
         self.commands = commands
         self.timing = timing
-        self.params = {"instance": 0, "align_delay": spec.ALIGN_DELAY_RESET, "ready_pct": 100, "seed": 1}
+        self.params = {"instance": 0, "align_delay": spec.ALIGN_DELAY_RESET, "ready_pct": 100, "seed": 1,
+                       "ready_pattern": 0, "busy_check": 0}
+        self.dropped_total = 0
+        self.occupancy_max = 0
+        self.last_word_time = None
         self.params.update({f"skew{i}": 0 for i in range(spec.NUM_LINKS)})
         self.deta = [[[None] * spec.NUM_ROWS for _ in range(spec.NUM_ROWS)] for _ in range(2)]
         self.notes = []
@@ -196,6 +217,7 @@ class Player:
         self.slots = [dict() for _ in range(spec.NUM_LINKS)]
         self.unread = []
         self.derand = []
+        self.locks_since_reset = 0
         self.pending_drop = False
         self.taken = set()
         self.spy_armed = False
@@ -223,6 +245,7 @@ class Player:
         shift = 0
         last = None
         apb_free = None
+        fixed_setup = None
         for cmd in self.commands:
             if cmd.kind == "P":
                 self.params[cmd.args[0]] = cmd.args[1]
@@ -234,7 +257,20 @@ class Player:
                 self.strobes[start] = cmd.bc0
                 apb_free = start if apb_free is None else max(apb_free, start)
                 for op in pending:
-                    if op.kind in ("W", "R", "K"):
+                    if op.kind == "A":
+                        fixed_setup = start + op.args[0]
+                        if apb_free > fixed_setup:
+                            raise CaseError(f"the APB transfer set for cycle {fixed_setup} meets one still in progress")
+                        apb_free = fixed_setup
+                    elif op.kind in ("W", "R", "K") and fixed_setup is not None:
+                        # A read set to a cycle returns what the registers held in that cycle
+                        cycles = self.apb_cycles(op)
+                        when = apb_free if op.kind == "R" and op.args[0] < REG_DETA_BASE else apb_free + cycles - 1
+                        self.apb.setdefault(when, []).append(op)
+                        op.x_index = index
+                        apb_free += cycles
+                        fixed_setup = None
+                    elif op.kind in ("W", "R", "K"):
                         cycles = self.apb_cycles(op)
                         self.apb.setdefault(apb_free + cycles - 1, []).append(op)
                         op.x_index = index
@@ -252,6 +288,7 @@ class Player:
                     elif op.kind == "Z":
                         self.resets.append((start + op.args[1], start + op.args[1] + op.args[0]))
                 pending = []
+                fixed_setup = None
                 last = start
             elif cmd.kind == "S":
                 if last is None:
@@ -703,16 +740,21 @@ class Player:
         number = self.counters["L1A_COUNT"]
         self.count("L1A_COUNT")
         target = self.by_index.get(crossing.index - self.regs["l1_latency"])
-        if target is None or target.epoch != crossing.epoch:
+        zero = False
+        if crossing.seq < self.regs["l1_latency"] and self.locks_since_reset == 1:
+            zero = True
+        elif target is None or target.epoch != crossing.epoch:
             raise CaseError(f"accept at cycle {t} points before the phase locked")
         if len(self.derand) < spec.DERAND_EVENTS and crossing.index not in self.taken:
             self.taken.add(crossing.index)
-            event = Event(number=number, target=target, dropped=self.pending_drop, accept_time=t)
+            event = Event(number=number, target=target, dropped=self.pending_drop, accept_time=t, zero=zero)
             self.pending_drop = False
             self.derand.append(event)
             self.events.append(event)
+            self.occupancy_max = max(self.occupancy_max, len(self.derand))
         else:
             self.count("L1A_DROPPED")
+            self.dropped_total += 1
             self.pending_drop = True
 
     def readout_cycle(self, t):
@@ -721,8 +763,14 @@ class Player:
         event = self.derand[0]
         if t < event.accept_time + self.timing.event_latency():
             return
-        if not self.timing.ready(t, self.pct):
+        if self.params["ready_pattern"]:
+            if not pattern_ready(self.params["seed"], t, self.pct):
+                return
+            if self.timing.slow and self.last_word_time is not None and t < self.last_word_time + PATTERN_SLOW_GAP:
+                return
+        elif not self.timing.ready(t, self.pct):
             return
+        self.last_word_time = t
         event.sent += 1
         if event.sent == spec.EVENT_WORDS:
             event.done_time = t
@@ -809,6 +857,7 @@ class Player:
                     self.count("BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
             self.phase_locked = True
+            self.locks_since_reset += 1
             self.epoch += 1
             self.start_crossing(t, bc0)
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
@@ -847,12 +896,18 @@ class Player:
         for event in self.events:
             if event.done_time is None:
                 raise CaseError(f"event {event.number} is not sent before the end")
+            if event.zero:
+                outputs.events.append(fixed.event_words(event.number, 0, self.params["instance"], event.dropped,
+                                                        [0] * spec.FRAME_BEATS))
+                continue
             if event.target.dont_care or event.target.beats is None:
                 raise CaseError(f"event {event.number} accepts a crossing with undefined content")
             outputs.events.append(fixed.event_words(event.number, event.target.bcid, self.params["instance"],
                                                     event.dropped, event.target.beats))
         outputs.figures["frames"] = len(outputs.frames)
         outputs.figures["events"] = len(outputs.events)
+        if self.params["busy_check"]:
+            outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,
                           link_errors=self.link_errors, counters=self.counters, notes=self.notes)
 

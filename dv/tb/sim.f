@@ -6,5 +6,6 @@ dv/tb/tb_apb_master.sv
 dv/tb/tb_l1a_driver.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_scoreboard.sv
+dv/tb/tb_busy_chk.sv
 dv/tb/tb_port_chk.sv
 dv/tb/tb_l1calo.sv

@@ -28,6 +28,7 @@ module tb_apb_master
     bit                    error;
     longint                earliest;
     int                    probe_cycles;
+    bit                    exact;
   } transfer_t;
 
   transfer_t queue           [$];
@@ -54,23 +55,23 @@ module tb_apb_master
   // Queue transfers that start no earlier than cycle earliest
   task automatic post_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                             input logic [APB_STRB_W-1:0] strb, input bit error,
-                            input longint earliest);
+                            input longint earliest, input bit exact = 0);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
-                    earliest: earliest, probe_cycles: 0});
+                    earliest: earliest, probe_cycles: 0, exact: exact});
   endtask
 
   task automatic post_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                            input logic [APB_DATA_W-1:0] mask, input bit error,
-                           input longint earliest);
+                           input longint earliest, input bit exact = 0);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
-                    earliest: earliest, probe_cycles: 0});
+                    earliest: earliest, probe_cycles: 0, exact: exact});
   endtask
 
   // Queue a read whose setup phase is exactly at cycle at and whose access phase lasts cycles
   // cycles without completing; the bus is then released
   task automatic post_probe(input logic [APB_ADDR_W-1:0] addr, input longint at, input int cycles);
     queue.push_back('{write: 0, addr: addr, data: '0, mask: '0, strb: '0, error: 0,
-                    earliest: at, probe_cycles: cycles});
+                    earliest: at, probe_cycles: cycles, exact: 1});
   endtask
 
   function automatic bit idle();
@@ -183,6 +184,10 @@ module tb_apb_master
     @(posedge clk);
     forever begin
       if (queue.size() != 0 && queue[0].earliest <= cycle + 1) begin
+        if (queue[0].exact && queue[0].probe_cycles == 0 && queue[0].earliest != cycle + 1) begin
+          $error("apb: transfer set for cycle %0d starts at cycle %0d", queue[0].earliest, cycle + 1);
+          errors++;
+        end
         if (queue[0].probe_cycles != 0) probe(queue.pop_front());
         else transfer(queue.pop_front());
       end else begin

@@ -138,6 +138,25 @@ module tb_l1calo;
       .axis_tlast (m_axis_tlast)
   );
 
+  tb_busy_chk u_busy_chk (
+      .clk      (clk),
+      .cycle    (cycle),
+      .rst_n    (rst_n),
+      .bx_strobe(bx_strobe),
+      .l1a      (l1a),
+      .busy     (busy),
+      .tvalid   (m_axis_tvalid),
+      .tready   (m_axis_tready),
+      .tlast    (m_axis_tlast),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pready   (pready),
+      .pslverr  (pslverr)
+  );
+
   tb_port_chk u_port_chk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -322,12 +341,13 @@ module tb_l1calo;
           end
         end
         "K": if (fields.size() != 1) parse_error(n + 1, "K takes no field");
-        "L", "T", "S", "D": begin
+        "L", "T", "S", "D", "A": begin
           if (fields.size() != 2 || !parse_dec(fields[1], number)) begin
             parse_error(n + 1, {fields[0], " needs one decimal field"});
           end else begin
             command.arg[0] = number;
-            if ((command.kind == "L" && number >= XING) || (command.kind == "T" && number > longint'(PERCENT))
+            if (((command.kind == "L" || command.kind == "A") && number >= XING)
+                || (command.kind == "T" && number > longint'(PERCENT))
                 || (command.kind == "S" && (number < 1 || number >= XING)))
               parse_error(n + 1, "value out of range");
           end
@@ -367,7 +387,7 @@ module tb_l1calo;
     ok = 1;
     foreach (parameter_set[name]) begin
       if (name != "instance" && name != "align_delay" && name != "ready_pct" && name != "seed"
-          && !(name.len() > 4 && name.substr(
+          && name != "ready_pattern" && name != "busy_check" && !(name.len() > 4 && name.substr(
               0, 3
           ) == "skew")) begin
         errors++;
@@ -413,6 +433,11 @@ module tb_l1calo;
       end
       u_sink.set_ready_percent(0, parameter_set["ready_pct"]);
     end
+    if (parameter_set.exists("ready_pattern") && parameter_set["ready_pattern"] != 0) begin
+      u_sink.use_pattern(parameter_set.exists("seed") ? parameter_set["seed"] : 0);
+      $display("tb: sink ready from the fixed pattern");
+    end
+    if (parameter_set.exists("busy_check") && parameter_set["busy_check"] != 0) u_busy_chk.enable();
     u_scoreboard.configure(longint'(align), longint'(skew_max), end_cycle);
     $display("tb: instance %0d, ALIGN_DELAY %0d, latest link arrival %0d, ready %0d%%, seed %0d",
              instance_id, align, skew_max, parameter_set.exists("ready_pct"
@@ -444,25 +469,42 @@ module tb_l1calo;
   // Play one crossing and the commands queued in front of it
   task automatic play_crossing(input command_t crossing, input longint start, input int pending[$],
                                inout bit restart);
-    bit reset_here;
+    bit     reset_here;
+    longint apb_from;
+    bit     exact;
     if (cycle > start - LEAD) begin
       errors++;
       $error("tb: crossing at cycle %0d scheduled late (cycle %0d)", start, cycle);
     end
     wait_cycle(start - LEAD);
+    u_sink.set_origin(start);
 
     reset_here = 0;
+    apb_from = start;
+    exact = 0;
     foreach (pending[p]) begin
       command_t command;
       command = script[pending[p]];
       case (command.kind)
-        "W":
-        u_apb.post_write(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
-                         APB_STRB_W'(command.arg[2]), command.arg[3] != 0, start);
-        "R":
-        u_apb.post_read(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
-                        APB_DATA_W'(command.arg[2]), command.arg[3] != 0, start);
-        "K": u_apb.post_write(REG_CTRL, APB_DATA_W'(1) << CTRL_MENU_ARM, '1, 0, start);
+        "W": begin
+          u_apb.post_write(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
+                           APB_STRB_W'(command.arg[2]), command.arg[3] != 0, apb_from, exact);
+          exact = 0;
+        end
+        "R": begin
+          u_apb.post_read(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
+                          APB_DATA_W'(command.arg[2]), command.arg[3] != 0, apb_from, exact);
+          exact = 0;
+        end
+        "K": begin
+          u_apb.post_write(REG_CTRL, APB_DATA_W'(1) << CTRL_MENU_ARM, '1, 0, apb_from, exact);
+          exact = 0;
+        end
+        // The next transfer has its setup phase exactly at this phase of the crossing
+        "A": begin
+          apb_from = start + command.arg[0];
+          exact = 1;
+        end
         "L": begin
           u_l1a.pulse(start + command.arg[0]);
           accepts++;
@@ -571,7 +613,7 @@ module tb_l1calo;
   function automatic int total_errors();
     int sum;
     sum = errors + u_scoreboard.errors + u_apb.errors + u_l1a.errors + u_timing.errors
-        + u_port_chk.failures;
+        + u_port_chk.failures + u_busy_chk.errors;
     foreach (link_errors[i]) sum += link_errors[i];
     return sum;
   endfunction
@@ -646,6 +688,8 @@ module tb_l1calo;
     while (u_scoreboard.events_pending() != 0 && cycle < drain_end) @(posedge clk);
     wait_cycle(cycle + TAIL_CYCLES);
 
+    u_busy_chk.report();
+    if (u_busy_chk.enabled) u_scoreboard.check_figure("dropped", u_busy_chk.dropped);
     u_scoreboard.finish(crossings, accepts);
   endtask
 
