@@ -282,7 +282,8 @@ class Builder:
     # Reads whose setup phase is in the first cycle after a reset
     def release_reads(self, index, release, addresses):
         crossing = index + release // spec.XING_CYCLES
-        ops = [Command("A", [release % spec.XING_CYCLES])] + [self.raw_op(["R", addr]) for addr in addresses]
+        reads = [self.raw_op(["R"] + ([entry] if isinstance(entry, str) else list(entry))) for entry in addresses]
+        ops = [Command("A", [release % spec.XING_CYCLES])] + reads
         pending = self.at(crossing)
         first = next((n for n, op in enumerate(pending) if op.kind in ("W", "R", "K")), len(pending))
         pending[first:first] = ops

@@ -29,6 +29,7 @@ module tb_busy_chk
   localparam longint NEVER = -1;
 
   bit     enabled = 0;
+  bit     compare = 1;
   int     occupancy = 0;
   int     threshold = BUSY_THRESHOLD_RESET;
   bit     locked = 0;
@@ -51,7 +52,9 @@ module tb_busy_chk
 
   task automatic enable();
     enabled = 1;
-    $display("busy check: on, BUSY_THRESHOLD %0d after reset", threshold);
+    compare = !$test$plusargs("no_busy_compare");
+    if (compare) $display("busy check: on, BUSY_THRESHOLD %0d after reset", threshold);
+    else $display("busy check: counting accepts and events only, busy is not compared on this run");
   endtask
 
   function automatic void fail(input string message);
@@ -78,9 +81,9 @@ module tb_busy_chk
     end else begin
       // Compare busy with the occupancy held in this cycle
       expected = first_cycle ? 1'b1 : (EVENTS - occupancy) < threshold;
-      cycles_checked++;
+      if (compare) cycles_checked++;
       if (busy === 1'b1) busy_cycles++;
-      if (busy !== expected) begin
+      if (compare && busy !== expected) begin
         mismatches++;
         if (busy === expected_before) mismatches_one_late++;
         fail($sformatf("busy %b at cycle %0d, expected %b with %0d events held and BUSY_THRESHOLD %0d",
