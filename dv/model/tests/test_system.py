@@ -190,3 +190,46 @@ def test_probe_must_lie_inside_a_reset():
     case["actions"][0]["probe"] = [3, 20]
     with pytest.raises(system.CaseError):
         play(case)
+
+
+def test_accept_of_a_crossing_never_written_sends_zero_words():
+    case = make_case(crossings=60, registers={"l1_latency": 20}, actions=[{"at": 5, "l1a": 4}, {"at": 40, "l1a": 2}])
+    _, prediction = play(case)
+    events = prediction.outputs.events
+    assert len(events) == 2
+    assert events[0][0] == 1 << 44
+    assert events[0][1:] == [0] * 20
+    assert (events[1][0] & 0xFFFFFFFF) == 1 and any(events[1][1:])
+
+
+def test_accept_after_a_resync_before_the_buffer_refills_is_refused():
+    case = make_case(crossings=80, registers={"l1_latency": 20},
+                     actions=[{"at": 30, "resync": True}, {"at": 40, "l1a": 3}])
+    with pytest.raises(system.CaseError):
+        play(case)
+
+
+def test_status_in_the_first_cycle_after_reset_holds_its_reset_value():
+    case = make_case(crossings=60, align_delay=40,
+                     actions=[{"at": 20, "reset": [20, 0], "release_reads": ["0x000C", "0x0040"]}])
+    commands, _ = play(case)
+    index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
+    assert commands[index].args == [0]
+    assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0), (0x0040, 0)]
+
+
+def test_pattern_sink_fills_the_derandomizer_at_the_minimum_spacing():
+    actions = [{"at": 30 + 3 * k, "l1a": k % 10} for k in range(11)] + [{"at": 90, "l1a": 5}]
+    case = make_case(crossings=400, registers={"l1_latency": 20}, ready_pct=5, ready_pattern=True,
+                     busy_check=True, actions=actions, final_reads=False)
+    _, prediction = play(case)
+    events = prediction.outputs.events
+    assert [e[0] & 0xFFFFFFFF for e in events] == list(range(8)) + [11]
+    assert [(e[0] >> 47) & 1 for e in events] == [0] * 8 + [1]
+    assert prediction.outputs.figures["dropped"] == 3
+
+
+def test_pattern_ready_fraction():
+    ready = sum(system.pattern_ready(7, t, 50) for t in range(20000))
+    assert 9600 < ready < 10400
+    assert sum(system.pattern_ready(7, t, 5) for t in range(20000)) < 1200
