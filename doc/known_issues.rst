@@ -10,7 +10,27 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal``, ``make coverage`` or ``make mutants`` fails.
+No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. Two top-level cases of
+``make test`` fail and are named in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``readout_derand_full``
+     - ``busy`` rises one cycle later than the occupancy rule. After the accept that leaves
+       fewer than ``BUSY_THRESHOLD`` free events, and after a write that raises
+       ``BUSY_THRESHOLD``, the design asserts ``busy`` in the second cycle instead of the first.
+       Falling edges after the last word of an event match. Drops, dropped flags and counters of
+       the case match the model (``readout_derand_full_counts``).
+   * - ``reset_status_first_cycle``
+     - A ``STATUS`` read whose setup phase is in the first cycle after reset returns ``0x40``.
+       The model expects 0, the reset value of ``STATUS``, because the derandomizer is empty.
+       The design shows ``BUSY`` (bit 6) as the ``busy`` port, which is high in that cycle. The
+       specification does not say which of the two holds for ``STATUS.BUSY``. Bits 5:0 match
+       and are checked in ``reset_phases`` and ``reset_first_cycle``.
 
 Implementation
 --------------
@@ -68,27 +88,33 @@ Verification limits
        from reset. Unbounded runs did not converge. The readout proof replaces the latency
        buffer and its copy engine with a stand-in, so the buffer is covered by simulation only.
    * - Seed rule for a 24-column plateau
-     - Instance 0 breaks a fully equal row at core phi 0. A plateau that fills exactly the 24
-       columns of instance 0 without filling the ring can give a second seed in instance 5.
-       Narrower plateaus and the full ring give one seed.
+     - A row plateau that covers the 24 columns of instance 0 without filling the ring gives two
+       seeds, at core phi 0 of instance 0 and at its first column (core phi 12 of instance 5 for
+       the 24-column plateau). The *Algorithm specification* states this under "Seed order and
+       tie rule", and the model's ring test checks it. Narrower plateaus and the full ring give
+       one seed.
    * - Spy status timing
      - The model refuses status and spy reads within 16 cycles of a capture's read start, so
        the exact cycle at which ``SPY_ARMED`` clears and ``SPY_DONE`` sets is not checked.
-   * - ``STATUS`` in the first cycle after reset
-     - The top-level cases do not read ``STATUS`` with its setup phase in the first cycle
-       after reset.
-   * - Derandomizer at 25 % ready
-     - The model's slowest readout timing forces long gaps between accept bursts at 25 %
-       ready, so that case never fills the derandomizer. ``readout_overflow`` fills it with
-       the sink held not ready.
    * - Link commands near a header
      - ``REALIGN`` and a ``LINK_ENABLE`` change give a predictable result in the model only
        when no link header falls within about 3 cycles of the write. ``link_control`` keeps
        its headers away from the write.
-   * - Accept right after reset
-     - An accept of a crossing whose frame was never written since reset sends zero frame
-       words. The model does not generate such scripts, so this is not tested at the top
-       level.
+   * - Slow-sink timing of the model
+     - With the fixed ready pattern the model brackets the design's readout between a first
+       word 2 cycles after the accept with a word at every ready cycle, and a first word 40
+       cycles after the accept with up to two idle cycles between words. A design slower than
+       that would change which accepts ``readout_derand_full`` drops. Random ready keeps the
+       older, wider bounds.
+   * - Busy check at the ports
+     - Only ``readout_derand_full`` and ``long_readout_target`` compare ``busy`` with the
+       occupancy every cycle. The check does not follow a resync or a strobe phase step, and
+       the other readout cases do not turn it on.
+   * - Accept after a resync
+     - An accept within ``L1_LATENCY`` crossings of a phase lock that follows a resync, not a
+       reset, points before the first crossing of the new lock, while the latency buffer still
+       holds frames from before the resync. The specification does not define that event, and
+       the model refuses such scripts.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.

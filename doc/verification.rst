@@ -18,9 +18,12 @@ top-level case and compares the design's output with them, and its own tests
   ``scipy.ndimage.maximum_filter`` with the two half-footprints of the tie rule, for every
   window size;
 * the six-instance ring with every tower saturated, which has exactly one seed;
+* the six-instance ring with a row plateau over the 24 columns of instance 0, which has the
+  two seeds stated in the *Algorithm specification*;
 * the accuracy target: fixed-point jet ET within 2 % of the float model for jets above
-  20 GeV, in at least 99.5 % of jets, at N = 3 and N = 9 under heavy pileup, with every miss
-  printed.
+  20 GeV, in at least 99.5 % of jets, at each window size (N = 3, 5, 7 and 9) under heavy
+  pileup. Each size has its own generated events, with jet energies chosen so that many jets
+  land between 20 and 30 GeV after subtraction, and every miss is printed.
 
 Top-level testbench
 -------------------
@@ -83,16 +86,30 @@ on, and a few runs start the design from a random state.
      - Flat plateaus of equal towers and full equal rows, instance 0, N = 5
    * - ``readout_bursts``
      - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped
+   * - ``long_readout_target``
+     - The readout target: random accepts averaging 1 in 40 crossings with a spacing of at least
+       3, sink ready 50 %, over 10,000 crossings. No accept may be dropped. The log gives the
+       accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
+       the ports, and busy is checked every cycle
    * - ``readout_consecutive``
      - Accepts in 8 consecutive crossings, then two accepts in one crossing
    * - ``readout_overflow``
      - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag
+   * - ``readout_derand_full``
+     - Eleven accepts at the minimum spacing of 3 crossings under a slow sink (ready 5 % from a
+       fixed pattern) fill the derandomizer. Busy is checked against ``BUSY_THRESHOLD`` every
+       cycle at the ports, the accepts past the eighth are dropped and counted in
+       ``L1A_DROPPED``, the next accept taken carries the dropped flag, and ``BUSY_THRESHOLD`` is
+       raised while the events drain. The ``_counts`` run plays the same vectors without the busy
+       comparison
    * - ``readout_random``
      - L1 accepts at random, 1 in 40 crossings with a spacing of at least 3, sink ready 50 %
    * - ``reset_first_cycle``
-     - Two resets under traffic: an APB read held in reset never completes, an l1a in reset and one after release but before the phase locks are ignored, a strobe, a link header and an APB setup phase in the first cycle after release, the sink ready throughout
+     - Two resets under traffic: an APB read held in reset never completes, an l1a in reset and one after release but before the phase locks are ignored, a STATUS read (bits 5:0) with its setup phase in the first cycle after release, a strobe and a link header in that cycle, and an accept of a crossing never written since the reset, whose event carries zero frame words and crossing ID 0
    * - ``reset_phases``
-     - Reset in mid-traffic, released at each of the ten strobe phases, phase 0 puts an APB access in the first cycle after reset
+     - Reset in mid-traffic, released at each of the ten strobe phases, with a STATUS read (bits 5:0) whose setup phase is in the first cycle after each release. Phase 0 puts the strobe in that cycle too
+   * - ``reset_status_first_cycle``
+     - As ``reset_phases``, with the whole STATUS register checked in the first cycle after each release
    * - ``saturated_inst0``
      - Every tower saturated for many crossings at instance 0, N = 9 then N = 3
    * - ``saturated_inst3``
