@@ -414,7 +414,16 @@ def generate(case):
             if a != b:
                 detail = first_difference(a, b)
                 raise system.CaseError(f"the outcome depends on testbench timing ({name}: {detail})")
+    if case.get("no_drops"):
+        dropped = fast.outputs.figures.get("dropped")
+        if dropped is None:
+            raise system.CaseError("no_drops needs busy_check, which counts the drops")
+        if dropped:
+            raise system.CaseError(f"the model drops {dropped} accepts, and the case allows none")
+    slowest = slow.occupancy_max
     fast = system.play(commands, slow=False)
+    fast.notes.append(f"derandomizer holds at most {fast.occupancy_max} events with the fastest readout "
+                      f"and {slowest} with the slowest")
     fill(commands, fast)
     fast.outputs.figures["crossings"] = sum(1 for cmd in commands if cmd.kind == "X")
     fast.outputs.figures["accepts"] = sum(1 for cmd in commands if cmd.kind == "L")

@@ -178,6 +178,7 @@ class Prediction:
     link_errors: list
     counters: dict
     notes: list
+    occupancy_max: int = 0
 
 
 class Player:
@@ -909,7 +910,8 @@ class Player:
         if self.params["busy_check"]:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,
-                          link_errors=self.link_errors, counters=self.counters, notes=self.notes)
+                          link_errors=self.link_errors, counters=self.counters, notes=self.notes,
+                          occupancy_max=self.occupancy_max)
 
 
 def play(commands, slow=False):
