@@ -22,8 +22,8 @@ top-level case and compares the design's output with them, and its own tests
   two seeds stated in the *Algorithm specification*;
 * the accuracy target: fixed-point jet ET within 2 % of the float model for jets above
   20 GeV, in at least 99.5 % of jets, at each window size (N = 3, 5, 7 and 9) under heavy
-  pileup. Each size has its own generated events, with jet energies chosen so that many jets
-  land between 20 and 30 GeV after subtraction, and every miss is printed.
+  pileup. Each size has its own generated events, with jet energies set for that size, and
+  every miss is printed.
 
 Top-level testbench
 -------------------
@@ -66,6 +66,11 @@ on, and a few runs start the design from a random state.
      - One link silent for more than an orbit, then back without a relock
    * - ``lock_skew_zero``
      - Links whose header arrives in the cycle of the strobe that locks the crossing ID
+   * - ``long_readout_target``
+     - The readout target: random accepts averaging 1 in 40 crossings with a spacing of at least
+       3, sink ready 50 %, over 10,000 crossings. No accept may be dropped. The log gives the
+       accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
+       the ports, and busy is checked every cycle
    * - ``long_throughput``
      - Every tower saturated for 10,000 consecutive crossings, then random events, with random accepts
    * - ``menu_refused``
@@ -86,15 +91,8 @@ on, and a few runs start the design from a random state.
      - Flat plateaus of equal towers and full equal rows, instance 0, N = 5
    * - ``readout_bursts``
      - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped
-   * - ``long_readout_target``
-     - The readout target: random accepts averaging 1 in 40 crossings with a spacing of at least
-       3, sink ready 50 %, over 10,000 crossings. No accept may be dropped. The log gives the
-       accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
-       the ports, and busy is checked every cycle
    * - ``readout_consecutive``
      - Accepts in 8 consecutive crossings, then two accepts in one crossing
-   * - ``readout_overflow``
-     - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag
    * - ``readout_derand_full``
      - Eleven accepts at the minimum spacing of 3 crossings under a slow sink (ready 5 % from a
        fixed pattern) fill the derandomizer. Busy is checked against ``BUSY_THRESHOLD`` every
@@ -102,6 +100,8 @@ on, and a few runs start the design from a random state.
        ``L1A_DROPPED``, the next accept taken carries the dropped flag, and ``BUSY_THRESHOLD`` is
        raised while the events drain. The ``_counts`` run plays the same vectors without the busy
        comparison
+   * - ``readout_overflow``
+     - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag
    * - ``readout_random``
      - L1 accepts at random, 1 in 40 crossings with a spacing of at least 3, sink ready 50 %
    * - ``reset_first_cycle``
