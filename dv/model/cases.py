@@ -285,6 +285,8 @@ class Builder:
             first_reads = [self.raw_op(["R", addr]) for addr in action.get("first_reads", [])]
             self.at(release).extend(first_reads + self.setup_ops(menu, after_reset=True))
             self.current_menu = menu
+            if "release_reads" in action:
+                self.release_reads(index, cycles + phase, action["release_reads"])
         for link, code in action.get("faults", []):
             self.faults.setdefault(index, {})[link] = code
         if "silent" in action:
@@ -297,6 +299,15 @@ class Builder:
             reads = [Command("R", [system.REG_SPY_BASE + 4 * word, None, 0xFFFFFFFF, None])
                      for word in range(system.SPY_WORDS)]
             self.spread(index, reads, action.get("per_crossing", REGISTER_OPS_PER_XING))
+
+    # Reads whose setup phase is in the first cycle after a reset
+    def release_reads(self, index, release, addresses):
+        crossing = index + release // spec.XING_CYCLES
+        reads = [self.raw_op(["R"] + ([entry] if isinstance(entry, str) else list(entry))) for entry in addresses]
+        ops = [Command("A", [release % spec.XING_CYCLES])] + reads
+        pending = self.at(crossing)
+        first = next((n for n, op in enumerate(pending) if op.kind in ("W", "R", "K")), len(pending))
+        pending[first:first] = ops
 
     def counter_reads(self):
         ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in COUNTER_READS]
@@ -365,6 +376,9 @@ class Builder:
                                                                   "jets": 4, "egs": 3}}])
         commands = [Command("P", ["instance", self.instance]), Command("P", ["align_delay", self.align_delay]),
                     Command("P", ["ready_pct", case.get("ready_pct", 100)]), Command("P", ["seed", case.get("seed", 1)])]
+        for name in ("ready_pattern", "busy_check"):
+            if case.get(name):
+                commands.append(Command("P", [name, 1]))
         commands += [Command("P", [f"skew{i}", skew]) for i, skew in enumerate(self.skews)]
         commands += idle_setup
         commands.append(Command("D", [case.get("lead_idle", 10)]))
@@ -421,7 +435,16 @@ def generate(case):
             if a != b:
                 detail = first_difference(a, b)
                 raise system.CaseError(f"the outcome depends on testbench timing ({name}: {detail})")
+    if case.get("no_drops"):
+        dropped = fast.outputs.figures.get("dropped")
+        if dropped is None:
+            raise system.CaseError("no_drops needs busy_check, which counts the drops")
+        if dropped:
+            raise system.CaseError(f"the model drops {dropped} accepts, and the case allows none")
+    slowest = slow.occupancy_max
     fast = system.play(commands, slow=False)
+    fast.notes.append(f"derandomizer holds at most {fast.occupancy_max} events with the fastest readout "
+                      f"and {slowest} with the slowest")
     fill(commands, fast)
     fast.outputs.figures["crossings"] = sum(1 for cmd in commands if cmd.kind == "X")
     fast.outputs.figures["accepts"] = sum(1 for cmd in commands if cmd.kind == "L")

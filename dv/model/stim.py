@@ -6,7 +6,7 @@ import numpy as np
 
 from . import spec
 
-PARAM_NAMES = ("instance", "align_delay", "ready_pct", "seed") + tuple(f"skew{i}" for i in range(spec.NUM_LINKS))
+PARAM_NAMES = ("instance", "align_delay", "ready_pct", "seed", "ready_pattern", "busy_check") + tuple(f"skew{i}" for i in range(spec.NUM_LINKS))
 
 
 @dataclass

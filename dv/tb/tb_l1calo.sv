@@ -138,6 +138,25 @@ module tb_l1calo;
       .axis_tlast (m_axis_tlast)
   );
 
+  tb_busy_chk u_busy_chk (
+      .clk      (clk),
+      .cycle    (cycle),
+      .rst_n    (rst_n),
+      .bx_strobe(bx_strobe),
+      .l1a      (l1a),
+      .busy     (busy),
+      .tvalid   (m_axis_tvalid),
+      .tready   (m_axis_tready),
+      .tlast    (m_axis_tlast),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pready   (pready),
+      .pslverr  (pslverr)
+  );
+
   tb_port_chk u_port_chk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -322,12 +341,13 @@ module tb_l1calo;
           end
         end
         "K": if (fields.size() != 1) parse_error(n + 1, "K takes no field");
-        "L", "T", "S", "D": begin
+        "L", "T", "S", "D", "A": begin
           if (fields.size() != 2 || !parse_dec(fields[1], number)) begin
             parse_error(n + 1, {fields[0], " needs one decimal field"});
           end else begin
             command.arg[0] = number;
-            if ((command.kind == "L" && number >= XING) || (command.kind == "T" && number > longint'(PERCENT))
+            if (((command.kind == "L" || command.kind == "A") && number >= XING)
+                || (command.kind == "T" && number > longint'(PERCENT))
                 || (command.kind == "S" && (number < 1 || number >= XING)))
               parse_error(n + 1, "value out of range");
           end
@@ -374,7 +394,7 @@ module tb_l1calo;
     ok = 1;
     foreach (parameter_set[name]) begin
       if (name != "instance" && name != "align_delay" && name != "ready_pct" && name != "seed"
-          && !(name.len() > 4 && name.substr(
+          && name != "ready_pattern" && name != "busy_check" && !(name.len() > 4 && name.substr(
               0, 3
           ) == "skew")) begin
         errors++;
@@ -420,6 +440,11 @@ module tb_l1calo;
       end
       u_sink.set_ready_percent(0, parameter_set["ready_pct"]);
     end
+    if (parameter_set.exists("ready_pattern") && parameter_set["ready_pattern"] != 0) begin
+      u_sink.use_pattern(parameter_set.exists("seed") ? parameter_set["seed"] : 0);
+      $display("tb: sink ready from the fixed pattern");
+    end
+    if (parameter_set.exists("busy_check") && parameter_set["busy_check"] != 0) u_busy_chk.enable();
     u_scoreboard.configure(longint'(align), longint'(skew_max), end_cycle);
     $display("tb: instance %0d, ALIGN_DELAY %0d, latest link arrival %0d, ready %0d%%, seed %0d",
              instance_id, align, skew_max, parameter_set.exists("ready_pct"
@@ -458,6 +483,7 @@ module tb_l1calo;
       $error("tb: crossing at cycle %0d scheduled late (cycle %0d)", start, cycle);
     end
     wait_cycle(start - LEAD);
+    u_sink.set_origin(start);
 
     reset_here = 0;
     pinned = -1;
@@ -593,7 +619,7 @@ module tb_l1calo;
   function automatic int total_errors();
     int sum;
     sum = errors + u_scoreboard.errors + u_apb.errors + u_l1a.errors + u_timing.errors
-        + u_port_chk.failures;
+        + u_port_chk.failures + u_busy_chk.errors;
     foreach (link_errors[i]) sum += link_errors[i];
     return sum;
   endfunction
@@ -668,6 +694,8 @@ module tb_l1calo;
     while (u_scoreboard.events_pending() != 0 && cycle < drain_end) @(posedge clk);
     wait_cycle(cycle + TAIL_CYCLES);
 
+    u_busy_chk.report();
+    if (u_busy_chk.enabled) u_scoreboard.check_figure("dropped", u_busy_chk.dropped);
     u_scoreboard.finish(crossings, accepts);
   endtask
 
