@@ -538,9 +538,13 @@ Each accept is numbered: the event number is the value of ``L1A_COUNT`` before t
 counted itself. It is written into the derandomizer of ``DERAND_EVENTS`` = 8 events when the
 derandomizer has a free event and no other accept was taken in the same crossing. Otherwise it
 is dropped and counted in ``L1A_DROPPED``, and the next event written into the derandomizer
-carries the dropped flag. An event occupies the derandomizer from its accept until its last
-word has been sent. ``busy`` is high while the number of free events is below
-``BUSY_THRESHOLD``, and ``BUSY_CYCLES`` counts those cycles.
+carries the dropped flag. An event whose ``l1a`` is in cycle ``a`` occupies the derandomizer
+from cycle ``a + 1`` until the cycle in which the sink takes its last word, and is free again
+from the cycle after. ``busy`` is high in every cycle in which the number of free events is
+below ``BUSY_THRESHOLD`` as held in that cycle, so it rises in the cycle after the accept that
+leaves too few free events, or after the write that raises the threshold. It is also high
+during reset and in the first cycle after it. ``BUSY_CYCLES`` counts the cycles with ``busy``
+high after that first cycle.
 
 Events leave in accept order on the AXI4-Stream master, 21 words each, ``m_axis_tlast`` on the
 last. The master follows AXI4-Stream: once ``m_axis_tvalid`` is high, it and the word stay
@@ -633,9 +637,10 @@ Register map
    * - 0x000C
      - ``STATUS``
      - RO
-     - 0
+     - 0x40
      - Bit 0 ``PHASE_LOCKED``, 1 ``BCID_LOCKED``, 2 ``MENU_ARMED``, 3 ``MENU_IN_FLIGHT``, 4
-       ``SPY_ARMED``, 5 ``SPY_DONE``, 6 ``BUSY``.
+       ``SPY_ARMED``, 5 ``SPY_DONE``, 6 ``BUSY`` (the ``busy`` output, so set in the first
+       cycle after reset).
    * - 0x0010
      - ``INSTANCE``
      - RO

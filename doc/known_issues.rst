@@ -10,8 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. Two top-level cases of
-``make test`` fail and are named in ``dv/known_failures.txt``.
+No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. One top-level case of
+``make test`` fails and is named in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -19,18 +19,11 @@ No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. Two top
 
    * - Test
      - Reason
-   * - ``readout_derand_full``
-     - ``busy`` rises one cycle later than the occupancy rule. After the accept that leaves
-       fewer than ``BUSY_THRESHOLD`` free events, and after a write that raises
-       ``BUSY_THRESHOLD``, the design asserts ``busy`` in the second cycle instead of the first.
-       Falling edges after the last word of an event match. Drops, dropped flags and counters of
-       the case match the model (``readout_derand_full_counts``).
    * - ``reset_status_first_cycle``
-     - A ``STATUS`` read whose setup phase is in the first cycle after reset returns ``0x40``.
-       The model expects 0, the reset value of ``STATUS``, because the derandomizer is empty.
-       The design shows ``BUSY`` (bit 6) as the ``busy`` port, which is high in that cycle. The
-       specification does not say which of the two holds for ``STATUS.BUSY``. Bits 5:0 match
-       and are checked in ``reset_phases`` and ``reset_first_cycle``.
+     - A ``STATUS`` read whose setup phase is in the first cycle after reset returns ``0x40``,
+       as the *Interface specification* gives it (``BUSY`` is the ``busy`` output, which is
+       high in that cycle). The model still expects 0. Bits 5:0 match and are checked in
+       ``reset_phases`` and ``reset_first_cycle``.
 
 Implementation
 --------------

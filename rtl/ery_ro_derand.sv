@@ -95,6 +95,7 @@ module ery_ro_derand
   logic [EVENT_W-1:0] out_event;
   logic [OCC_W-1:0] occupancy;
   logic [OCC_W-1:0] occupancy_next;
+  logic [OCC_W-1:0] occupancy_taken;
   logic settled;
 
   // Line fetch and serializer
@@ -205,14 +206,17 @@ module ery_ro_derand
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupancy <= '0;
-      busy      <= 1'b1;
       settled   <= 1'b0;
     end else begin
       occupancy <= occupancy_next;
-      busy      <= OCC_W'(EVENTS) - occupancy_next < busy_threshold;
       settled   <= 1'b1;
     end
   end
+
+  // Flag busy in the cycle after the accept, so the accept taken now counts at once. The
+  // taken accept comes from registers only, so busy has no path from an input.
+  assign occupancy_taken = occupancy + OCC_W'(take);
+  assign busy = !settled || (OCC_W'(EVENTS) - occupancy_taken < busy_threshold);
 
   // Count busy cycles from the first cycle that follows reset
   assign busy_cycle = busy && settled;

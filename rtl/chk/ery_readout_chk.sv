@@ -33,6 +33,7 @@ module ery_readout_chk
 
     // Derandomizer and latency buffer
     input logic [       OCC_W-1:0] occupancy,
+    input logic                    accept_taken,
     input logic [       OCC_W-1:0] busy_threshold,
     input logic                    lat_we,
     input logic [  LAT_ADDR_W-1:0] lat_addr,
@@ -175,9 +176,7 @@ module ery_readout_chk
   a_busy_level :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> busy == (OCC_W'(DERAND_EVENTS) - occupancy < $past(
-      busy_threshold
-  )))
+  ) |-> busy == (OCC_W'(DERAND_EVENTS) - occupancy - OCC_W'(accept_taken) < busy_threshold))
   else $error("busy does not follow the free events");
 
   // Latency buffer
@@ -217,6 +216,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .m_axis_tlast(m_axis_tlast),
     .busy(busy),
     .occupancy(u_derand.occupancy),
+    .accept_taken(u_derand.take),
     .busy_threshold(busy_threshold),
     .lat_we(lat_we),
     .lat_addr(lat_addr),
