@@ -391,8 +391,14 @@ class Player:
             return "spy"
         return None
 
+    # Busy as held in cycle t, before this cycle's accept, last word or register write
+    def busy(self, t):
+        if t == self.release_time:
+            return True
+        return (spec.DERAND_EVENTS - len(self.derand)) < self.regs["busy_threshold"]
+
     def status(self, t):
-        busy = (spec.DERAND_EVENTS - len(self.derand)) < self.regs["busy_threshold"]
+        busy = self.busy(t)
         spy_armed, spy_done = self.spy_status(t)
         return (int(self.phase_locked) | (int(self.bcid_locked) << 1) | (int(self.armed) << 2)
                 | (int(self.in_flight(t)) << 3) | (int(spy_armed) << 4) | (int(spy_done) << 5)
@@ -841,6 +847,7 @@ class Player:
         self.next_start = None
         self.clear_pending = False
         self.switch_crossing = None
+        self.release_time = None
         resets = sorted(self.resets)
         for op in self.setup:
             self.apb_op(op, SETUP_TIME)
@@ -850,6 +857,8 @@ class Player:
                 if not any(low <= t - 1 < high for low, high in resets):
                     self.enter_reset(t)
             else:
+                if any(low <= t - 1 < high for low, high in resets):
+                    self.release_time = t
                 self.cycle(t)
             t += 1
         for crossing in self.crossings:
@@ -887,6 +896,7 @@ class Player:
     def cycle(self, t):
         if t in self.ready_changes:
             self.pct = self.ready_changes[t]
+        busy = self.busy(t)
         if self.in_flight_until is not None and t == self.in_flight_until + 1:
             self.builder_menu_id = self.active.menu_id
             self.builder_bank = self.active.olr_bank
@@ -936,7 +946,7 @@ class Player:
         for _ in self.l1a.get(t, []):
             self.accept(t)
         self.readout_cycle(t)
-        if (spec.DERAND_EVENTS - len(self.derand)) < self.regs["busy_threshold"]:
+        if busy and t != self.release_time:
             self.count("BUSY_CYCLES")
         self.apply_enable(t)
         self.discard()

@@ -296,13 +296,13 @@ def test_accept_after_a_resync_before_the_buffer_refills_is_refused():
         play(case)
 
 
-def test_status_in_the_first_cycle_after_reset_holds_its_reset_value():
+def test_status_in_the_first_cycle_after_reset_shows_busy():
     case = make_case(crossings=60, align_delay=40,
                      actions=[{"at": 20, "reset": [20, 0], "release_reads": ["0x000C", "0x0040"]}])
     commands, _ = play(case)
     index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
     assert commands[index].args == [0]
-    assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0), (0x0040, 0)]
+    assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0x40), (0x0040, 0)]
 
 
 def test_pattern_sink_fills_the_derandomizer_at_the_minimum_spacing():
