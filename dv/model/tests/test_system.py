@@ -320,3 +320,55 @@ def test_pattern_ready_fraction():
     ready = sum(system.pattern_ready(7, t, 50) for t in range(20000))
     assert 9600 < ready < 10400
     assert sum(system.pattern_ready(7, t, 5) for t in range(20000)) < 1200
+
+
+def pinned_reads(case, at, phase, addresses, step=2):
+    case = dict(case, actions=case["actions"] + [{"at": at, "phase": phase, "reads": [[a] for a in addresses],
+                                                   "step_cycles": step}])
+    commands, player = run_player(case)
+    return [cmd.result[0] for cmd in commands if cmd.kind == "R"], player
+
+
+def test_busy_cycles_counts_each_busy_cycle_in_its_own_cycle():
+    # BUSY_THRESHOLD 8 holds busy high while one event is held, from the cycle after its accept
+    case = make_case(crossings=60, registers={"l1_latency": 20, "busy_threshold": 8}, final_reads=False,
+                     actions=[{"at": 30, "l1a": 4}])
+    values, player = pinned_reads(case, 30, 3, ["0x0048", "0x0048", "0x0048"])
+    assert values == [0, 0, 2]
+    done = player.events[0].done_time
+    start = player.xs[0][0]
+    at, phase = divmod(done - 1 - start, spec.XING_CYCLES)
+    values, _ = pinned_reads(case, at, phase, ["0x0048", "0x0048", "0x0048"])
+    held = done - player.events[0].accept_time
+    assert values == [held - 2, held, held]
+
+
+def test_event_count_shows_a_last_word_from_the_next_cycle():
+    case = make_case(crossings=60, registers={"l1_latency": 20}, final_reads=False, actions=[{"at": 30, "l1a": 4}])
+    _, player = run_player(case)
+    done = player.events[0].done_time
+    start = player.xs[0][0]
+    for offset, expected in ((0, [0, 1]), (-1, [0, 1])):
+        at, phase = divmod(done + offset - start, spec.XING_CYCLES)
+        values, _ = pinned_reads(case, at, phase, ["0x0044", "0x0044"])
+        assert values == expected, offset
+
+
+@pytest.mark.parametrize("offset, expected", [(0, [0, 0]), (-1, [0, 1])])
+def test_counter_clear_against_a_last_word(offset, expected):
+    case = make_case(crossings=60, registers={"l1_latency": 20}, final_reads=False, actions=[{"at": 30, "l1a": 4}])
+    _, player = run_player(case)
+    start = player.xs[0][0]
+    at, phase = divmod(player.events[0].done_time + offset - 1 - start, spec.XING_CYCLES)
+    case["actions"].append({"at": at, "phase": phase, "write": ["0x0008", "0x8"], "reads": [["0x0044"], ["0x0044"]]})
+    commands, _ = run_player(case)
+    values = [cmd.result[0] for cmd in commands if cmd.kind == "R"]
+    assert values == expected
+
+
+def test_busy_cycles_skip_the_first_cycle_after_reset():
+    case = make_case(crossings=60, align_delay=40,
+                     actions=[{"at": 20, "reset": [20, 0], "release_reads": ["0x000C", "0x0048"]}])
+    commands, _ = play(case)
+    index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
+    assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0x40), (0x0048, 0)]
