@@ -10,20 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. One top-level case of
-``make test`` fails and is named in ``dv/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``reset_status_first_cycle``
-     - A ``STATUS`` read whose setup phase is in the first cycle after reset returns ``0x40``,
-       as the *Interface specification* gives it (``BUSY`` is the ``busy`` output, which is
-       high in that cycle). The model still expects 0. Bits 5:0 match and are checked in
-       ``reset_phases`` and ``reset_first_cycle``.
+No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. No top-level case of
+``dv/tb/tests.txt`` fails, and ``dv/known_failures.txt`` names no test.
 
 Implementation
 --------------
@@ -90,12 +78,18 @@ Verification limits
      - With the fixed ready pattern the model brackets the design's readout between a first
        word 2 cycles after the accept with a word at every ready cycle, and a first word 40
        cycles after the accept with up to two idle cycles between words. A design slower than
-       that would change which accepts ``readout_derand_full`` drops. Random ready keeps the
-       older, wider bounds.
+       that would change which accepts ``readout_derand_full`` drops. The exact-cycle counter
+       reads of that case also rest on these bounds: its last four events are sent where the
+       pattern has no two ready cycles closer than 3, so both bounds give the same cycle for
+       every word. Random ready keeps the older, wider bounds.
    * - Busy check at the ports
-     - Only ``readout_derand_full`` and ``long_readout_target`` compare ``busy`` with the
-       occupancy every cycle. The check does not follow a resync or a strobe phase step, and
-       the other readout cases do not turn it on.
+     - The check keeps its own crossing phase from the strobes, to apply the rule of one
+       accept per crossing, and fails on a strobe off that phase and on a ``CTRL.RESYNC``
+       write, because it models neither the ignored strobe nor the unlocked time after a
+       resync. ``phase_step`` and ``counter_clear``, the cases with a step or a resync, run
+       without it. They send no accept, so their ``busy`` is checked only by the port
+       assertion after reset and by the ``BUSY`` bit of their ``STATUS`` reads. The ``readout_derand_full_counts`` run plays
+       its vectors without the comparison.
    * - Accept after a resync
      - An accept within ``L1_LATENCY`` crossings of a phase lock that follows a resync, not a
        reset, points before the first crossing of the new lock, while the latency buffer still

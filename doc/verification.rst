@@ -38,6 +38,12 @@ local maximum under the tie rule, and a jet is removed if and only if a qualifyi
 lies within the cut. Every run has the bound checkers of ``rtl/chk`` and the port assertions
 on, and a few runs start the design from a random state.
 
+In every case with accepts or resets, the busy check (``dv/tb/tb_busy_chk.sv``) counts the
+derandomizer occupancy at the ports and compares ``busy`` with the occupancy rule in every
+cycle, the first cycle after a reset included. It also checks the number of dropped accepts
+against the model. It cannot follow a resync or a strobe phase step
+(``doc/known_issues.rst``).
+
 .. list-table:: Top-level cases (``dv/tests/cases``)
    :header-rows: 1
    :widths: 30 70
@@ -57,7 +63,7 @@ on, and a few runs start the design from a random state.
    * - ``hot_halo``
      - Hot towers masked in the halo and the core next to large deposits
    * - ``link_control``
-     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes. A REALIGN, a LINK_ENABLE clear and a LINK_ENABLE set each take effect at every offset from 4 cycles before to 4 cycles after a header, on links at six header phases, with LINK_LOCKED read every cycle until all links have relocked, the errors of the cut frames read back, and the crossings read in the cycle of the write and the next checked. COUNTER_CLEAR lands in the cycle of a MISSING, a CRC and an L1A_COUNT increment and one cycle before one, and link error counts are read in the cycle of their count and the next, for a missing header, the first of two stray starts after it and a CRC error
+     - Link 3 disabled for ten crossings under faults, re-enabled and relocked, REALIGN relocks every link, COUNTER_CLEAR with the counters read before and after, then counting resumes. A REALIGN, a LINK_ENABLE clear and a LINK_ENABLE set each take effect at every offset from 4 cycles before to 4 cycles after a header, on links at six header phases, with LINK_LOCKED read every cycle until all links have relocked, the errors of the cut frames read back, and the crossings read in the cycle of the write and the next checked. COUNTER_CLEAR lands in the cycle of a MISSING, a CRC and an L1A_COUNT increment and one cycle before one, and link error counts are read in the cycle of their count and the next, for a missing header, the first of two stray starts after it and a CRC error. Busy is checked every cycle
    * - ``link_drop_spurious``
      - One dropped frame and one spurious start flag
    * - ``link_faults``
@@ -74,7 +80,7 @@ on, and a few runs start the design from a random state.
        accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
        the ports, and busy is checked every cycle
    * - ``long_throughput``
-     - Every tower saturated for 10,000 consecutive crossings, then random events, with random accepts
+     - Every tower saturated for 10,000 consecutive crossings, then random events, with random accepts, busy checked every cycle
    * - ``menu_refused``
      - Shadow writes and MENU_ARM refused while a switch is armed and in flight, illegal writes refused
    * - ``menu_switch_size``
@@ -92,27 +98,33 @@ on, and a few runs start the design from a random state.
    * - ``plateau``
      - Flat plateaus of equal towers and full equal rows, instance 0, N = 5
    * - ``readout_bursts``
-     - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped
+     - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped, busy checked every cycle
    * - ``readout_consecutive``
      - Accepts in 8 consecutive crossings, two accepts in one crossing, then accepts in the last
-       cycle of a crossing and the first cycle of the next, which are both served
+       cycle of a crossing and the first cycle of the next, which are both served. Busy is
+       checked every cycle
    * - ``readout_derand_full``
      - Eleven accepts at the minimum spacing of 3 crossings under a slow sink (ready 5 % from a
        fixed pattern) fill the derandomizer. Busy is checked against ``BUSY_THRESHOLD`` every
        cycle at the ports, the accepts past the eighth are dropped and counted in
        ``L1A_DROPPED``, the next accept taken carries the dropped flag, and ``BUSY_THRESHOLD`` is
-       raised while the events drain. The ``_counts`` run plays the same vectors without the busy
-       comparison
+       raised while the events drain. After a ``COUNTER_CLEAR`` and with ``BUSY_THRESHOLD`` at 8,
+       four single events are sent where the ready pattern has no two ready cycles closer than
+       3, so their last words fall in known cycles. ``STATUS`` and ``BUSY_CYCLES`` are read on
+       both sides of a rising and a falling busy edge, ``EVENT_COUNT`` in the cycle of a last
+       word and in the cycle after one, and ``COUNTER_CLEAR`` lands in the cycle of a last word
+       and in the cycle before one. The ``_counts`` run plays the same vectors with another seed
+       and without the busy comparison
    * - ``readout_overflow``
-     - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag
+     - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag, busy checked every cycle
    * - ``readout_random``
-     - L1 accepts at random, 1 in 40 crossings with a spacing of at least 3, sink ready 50 %
+     - L1 accepts at random, 1 in 40 crossings with a spacing of at least 3, sink ready 50 %, busy checked every cycle
    * - ``reset_first_cycle``
-     - Two resets under traffic: an APB read held in reset never completes, an l1a in reset and one after release but before the phase locks are ignored, a STATUS read (bits 5:0) with its setup phase in the first cycle after release, a strobe and a link header in that cycle, and an accept of a crossing never written since the reset, whose event carries zero frame words and crossing ID 0
+     - Two resets under traffic: an APB read held in reset never completes, an l1a in reset and one after release but before the phase locks are ignored, a whole STATUS read with its setup phase in the first cycle after release (BUSY set) and a BUSY_CYCLES read after it (zero), a strobe and a link header in that cycle, and an accept of a crossing never written since the reset, whose event carries zero frame words and crossing ID 0. Busy is checked every cycle
    * - ``reset_phases``
-     - Reset in mid-traffic, released at each of the ten strobe phases, with a STATUS read (bits 5:0) whose setup phase is in the first cycle after each release. Phase 0 puts the strobe in that cycle too
+     - Reset in mid-traffic, released at each of the ten strobe phases, with a whole STATUS read whose setup phase is in the first cycle after each release. Phase 0 puts the strobe in that cycle too. Busy is checked every cycle
    * - ``reset_status_first_cycle``
-     - As ``reset_phases``, with the whole STATUS register checked in the first cycle after each release
+     - The whole STATUS register read in the first cycle after each release, with busy checked every cycle. Since ``reset_phases`` reads the whole register too, the two cases play the same script
    * - ``saturated_inst0``
      - Every tower saturated for many crossings at instance 0, N = 9 then N = 3
    * - ``saturated_inst3``
