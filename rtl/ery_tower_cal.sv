@@ -51,6 +51,35 @@ module ery_tower_cal
     end
   end
 
+  // Select the next beat's gains
+  // The group of the next beat follows from this one, as groups run from 0 to 7 without a gap.
+  // A marked beat takes the shadow gains, which cannot change while a switch is armed, so both
+  // candidates are registered a cycle early and the marker only picks one of them.
+  typedef struct packed {
+    logic [GAIN_W-1:0] had;
+    logic [GAIN_W-1:0] em;
+  } gain_pair_t;
+  typedef gain_pair_t [ROWS_PER_GROUP-1:0] row_gains_t;
+
+  logic [GROUP_W-1:0] group_ahead;
+  row_gains_t gain_active;
+  row_gains_t gain_shadow;
+  row_gains_t gain_now;
+
+  assign group_ahead = raw.sb.valid && raw.sb.group != GROUP_W'(NUM_GROUPS - 1)
+                     ? raw.sb.group + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      logic [ETA_W-1:0] eta;
+      eta = {group_ahead, 2'(row)};
+      gain_active[row] <= {cal_now[eta].had_gain, cal_now[eta].em_gain};
+      gain_shadow[row] <= {menu.shadow.cal[eta].had_gain, menu.shadow.cal[eta].em_gain};
+    end
+  end
+
+  assign gain_now = menu_load ? gain_shadow : gain_active;
+
   // Multiply by the row gain
   sideband_t sb_gain;
   group_product_t em_product_next;
@@ -70,19 +99,18 @@ module ery_tower_cal
   row_offset_t had_offset;
   logic [TOWER_ET_W-1:0] pu_thr_gain;
 
+  // Offsets and hot mask only reach registers, so they are selected from this beat's group
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      cal_row_t constants;
       logic [ETA_W-1:0] eta;
       eta = {raw.sb.group, 2'(row)};
-      constants = cal_now[eta];
-      em_offset_next[row] = constants.em_offset;
-      had_offset_next[row] = constants.had_offset;
+      em_offset_next[row] = cal_now[eta].em_offset;
+      had_offset_next[row] = cal_now[eta].had_offset;
       for (int col = 0; col < NUM_COLS; col++) begin
         raw_tower_t tower;
         tower = raw.rows[row][col];
-        em_product_next[row][col] = PRODUCT_W'(tower.em) * PRODUCT_W'(constants.em_gain);
-        had_product_next[row][col] = PRODUCT_W'(tower.had) * PRODUCT_W'(constants.had_gain);
+        em_product_next[row][col] = PRODUCT_W'(tower.em) * PRODUCT_W'(gain_now[row].em);
+        had_product_next[row][col] = PRODUCT_W'(tower.had) * PRODUCT_W'(gain_now[row].had);
         em_sat_next[row][col] = tower.em == RAW_SATURATED;
         had_sat_next[row][col] = tower.had == RAW_SATURATED;
         kill_next[row][col] = hot_now[col][eta] | raw.sb.bad_links[col];

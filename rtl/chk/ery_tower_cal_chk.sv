@@ -9,6 +9,8 @@ module ery_tower_cal_chk
     input sideband_t cal_sb,
     input cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_rows,
     input logic menu_load,
+    input cal_row_t [NUM_ROWS-1:0] cal_now,
+    input logic [ROWS_PER_GROUP-1:0][2*GAIN_W-1:0] gain_now,
     input cal_row_t [NUM_ROWS-1:0] active_cal,
     input logic [NUM_COLS-1:0][NUM_ROWS-1:0] active_hot,
     input logic [TOWER_ET_W-1:0] active_pu_thr
@@ -43,6 +45,18 @@ module ery_tower_cal_chk
             && rows[row][col].had != CAL_FULL_SCALE)
           return 1'b0;
       end
+    end
+    return 1'b1;
+  endfunction
+
+  // The gains registered a beat ahead are those of the beat's own rows and menu
+  function automatic logic gains_match(input logic [GROUP_W-1:0] group,
+                                       input cal_row_t [NUM_ROWS-1:0] constants,
+                                       input logic [ROWS_PER_GROUP-1:0][2*GAIN_W-1:0] gains);
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      cal_row_t expected;
+      expected = constants[{group, 2'(row)}];
+      if (gains[row] != {expected.had_gain, expected.em_gain}) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -84,6 +98,12 @@ module ery_tower_cal_chk
   assert property (@(posedge clk) disable iff (!rst_n) cal_sb.valid |-> saturation_full(cal_rows))
   else $error("saturated tower without a full-scale part");
 
+  a_gain_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) settled >= 1 && raw_sb.valid |-> gains_match(
+      raw_sb.group, cal_now, gain_now
+  ))
+  else $error("gains selected a beat ahead differ from those of group %0d", $sampled(raw_sb.group));
+
   // Hold the active menu between markers
   a_menu_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !menu_load |=> $stable(
@@ -104,6 +124,8 @@ bind ery_tower_cal ery_tower_cal_chk u_tower_cal_chk (
     .cal_sb(cal.sb),
     .cal_rows(cal.rows),
     .menu_load(menu_load),
+    .cal_now(cal_now),
+    .gain_now(gain_now),
     .active_cal(active_cal),
     .active_hot(active_hot),
     .active_pu_thr(active_pu_thr)
