@@ -20,7 +20,7 @@ module ery_sums
 
   // Cycles from the last group on the calibrated stream to the Ex and Ey results
   localparam int TOWER_STAGES = 4;
-  localparam int XY_STAGES = 8;
+  localparam int XY_STAGES = 9;
   localparam int XY_DONE_LAG = TOWER_STAGES + XY_STAGES;
 
   // Cycles from the last group's jet candidates to the full HT

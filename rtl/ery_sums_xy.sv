@@ -88,7 +88,125 @@ module ery_sums_xy
     operand_sin <= lane_sin;
   end
 
-  // Multiply
+  // Reduce the partial products to a sum and a carry
+  // The coefficient's sign bit weighs -2^15, so its row is the inverted shifted column sum,
+  // and the 1 that completes the negation goes into bit 0 of row 1, which is always zero.
+  // The sum and the carry then add to the product modulo 2^PRODUCT_W.
+  localparam int AXES = 2;
+  localparam int PARTIALS = TRIG_COEF_W;
+
+  // Operands left after a number of 3:2 levels
+  function automatic int remaining(input int levels);
+    int count;
+    count = PARTIALS;
+    for (int level = 0; level < levels; level++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int level_count();
+    int levels;
+    levels = 0;
+    while (remaining(
+        levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int LEVELS = level_count();
+
+  logic [PRODUCT_W-1:0] reduced_sum  [AXES][LANES];
+  logic [PRODUCT_W-1:0] reduced_carry[AXES][LANES];
+
+  // Axis 0 is x with the cosine, axis 1 is y with the sine
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_product
+    for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
+      logic [  PRODUCT_W-1:0] multiplicand;
+      logic [TRIG_COEF_W-1:0] coefficient;
+
+      assign multiplicand = PRODUCT_W'(operand_column[lane]);
+      assign coefficient  = axis == 0 ? operand_cos[lane] : operand_sin[lane];
+
+      for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+        logic [remaining(level)-1:0][PRODUCT_W-1:0] value;
+
+        if (level == 0) begin : g_partial
+          for (genvar partial = 0; partial < PARTIALS; partial++) begin : g_row
+            logic [PRODUCT_W-1:0] shifted;
+            logic [PRODUCT_W-1:0] row;
+            assign shifted = multiplicand << partial;
+            if (partial == PARTIALS - 1) begin : g_sign
+              assign row = coefficient[partial] ? ~shifted : '0;
+            end else begin : g_magnitude
+              assign row = coefficient[partial] ? shifted : '0;
+            end
+            if (partial == 1) begin : g_negate
+              assign value[partial] = row | PRODUCT_W'(coefficient[PARTIALS-1]);
+            end else begin : g_plain
+              assign value[partial] = row;
+            end
+          end
+        end else begin : g_reduce
+          localparam int COUNT = remaining(level - 1);
+          localparam int TRIPLES = COUNT / 3;
+
+          // Compress each triple to a sum and a carry
+          for (genvar triple = 0; triple < TRIPLES; triple++) begin : g_triple
+            logic [PRODUCT_W-1:0] a;
+            logic [PRODUCT_W-1:0] b;
+            logic [PRODUCT_W-1:0] c;
+            assign a = g_level[level-1].value[3*triple];
+            assign b = g_level[level-1].value[3*triple+1];
+            assign c = g_level[level-1].value[3*triple+2];
+            assign value[2*triple] = a ^ b ^ c;
+            assign value[2*triple+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          end
+
+          // Pass the operands left over
+          for (genvar spare = 0; spare < COUNT - 3 * TRIPLES; spare++) begin : g_spare
+            assign value[2*TRIPLES+spare] = g_level[level-1].value[3*TRIPLES+spare];
+          end
+        end
+      end
+
+      assign reduced_sum[axis][lane]   = g_level[LEVELS].value[0];
+      assign reduced_carry[axis][lane] = g_level[LEVELS].value[1];
+    end
+  end
+
+  logic [PRODUCT_W-1:0] product_sum_x[LANES];
+  logic [PRODUCT_W-1:0] product_carry_x[LANES];
+  logic [PRODUCT_W-1:0] product_sum_y[LANES];
+  logic [PRODUCT_W-1:0] product_carry_y[LANES];
+  logic product_pair_valid;
+  logic product_pair_first;
+  logic product_pair_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_pair_valid <= 1'b0;
+      product_pair_first <= 1'b0;
+      product_pair_last  <= 1'b0;
+    end else begin
+      product_pair_valid <= operand_valid;
+      product_pair_first <= operand_first;
+      product_pair_last  <= operand_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      product_sum_x[lane]   <= reduced_sum[0][lane];
+      product_carry_x[lane] <= reduced_carry[0][lane];
+      product_sum_y[lane]   <= reduced_sum[1][lane];
+      product_carry_y[lane] <= reduced_carry[1][lane];
+    end
+  end
+
+  // Add the sum and the carry
   logic signed [PRODUCT_W-1:0] product_x[LANES];
   logic signed [PRODUCT_W-1:0] product_y[LANES];
   logic product_valid;
@@ -101,16 +219,16 @@ module ery_sums_xy
       product_first <= 1'b0;
       product_last  <= 1'b0;
     end else begin
-      product_valid <= operand_valid;
-      product_first <= operand_first;
-      product_last  <= operand_last;
+      product_valid <= product_pair_valid;
+      product_first <= product_pair_first;
+      product_last  <= product_pair_last;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_x[lane] <= $signed({1'b0, operand_column[lane]}) * operand_cos[lane];
-      product_y[lane] <= $signed({1'b0, operand_column[lane]}) * operand_sin[lane];
+      product_x[lane] <= $signed(product_sum_x[lane] + product_carry_x[lane]);
+      product_y[lane] <= $signed(product_sum_y[lane] + product_carry_y[lane]);
     end
   end
 
@@ -118,17 +236,14 @@ module ery_sums_xy
   logic signed [ACC_W-1:0] lane_sum_x;
   logic signed [ACC_W-1:0] lane_sum_y;
   logic lane_valid;
-  logic lane_first;
   logic lane_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_valid <= 1'b0;
-      lane_first <= 1'b0;
       lane_last  <= 1'b0;
     end else begin
       lane_valid <= product_valid;
-      lane_first <= product_first;
       lane_last  <= product_last;
     end
   end
@@ -149,8 +264,10 @@ module ery_sums_xy
   end
 
   // Accumulate the steps
-  logic signed [ACC_W-1:0] acc_x;
-  logic signed [ACC_W-1:0] acc_y;
+  logic signed [SUM_XY_W-1:0] acc_x;
+  logic signed [SUM_XY_W-1:0] acc_y;
+  logic signed [ACC_W-1:0] acc_base_x;
+  logic signed [ACC_W-1:0] acc_base_y;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,12 +279,24 @@ module ery_sums_xy
 
   always_ff @(posedge clk) begin
     if (lane_valid) begin
-      acc_x <= lane_first ? lane_sum_x : acc_x + lane_sum_x;
-      acc_y <= lane_first ? lane_sum_y : acc_y + lane_sum_y;
+      acc_x <= SUM_XY_W'((acc_base_x + lane_sum_x) >>> TRIG_COEF_FRAC);
+      acc_y <= SUM_XY_W'((acc_base_y + lane_sum_y) >>> TRIG_COEF_FRAC);
     end
   end
 
-  assign ex = acc_x[ACC_W-1:TRIG_COEF_FRAC];
-  assign ey = acc_y[ACC_W-1:TRIG_COEF_FRAC];
+  // Clear the addend of a first step a cycle early
+  // This keeps the step flag and its fan-out out of the accumulator's carry chain.
+  always_ff @(posedge clk) begin
+    if (product_first) begin
+      acc_base_x <= '0;
+      acc_base_y <= '0;
+    end else if (lane_valid) begin
+      acc_base_x <= acc_base_x + lane_sum_x;
+      acc_base_y <= acc_base_y + lane_sum_y;
+    end
+  end
+
+  assign ex = acc_x;
+  assign ey = acc_y;
 
 endmodule
