@@ -53,8 +53,8 @@ module ery_tower_cal
 
   // Select the next beat's gains
   // The group of the next beat follows from this one, as groups run from 0 to 7 without a gap.
-  // A marked beat takes the shadow gains, which cannot change while a switch is armed, so both
-  // candidates are registered a cycle early and the marker only picks one of them.
+  // A marked beat takes the shadow gains, which cannot change while a switch is armed or in
+  // flight, so both candidates are registered a cycle early and the marker only picks one.
   typedef struct packed {
     logic [GAIN_W-1:0] had;
     logic [GAIN_W-1:0] em;
