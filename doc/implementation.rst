@@ -121,21 +121,33 @@ from registers.
      - -310 ps (total -107,097 ps)
 
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
-tree and the buffering of large fan-outs. Its latest path runs from ``u_link_rx.u_read.raw.sb``
-to ``u_tower_cal.em_product`` in the gain stage of ``rtl/ery_tower_cal.sv``. The sideband
-group of the raw rows selects the calibration constants of each row (``cal_now[eta]``), and
-the selected gain fans out to the 24 multipliers of that row (``em_product_next``,
-``had_product_next``) in the same cycle. It meets the clock with 3 ps to spare, so the stage
-has no margin left for a change.
+tree and the buffering of large fan-outs. Its latest path runs from ``u_win_sum.taps_centre``
+to ``u_win_sum.window_sum`` and meets the clock with 9 ps to spare. The gain stage of
+``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a row in the cycle of
+its multiply. Because the groups of a crossing arrive in order, the group of the next beat is
+known, and the gains of its rows are registered a cycle early: once from the menu that the
+beat uses without a menu-switch marker (``gain_active``) and once from the shadow menu
+(``gain_shadow``), which cannot change while a switch is armed or in flight. The marker then
+picks one of the two registers (``gain_now``) for the 24 multipliers of each row. The paths
+into ``em_product`` and ``had_product``, which held the latest path with 3 ps to spare before,
+are no longer among the four latest paths that ``make synth`` reports, the fourth of which
+has 13.6 ps to spare. The routed ``ery_tower_cal`` meets the clock by 297 ps at the slow
+corner (see Layout).
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
-from its fan-out alone, before any buffering. Its worst path is the lane multiply of
-``rtl/ery_sums_xy.sv``. The registers ``operand_cos`` and ``operand_sin`` each drive every
-partial product of a 20 x 16-bit signed multiply (``product_x``, ``product_y``), so the
-unbuffered fan-out of 16 to 18 loads costs about 660 ps before the adder array starts. In
-layout this fan-out is buffered, and the routed ``ery_sums`` meets the clock by 242 ps at the
-slow corner (see Layout). The multiply is still wider than the 16 x 16 bits that one stage is
-planned for, so it is the first stage to split if the unit has to gain margin.
+from its fan-out alone, before any buffering. Its worst path is now in ``rtl/ery_pileup.sv``
+(``u_pileup.width_sum`` to ``u_pileup.scaled``), at -283 ps (total -8,138 ps). It was the lane
+multiply of ``rtl/ery_sums_xy.sv`` at -310 ps (total -107,097 ps), a 20 x 16-bit signed
+multiply per lane in one stage. The multiply now takes two stages. The first reduces the
+partial products with carry-save adders to a registered sum and carry (``product_sum_x``,
+``product_carry_x`` and the same for y), and the second adds them (``product_x``,
+``product_y``). The lane sum and the accumulation keep their own stages. The addend of a
+first step is cleared a cycle early (``acc_base_x``, ``acc_base_y``), so the step flag no
+longer gates the accumulator's carry chain. Ex and Ey are ready one cycle later
+(``XY_STAGES`` is 9 in ``rtl/ery_sums.sv``), within the slack of the sums schedule, so
+``ery_sums`` presents its sums in the same cycle as before. The routed ``ery_sums`` meets the
+clock by 287 ps at the slow corner (see Layout), where its latest path is now the 39-bit add
+of the accumulation.
 
 Layout
 ~~~~~~
@@ -201,16 +213,16 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - pass
      - equivalent
    * - ery_sums
-     - 27413
-     - 4272
-     - 32743
-     - 242.0 / 0.0
-     - 25.1 / 0.0
-     - 1151.8 / 0.0
-     - 12.7 / 0.0
+     - 30697
+     - 4712
+     - 35854
+     - 287.2 / 0.0
+     - 16.6 / 0.0
+     - 1308.2 / 0.0
+     - 13.7 / 0.0
      - 0
      - 0
-     - 154
+     - 399
      - pass
      - equivalent
    * - ery_link_rx
@@ -253,16 +265,16 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - pass
      - equivalent
    * - ery_tower_cal
-     - 85187
-     - 11707
-     - 99668
-     - 235.5 / 0.0
-     - 33.0 / 0.0
-     - 1094.8 / 0.0
-     - 11.8 / 0.0
+     - 87011
+     - 11836
+     - 100611
+     - 297.4 / 0.0
+     - 37.2 / 0.0
+     - 1129.1 / 0.0
+     - 13.1 / 0.0
      - 0
      - 0
-     - 265
+     - 796
      - pass
      - equivalent
    * - ery_egamma
