@@ -40,6 +40,14 @@ module ery_readout_chk
     input logic [  LAT_ADDR_W-1:0] copy_addr,
     input logic [LINE_INDEX_W-1:0] copy_line,
 
+    // Accepts
+    input logic [  INSTANCE_W-1:0] instance_id,
+    input logic                    phase_locked,
+    input logic [       SEQ_W-1:0] xing_seq,
+    input logic [L1_LATENCY_W-1:0] l1_latency,
+    input logic                    l1a_received,
+    input logic                    l1a_dropped,
+
     // Counters
     input logic                 counter_clear,
     input logic [COUNTER_W-1:0] l1a_count,
@@ -51,6 +59,10 @@ module ery_readout_chk
 );
 
   localparam int LAST_LINE = FRAME_BEATS / 2 - 1;
+  localparam int LAT_SLOT_W = $clog2(LATBUF_XINGS);
+  localparam int EVENT_W = $clog2(DERAND_EVENTS);
+  localparam int STALL_LIMIT = 2 * XING_CYCLES;
+  localparam int FRAME_SEQ_LSB = 72;
   localparam int REGISTER_WAITS = 0;
   localparam int TABLE_WAITS = 24;
   localparam int SPY_WAITS = 4;
@@ -65,6 +77,32 @@ module ery_readout_chk
   logic [COUNTER_W-1:0] last_counts[6];
   logic last_clear;
   logic counts_valid;
+
+  // Frames kept as the latency buffer keeps them
+  logic [TRIG_W-1:0] frame_store[LATBUF_XINGS][FRAME_BEATS];
+  logic [LATBUF_XINGS-1:0] frame_written;
+  logic [LAT_SLOT_W-1:0] frame_slot;
+  logic [TRIG_W-1:0] even_beat;
+  int beat_index;
+
+  // Accepts and the events they must send
+  logic [LAT_SLOT_W-1:0] target_slot;
+  logic full;
+  logic take;
+  logic seen;
+  logic [SEQ_W-1:0] seen_seq;
+  logic second;
+  logic drop_pending;
+  logic [COUNTER_W-1:0] events_taken;
+  logic [COUNTER_W-1:0] events_sent;
+  logic [TRIG_W-1:0] event_beats[DERAND_EVENTS][FRAME_BEATS];
+  logic [COUNTER_W-1:0] event_number[DERAND_EVENTS];
+  logic event_dropped[DERAND_EVENTS];
+  logic [BCID_W-1:0] event_bcid[DERAND_EVENTS];
+  logic [EVENT_W-1:0] out_event;
+  int word;
+  int stall;
+  logic [AXIS_W-1:0] expected_word;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -94,6 +132,110 @@ module ery_readout_chk
       beat <= 1;
     end else if (trig_valid) begin
       beat <= beat + 1;
+    end
+  end
+
+  // Store each line of the frame as it is written
+  assign beat_index = trig_sof ? 0 : beat;
+
+  always_ff @(posedge clk) begin
+    if (trig_valid && !beat_index[0]) begin
+      even_beat <= trig_data;
+    end
+    if (trig_valid && beat_index[0]) begin
+      frame_store[frame_slot][beat_index-1] <= even_beat;
+      frame_store[frame_slot][beat_index]   <= trig_data;
+    end
+    if (trig_sof) begin
+      frame_slot <= trig_data[FRAME_SEQ_LSB+:LAT_SLOT_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_written <= '0;
+    end else if (trig_valid && beat_index == FRAME_BEATS - 1) begin
+      frame_written[frame_slot] <= 1'b1;
+    end
+  end
+
+  // Decide each accept from its crossing and the free events
+  assign target_slot = LAT_SLOT_W'(xing_seq - SEQ_W'(l1_latency));
+  assign full = events_taken - events_sent == COUNTER_W'(DERAND_EVENTS);
+  assign second = seen && seen_seq == xing_seq;
+  assign take = l1a_received && !l1a_dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phase_locked) begin
+      seen <= 1'b0;
+    end else if (l1a_received) begin
+      seen <= 1'b1;
+    end
+    if (l1a_received) begin
+      seen_seq <= xing_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_pending <= 1'b0;
+    end else if (l1a_dropped) begin
+      drop_pending <= 1'b1;
+    end else if (take) begin
+      drop_pending <= 1'b0;
+    end
+  end
+
+  // Queue the frame, number and flag of each taken accept
+  always_ff @(posedge clk) begin
+    if (take) begin
+      for (int index = 0; index < FRAME_BEATS; index++) begin
+        event_beats[events_taken[EVENT_W-1:0]][index] <=
+            frame_written[target_slot] ? frame_store[target_slot][index] : '0;
+      end
+      event_number[events_taken[EVENT_W-1:0]]  <= l1a_count;
+      event_dropped[events_taken[EVENT_W-1:0]] <= drop_pending;
+    end
+  end
+
+  // Follow the events on the stream
+  assign out_event = events_sent[EVENT_W-1:0];
+
+  always_comb begin
+    if (word == 0) begin
+      expected_word = '0;
+      expected_word[31:0] = event_number[out_event];
+      expected_word[32+:BCID_W] = event_beats[out_event][0][BCID_W-1:0];
+      expected_word[44+:INSTANCE_W] = instance_id;
+      expected_word[47] = event_dropped[out_event];
+    end else begin
+      expected_word = event_beats[out_event][(word-1)/2][AXIS_W*((word-1)%2)+:AXIS_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_taken <= '0;
+      events_sent  <= '0;
+      word         <= 0;
+      stall        <= 0;
+    end else begin
+      if (take) begin
+        events_taken <= events_taken + 1'b1;
+      end
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (m_axis_tlast) begin
+          events_sent <= events_sent + 1'b1;
+          word        <= 0;
+        end else begin
+          word <= word + 1;
+        end
+      end
+      if (events_taken != events_sent && !m_axis_tvalid) begin
+        stall <= stall + 1;
+      end else begin
+        stall <= 0;
+      end
     end
   end
 
@@ -180,6 +322,36 @@ module ery_readout_chk
   )))
   else $error("busy does not follow the free events");
 
+  // Accepts
+  a_accept_full :
+  assert property (@(posedge clk) disable iff (!rst_n) l1a_received && full |-> l1a_dropped)
+  else $error("accept taken at a full derandomizer");
+
+  a_accept_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1a_received |-> l1a_dropped == (full || second))
+  else $error("accept in crossing %0d dropped=%b, expected %b", xing_seq, l1a_dropped, full || second);
+
+  // Events
+  a_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axis_tvalid |-> events_taken != events_sent)
+  else $error("stream word with no accept waiting");
+
+  a_event_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axis_tvalid && m_axis_tready |-> m_axis_tlast == (word == EVENT_WORDS - 1))
+  else $error("m_axis_tlast wrong at word %0d", word);
+
+  a_event_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axis_tvalid && m_axis_tready |-> m_axis_tdata == expected_word)
+  else $error("event %0d word %0d is %h, expected %h", events_sent, word, m_axis_tdata, expected_word);
+
+  a_event_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) stall < STALL_LIMIT)
+  else $error("no stream word for %0d cycles with an event waiting", stall);
+
   // Latency buffer
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,6 +395,12 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .copying(u_latbuf.copying),
     .copy_addr(u_latbuf.copy_addr),
     .copy_line(u_latbuf.copy_line),
+    .instance_id(instance_id),
+    .phase_locked(ctrl.phase_locked),
+    .xing_seq(ctrl.xing_seq),
+    .l1_latency(l1_latency),
+    .l1a_received(l1a_received),
+    .l1a_dropped(l1a_dropped),
     .counter_clear(counter_clear),
     .l1a_count(l1a_count),
     .l1a_dropped_count(l1a_dropped_count),
