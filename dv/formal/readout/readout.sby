@@ -10,11 +10,11 @@ accept
 bmc: mode bmc
 bmc: depth 24
 steady: mode bmc
-steady: depth 44
+steady: depth 52
 cover: mode cover
 cover: depth 24
 steady_cover: mode cover
-steady_cover: depth 44
+steady_cover: depth 52
 accept: mode bmc
 accept: depth 12
 

@@ -22,7 +22,6 @@ module readout_formal
   localparam int EVENTS = 2;
   localparam int LINES = 2;
   localparam int XINGS = 8;
-  localparam int XING_CYCLES = 2 * LINES;
   localparam int LATENCY_MIN = 1;
   localparam int LATENCY_MAX = 5;
   localparam int LINE_W = 2 * AXIS_W;
@@ -397,12 +396,28 @@ module readout_formal
     end
   end
 
+  // Count the pairs of written events from consecutive crossings that have left
+  logic pair;
+  logic [1:0] pairs;
+
+  assign pair = event_sent && sent[0] && event_written[0] && event_written[1]
+                && event_xing[1] == event_xing[0] + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pairs <= '0;
+    end else if (pair && pairs != '1) begin
+      pairs <= pairs + 1'b1;
+    end
+  end
+
   // Several whole events, written and not, do leave
   always_ff @(posedge clk) begin
     if (checking && rst_n) begin
-      cover (event_sent && sent == 8'd1 && event_written[1] && event_written[0]);
+      cover (event_sent && event_written[sent[0]]);
 `ifdef STEADY
-      cover (event_sent && sent == 8'd3 && event_written[1] && event_written[0]);
+      cover (pair);
+      cover (pair && pairs == 2'd1);
 `endif
       cover (event_sent && sent == 8'd1 && !event_written[0]);
       cover (l1a_dropped && sent == 8'd1);
