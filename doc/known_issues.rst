@@ -10,7 +10,21 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal``, ``make coverage`` or ``make mutants`` fails.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``formal_readout_accept`` (``make formal``)
+     - The derandomizer applies the one-accept-per-crossing rule one cycle late, so an ``l1a``
+       in the first cycle of crossing ``n`` is counted with crossing ``n - 1``. Two accepts in
+       the first two cycles of a crossing are both taken, and an accept in crossing ``n - 1``
+       followed by one in the first cycle of crossing ``n`` drops the second. The accepted
+       frame is the right one. The top-level cases space random accepts at least 3 crossings
+       apart, so they do not reach this case.
+
+No other test of ``make test``, ``make formal``, ``make coverage`` or ``make mutants`` fails.
 
 Implementation
 --------------
@@ -64,9 +78,14 @@ Verification limits
    * - Item
      - Reason
    * - Sorter and readout proofs are bounded
-     - ``make formal`` proves the sorter to 24 and 32 cycles and the readout path to 30 cycles
-       from reset. Unbounded runs did not converge. The readout proof replaces the latency
-       buffer and its copy engine with a stand-in, so the buffer is covered by simulation only.
+     - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
+       path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
+       crossings, resets and sink stalls. That depth takes single events to their last words,
+       but two accepts in consecutive crossings need 26 cycles and two such pairs need 46. The
+       52-cycle readout proof that reaches them holds the sink ready, the latency at one
+       crossing and asserts reset only at the start. Unbounded runs did not converge. The
+       readout proof's RAM models keep the low 5 bits of each 64-bit word and one bit for
+       whether any other bit is set.
    * - Seed rule for a 24-column plateau
      - Instance 0 breaks a fully equal row at core phi 0. A plateau that fills exactly the 24
        columns of instance 0 without filling the ring can give a second seed in instance 5.

@@ -167,8 +167,11 @@ with SymbiYosys, and each property is also an assertion that runs in simulation.
        pairs
      - Unbounded, by induction
    * - ``dv/formal/readout``
-     - Every event copied into the derandomizer leaves the stream whole, in order and once
-     - Bounded, 30 cycles from reset
+     - Every accepted crossing's frame leaves the stream once, in accept order, with its own
+       words (zero for a crossing never written), through the latency buffer, its copy engine
+       and the derandomizer, at 8 crossings of 2 lines and 2 events
+     - Bounded, 24 cycles from reset. With the sink always ready, one latency and reset only
+       at the start, 52 cycles from reset
 
 Coverage and mutants
 --------------------
