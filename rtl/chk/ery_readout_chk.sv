@@ -39,6 +39,8 @@ module ery_readout_chk
     input logic                    copying,
     input logic [  LAT_ADDR_W-1:0] copy_addr,
     input logic [LINE_INDEX_W-1:0] copy_line,
+    input logic                    line_we,
+    input logic [LINE_INDEX_W-1:0] line_index,
 
     // Accepts
     input logic [  INSTANCE_W-1:0] instance_id,
@@ -95,6 +97,7 @@ module ery_readout_chk
   logic drop_pending;
   logic [COUNTER_W-1:0] events_taken;
   logic [COUNTER_W-1:0] events_sent;
+  logic [COUNTER_W-1:0] events_copied;
   logic [TRIG_W-1:0] event_beats[DERAND_EVENTS][FRAME_BEATS];
   logic [COUNTER_W-1:0] event_number[DERAND_EVENTS];
   logic event_dropped[DERAND_EVENTS];
@@ -215,13 +218,17 @@ module ery_readout_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      events_taken <= '0;
-      events_sent  <= '0;
-      word         <= 0;
-      stall        <= 0;
+      events_taken  <= '0;
+      events_sent   <= '0;
+      events_copied <= '0;
+      word          <= 0;
+      stall         <= 0;
     end else begin
       if (take) begin
         events_taken <= events_taken + 1'b1;
+      end
+      if (line_we && line_index == LINE_INDEX_W'(LAST_LINE)) begin
+        events_copied <= events_copied + 1'b1;
       end
       if (m_axis_tvalid && m_axis_tready) begin
         if (m_axis_tlast) begin
@@ -338,6 +345,12 @@ module ery_readout_chk
                    m_axis_tvalid |-> events_taken != events_sent)
   else $error("stream word with no accept waiting");
 
+  a_event_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   events_taken - events_sent <= COUNTER_W'(DERAND_EVENTS)
+                   && events_copied - events_sent <= events_taken - events_sent)
+  else $error("%0d events taken, %0d copied, %0d sent", events_taken, events_copied, events_sent);
+
   a_event_last :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_tvalid && m_axis_tready |-> m_axis_tlast == (word == EVENT_WORDS - 1))
@@ -395,6 +408,8 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .copying(u_latbuf.copying),
     .copy_addr(u_latbuf.copy_addr),
     .copy_line(u_latbuf.copy_line),
+    .line_we(line_we),
+    .line_index(line_index),
     .instance_id(instance_id),
     .phase_locked(ctrl.phase_locked),
     .xing_seq(ctrl.xing_seq),
