@@ -65,9 +65,14 @@ Verification limits
    * - Item
      - Reason
    * - Sorter and readout proofs are bounded
-     - ``make formal`` proves the sorter to 24 and 32 cycles and the readout path to 30 cycles
-       from reset. Unbounded runs did not converge. The readout proof replaces the latency
-       buffer and its copy engine with a stand-in, so the buffer is covered by simulation only.
+     - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
+       path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
+       crossings, resets and sink stalls. That depth takes single events to their last words,
+       but two accepts in consecutive crossings need 26 cycles and two such pairs need 46. The
+       52-cycle readout proof that reaches them holds the sink ready, the latency at one
+       crossing and asserts reset only at the start. Unbounded runs did not converge. The
+       readout proof's RAM models keep the low 5 bits of each 64-bit word and one bit for
+       whether any other bit is set.
    * - Seed rule for a 24-column plateau
      - A row plateau that covers the 24 columns of instance 0 without filling the ring gives two
        seeds, at core phi 0 of instance 0 and at its first column (core phi 12 of instance 5 for
