@@ -11,7 +11,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include syn/flow.mk
 
-UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f))
+UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
 CASES := $(notdir $(basename $(wildcard dv/tests/cases/*.json)))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
@@ -20,7 +20,7 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 
 all: lint elab formal coverage mutants test
 
-# Lint every shipped build
+# Lint every shipped build and the layout wrappers
 lint:
 	@echo "lint: $(TOP_LIST)"
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(TOP_LIST) --top-module $(TOP)
