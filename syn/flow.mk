@@ -28,7 +28,7 @@ define synth_one
 	@mkdir -p $(3)
 	@echo "synth: $(1) into $(3)"
 	@$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
-	$(PYTHON) tools/synth_summary.py $(3)/synth.log
+	$(PYTHON) tools/synth_summary.py $(3)/synth.log | tee $(3)/summary.txt; exit $${PIPESTATUS[0]}
 endef
 
 # Synthesize the whole block at the slow corner
@@ -37,6 +37,8 @@ synth: TOP_LIST = rtl/ery_l1calo.f
 synth: SYNTH_DIR = $(IMPL)/ery_l1calo/synth
 synth:
 	$(call synth_one,$(TOP),$(TOP_LIST),$(SYNTH_DIR))
+	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/ery_l1calo.v --top ery_l1calo \
+	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
 # Lay out, check and prove every unit, then simulate the block netlist
 pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-sim
