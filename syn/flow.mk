@@ -17,11 +17,24 @@ MACRO_LIBS = $(ASAP7_LIB)/fakeram7_64x256.lib \
 	$(ASAP7_LIB)/fakeregfile_64x64.lib
 SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
 
-# Units in order of size, each laid out as its own top
-PNR_UNITS ?= ery_line_buf ery_olr ery_pileup ery_sums ery_link_rx ery_win_sum ery_tower_cal \
-	ery_egamma ery_readout ery_sort ery_seed
+# Layout tops, largest first, each laid out on its own
+# ery_sort_eg is the e/gamma instance of ery_sort behind flat ports (syn/top), since the
+# interface ports of ery_sort take the jet widths when the module is the top.
+PNR_TOPS := ery_seed ery_sort ery_egamma ery_tower_cal ery_win_sum ery_readout ery_link_rx \
+	ery_sort_eg ery_sums ery_pileup ery_olr ery_line_buf
+PNR_WRAPPERS := ery_sort_eg
+PNR_UNITS ?= $(PNR_TOPS)
 
-.PHONY: synth pnr gate-sim $(addprefix pnr-,$(PNR_UNITS))
+# Layouts side by side in make pnr, sharing IMPL_CORES
+# Two jobs at a time keep the run within 20 GB. The block synthesis of gate-sim peaks at
+# 4.6 GB, and ery_line_buf (44,000 routed cells) at 1 GB, which puts ery_seed near 6 GB.
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell echo $$(( $(IMPL_CORES) / $(PNR_JOBS) > 0 ? $(IMPL_CORES) / $(PNR_JOBS) : 1 )))
+
+# File list of one top
+top_list = $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,rtl/$(1).f)
+
+.PHONY: synth pnr gate-sim $(addprefix pnr-,$(PNR_TOPS))
 
 # Synthesize one top: name, file list, folder
 define synth_one
@@ -40,22 +53,36 @@ synth:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/ery_l1calo.v --top ery_l1calo \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
-# Lay out, check and prove every unit, then simulate the block netlist
-pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-sim
+# Lay out, check and prove every top, simulate the block netlist, then summarize
+pnr:
+	@mkdir -p $(IMPL)
+	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory --output-sync=target -k -j$(PNR_JOBS) IMPL_CORES=$(PNR_CORES) \
+	  $(addprefix pnr-,$(PNR_UNITS)) gate-sim || status=1; \
+	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"; \
+	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
+	  || status=1; \
+	exit $$status
 
-$(addprefix pnr-,$(PNR_UNITS)): TOP = $*
-$(addprefix pnr-,$(PNR_UNITS)): TOP_LIST = rtl/$*.f
-$(addprefix pnr-,$(PNR_UNITS)): SYNTH_DIR = $(IMPL)/$*/synth
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(call synth_one,$*,rtl/$*.f,$(IMPL)/$*/synth)
-	$(PNR_CMD) $* $(IMPL)/$*/synth/$*.v $(IMPL)/$*/flow $(IMPL_CORES)
+$(addprefix pnr-,$(PNR_TOPS)): TOP = $*
+$(addprefix pnr-,$(PNR_TOPS)): TOP_LIST = $(call top_list,$*)
+$(addprefix pnr-,$(PNR_TOPS)): SYNTH_DIR = $(IMPL)/$*/synth
+$(addprefix pnr-,$(PNR_TOPS)): pnr-%:
+	@rm -rf $(IMPL)/$*
+	$(call synth_one,$*,$(TOP_LIST),$(IMPL)/$*/synth)
+	$(PNR_CMD) $* $(IMPL)/$*/synth/$*.v $(IMPL)/$*/flow $(IMPL_CORES) | tee $(IMPL)/$*/pnr.log; \
+	  exit $${PIPESTATUS[0]}
 	$(PYTHON) syn/pnr_check.py --top $* --flow $(IMPL)/$*/flow
-	$(EQ_CMD) $* rtl/$*.f $(IMPL)/$*/flow/results/asap7/$*/base/6_final.v \
+	$(EQ_CMD) $* $(TOP_LIST) $(IMPL)/$*/flow/results/asap7/$*/base/6_final.v \
 	  $(IMPL)/$*/synth/stages $(IMPL)/$*/eq $(EQ_BUDGET_S) $(SYNTH_LIBS)
+	@echo equivalent > $(IMPL)/$*/eq/verdict
 
 gate-sim: synth
+	@rm -rf $(IMPL)/gate_sim
 	$(GATE_SIM_CMD) $(IMPL)/ery_l1calo/synth/ery_l1calo.v $(IMPL)/gate_sim reset_x
 	$(PYTHON) dv/model/gen_vectors.py --case dv/tests/cases/$(GATE_CASE).json \
 	  --out $(BUILD)/vectors/$(GATE_CASE)
 	$(GATE_SIM_CMD) $(IMPL)/ery_l1calo/synth/ery_l1calo.v $(IMPL)/gate_sim top \
 	  $(BUILD)/vectors/$(GATE_CASE)
+	@echo passed > $(IMPL)/gate_sim/verdict
