@@ -26,9 +26,10 @@ PNR_WRAPPERS := ery_sort_eg
 PNR_UNITS ?= $(PNR_TOPS)
 
 # Layouts side by side in make pnr, sharing IMPL_CORES
-# Two jobs at a time keep the run within 20 GB. The block synthesis of gate-sim peaks at
-# 4.6 GB, and ery_line_buf (44,000 routed cells) at 1 GB, which puts ery_seed near 6 GB.
-PNR_JOBS ?= 2
+# A layout keeps fewer than two cores busy on average, so three run side by side. That stays
+# within 20 GB: the block synthesis of gate-sim peaks at 4.6 GB, and a layout at 1.0 GB for
+# 44,000 routed cells and 1.9 GB for 89,000, which puts ery_seed (244,000) near 4 GB.
+PNR_JOBS ?= 3
 PNR_CORES ?= $(shell echo $$(( $(IMPL_CORES) / $(PNR_JOBS) > 0 ? $(IMPL_CORES) / $(PNR_JOBS) : 1 )))
 
 # File list of one top
@@ -59,20 +60,23 @@ pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	@status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(PNR_JOBS) IMPL_CORES=$(PNR_CORES) \
-	  $(addprefix pnr-,$(PNR_UNITS)) gate-sim || status=1; \
+	  gate-sim $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"; \
 	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
 	  || status=1; \
 	exit $$status
 
+# The layout step clears MAKEFLAGS, because the stock flow's make would otherwise join the
+# job server of make pnr and run its stages in parallel, and a stage then misses the
+# constraint file of the one before it.
 $(addprefix pnr-,$(PNR_TOPS)): TOP = $*
 $(addprefix pnr-,$(PNR_TOPS)): TOP_LIST = $(call top_list,$*)
 $(addprefix pnr-,$(PNR_TOPS)): SYNTH_DIR = $(IMPL)/$*/synth
 $(addprefix pnr-,$(PNR_TOPS)): pnr-%:
 	@rm -rf $(IMPL)/$*
 	$(call synth_one,$*,$(TOP_LIST),$(IMPL)/$*/synth)
-	$(PNR_CMD) $* $(IMPL)/$*/synth/$*.v $(IMPL)/$*/flow $(IMPL_CORES) | tee $(IMPL)/$*/pnr.log; \
-	  exit $${PIPESTATUS[0]}
+	MAKEFLAGS= MFLAGS= $(PNR_CMD) $* $(IMPL)/$*/synth/$*.v $(IMPL)/$*/flow $(IMPL_CORES) \
+	  | tee $(IMPL)/$*/pnr.log; exit $${PIPESTATUS[0]}
 	$(PYTHON) syn/pnr_check.py --top $* --flow $(IMPL)/$*/flow
 	$(EQ_CMD) $* $(TOP_LIST) $(IMPL)/$*/flow/results/asap7/$*/base/6_final.v \
 	  $(IMPL)/$*/synth/stages $(IMPL)/$*/eq $(EQ_BUDGET_S) $(SYNTH_LIBS)
