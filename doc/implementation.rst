@@ -3,7 +3,8 @@ Implementation
 
 ``ery_l1calo`` is synthesized whole at the slow corner and laid out unit by unit. Each unit
 of ``rtl/ery_l1calo.sv`` is its own top in layout, with the one constraint file
-``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The tools behind each
+``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The e/gamma instance
+of ``ery_sort`` is laid out through a wrapper (see Sorter instances). The tools behind each
 step, and their versions, are listed in ``tools/README.rst``.
 
 Targets
@@ -18,13 +19,16 @@ Targets
      - Synthesizes the whole block at the slow corner (ASAP7 RVT SS) with ``ERY_USE_MACROS``,
        so the RAM wrappers become ``fakeram7_64x256``, ``fakeram7_256x256`` and
        ``fakeregfile_64x64`` macros. It fails on an error, on a memory over 4,096 bits built
-       from registers, or on a clock that the layout estimate misses.
+       from registers, or on a clock that the layout estimate misses. It then counts the
+       registers of the netlist per unit and fails if their total differs from that of
+       synthesis.
    * - ``make pnr-<unit>``
      - Synthesizes one unit, runs it from an empty folder through the stock OpenROAD flow to
        a routed, filled layout, times it at both corners and proves the routed netlist equal
-       to the RTL of the unit.
+       to the RTL of the unit. ``make pnr-ery_sort_eg`` does the same for the e/gamma sorter.
    * - ``make pnr``
-     - Runs ``pnr-<unit>`` for every unit, then ``gate-sim``.
+     - Runs ``gate-sim`` and ``pnr-<unit>`` for every unit and for ``ery_sort_eg``, three at
+       a time, then prints the summary table. It fails if any of them fails.
    * - ``make gate-sim``
      - Synthesizes the block as ``make synth`` does, simulates the netlist from an unknown
        state through reset and runs the top-level case ``basic_n3`` on it.
@@ -33,9 +37,98 @@ Build outputs are written to ``build/impl/<top>``. Use ``IMPL_CORES`` to limit t
 one run, and ``PNR_UNITS`` to lay out fewer units. To simulate a netlist that ``make synth``
 has already written, run ``make -o synth gate-sim``.
 
-``ery_sort`` is instantiated twice, for jets (``K = JET_SORT_K``, 16) and for e/gamma
-(``K = EG_SORT_K``, 8). ``make pnr-ery_sort`` lays out the module with its default
-parameters, which are those of the jet instance.
+Laying out the whole block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From an empty build folder, the whole layout is one command::
+
+    make pnr IMPL_CORES=8
+
+``make pnr`` runs ``PNR_JOBS`` jobs side by side (3 by default) and gives each
+``IMPL_CORES / PNR_JOBS`` cores. ``gate-sim`` starts first, and then each layout is one
+job, the largest first. A layout keeps fewer than two cores busy on average, because most
+stages of the flow run on one thread. Memory limits the number of jobs. The block synthesis
+peaks at 4.6 GB (``make synth``), ``make pnr-ery_line_buf`` at 1.0 GB and ``make
+pnr-ery_sort_eg`` at 1.9 GB. A linear estimate from the routed cells puts ``ery_seed`` near
+4 GB, so three jobs stay well within 20 GB. Note that every
+``pnr-<unit>`` deletes ``build/impl/<unit>`` before it starts, so the summary never reads a
+result of an earlier run.
+
+The stock flow is started with ``MAKEFLAGS`` cleared. Otherwise its own make joins the job
+server of ``make pnr``, runs its stages in parallel, and fails at the floorplan because a
+stage does not find the constraint file of the stage before it.
+
+A unit that fails does not stop the others. At the end, ``syn/pnr_summary.py`` prints one
+row per top and writes the table to ``build/impl/pnr_summary.txt``. The run fails if any
+top has an unrouted net, a router violation, negative setup or hold slack at either corner,
+a routed netlist not proved equal to its RTL, or a missing figure, or if a netlist test
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column of the summary
+     - Source
+   * - Cells, Area um2, Registers
+     - Synthesis of the top (``build/impl/<top>/synth/summary.txt``)
+   * - Cells routed, WNS / TNS per corner and check, Unrouted, DRC
+     - Sign-off of the routed layout (``build/impl/<top>/flow/signoff.out``), judged by
+       ``syn/pnr_check.py``
+   * - Flow s
+     - Time of the stock flow, without synthesis, sign-off and equivalence
+   * - Equivalence
+     - ``equivalent`` only if the equivalence checker proved the routed netlist equal to
+       the RTL
+
+Sorter instances
+~~~~~~~~~~~~~~~~
+
+``ery_sort`` is instantiated twice, for jets (``K = JET_SORT_K``, 16, ``ITEM_W = JET_W``) and
+for e/gamma (``K = EG_SORT_K``, 8, ``ITEM_W = EG_W``). Its ports are interfaces, and when the
+module is the top they take the defaults of ``ery_cand_if`` and ``ery_sorted_if``, which are
+the jet widths. ``make pnr-ery_sort`` therefore lays out the jet instance.
+
+The e/gamma instance is laid out as ``ery_sort_eg`` (``syn/top/ery_sort_eg.sv``, file list
+``syn/top/ery_sort_eg.f``). This wrapper builds both interfaces with the e/gamma parameters,
+instantiates ``ery_sort`` as ``u_sort`` with the same parameters, and brings the interface
+signals out as flat ports. It is a layout top only and is not part of the block. ``make
+lint`` reads it with the unit builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``ery_sort_eg``
+     - Direction
+     - Width
+     - Interface signal
+   * - ``clk``, ``rst_n``
+     - input
+     - 1
+     - ``clk``, ``rst_n`` of ``ery_sort``
+   * - ``cand_sb``
+     - input
+     - ``sideband_t``
+     - ``cand.sb``
+   * - ``cand_key``
+     - input
+     - ``POSITIONS`` x ``KEY_W``
+     - ``cand.key``
+   * - ``cand_item``
+     - input
+     - ``POSITIONS`` x ``EG_W``
+     - ``cand.item``
+   * - ``sorted_sb``
+     - output
+     - ``sideband_t``
+     - ``sorted.sb``
+   * - ``sorted_key``
+     - output
+     - ``EG_SORT_K`` x ``KEY_W``
+     - ``sorted.key``
+   * - ``sorted_item``
+     - output
+     - ``EG_SORT_K`` x ``EG_W``
+     - ``sorted.item``
 
 Constraints
 -----------
@@ -119,6 +212,45 @@ from registers.
      - 3 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
+
+``make synth`` also counts the registers of the flat netlist (``syn/unit_registers.py``).
+A register is an instance of a library cell with a flip-flop or latch group, and it belongs
+to the unit whose instance in ``ery_l1calo`` begins its name. The RAM macros are not
+counted. The total is checked against the register count of synthesis. The counts are
+those of the block netlist and differ from the unit syntheses of ``make pnr-<unit>``
+(``ery_line_buf`` has 7,748 registers here and 8,164 when synthesized alone).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (``make synth``)
+     - Registers
+   * - ``u_seed``
+     - 55,325
+   * - ``u_egamma``
+     - 28,256
+   * - ``u_tower_cal``
+     - 12,656
+   * - ``u_jet_sort``
+     - 11,858
+   * - ``u_win_sum``
+     - 9,774
+   * - ``u_link_rx``
+     - 8,851
+   * - ``u_readout``
+     - 8,019
+   * - ``u_line_buf``
+     - 7,748
+   * - ``u_eg_sort``
+     - 6,750
+   * - ``u_sums``
+     - 5,873
+   * - ``u_pileup``
+     - 5,040
+   * - ``u_olr``
+     - 3,530
+   * - Total
+     - 163,680
 
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
 tree and the buffering of large fan-outs. Its latest path runs from ``u_link_rx.u_read.raw.sb``
@@ -252,6 +384,19 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - 212
      - pass
      - equivalent
+   * - ery_sort_eg
+     - 79467
+     - 11262
+     - 89376
+     - 394.6 / 0.0
+     - 19.8 / 0.0
+     - 1187.7 / 0.0
+     - 13.2 / 0.0
+     - 0
+     - 0
+     - 782
+     - pass
+     - equivalent
    * - ery_tower_cal
      - 85187
      - 11707
@@ -306,11 +451,14 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - equivalent
 
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` was
-laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``).
+laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``), and
+``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). The flow
+time of ``ery_sort_eg`` was taken with the 8 cores of the machine loaded far past their
+number (load average 14 to 36), and the stages of the flow add up to 532 s of it.
 
 Every unit passes: every net is routed, the router reports no violation, setup and hold
 slack are positive at both corners, and the routed netlist is proved equal to the RTL of the
-unit. ``ery_seed`` has the least hold slack, 1.6 ps at the fast corner on its ``cand``
+unit. The e/gamma sorter passes in the same way, proved equal to ``syn/top/ery_sort_eg.f``. ``ery_seed`` has the least hold slack, 1.6 ps at the fast corner on its ``cand``
 outputs, where detailed routing took most of the 15 ps hold margin.
 
 Hold repair after the clock tree and after global routing aims at 15 ps of slack
@@ -353,12 +501,9 @@ The following were not run, and none of them is counted as passed.
        units are covered only by the port budgets of the constraints. The tightest of them
        in the block synthesis, from ``ery_link_rx`` into the gain stage of
        ``ery_tower_cal``, meets the layout estimate by 3 ps.
-   * - Layout of the e/gamma ``ery_sort`` (``K`` 8, ``ITEM_W`` ``EG_W``)
-     - Not run. The ports of ``ery_sort`` are interfaces whose widths follow the defaults of
-       ``ery_cand_if`` and ``ery_sorted_if`` when the module is the top, so a top-level
-       parameter alone does not give the e/gamma ports. The e/gamma instance needs a wrapper
-       that builds the interfaces with its parameters. It is the smaller of the two.
-   * - ``make pnr`` as one command
-     - Not run as one command. Every unit was run with its own ``make pnr-<unit>``, and the
-       netlist tests with ``make -o synth gate-sim`` on the netlist of ``make synth``, so the
-       results are those of the same steps.
+   * - ``make pnr`` as one command, on every top
+     - Not run on every top. Every row of the layout table was measured with its own ``make
+       pnr-<unit>``, and the netlist tests with ``make -o synth gate-sim`` on the netlist of
+       ``make synth``. ``make -n pnr`` was checked, and ``make pnr IMPL_CORES=4 PNR_JOBS=2
+       PNR_UNITS="ery_readout ery_link_rx"`` laid out, checked and proved both units and ran
+       the netlist tests side by side. It passed in 1,065 s, with the figures of their rows.

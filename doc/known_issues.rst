@@ -25,10 +25,6 @@ Implementation
      - The block has about 750,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
-   * - E/gamma sorter instance
-     - Only the jet instance of ``ery_sort`` (K = 16) was laid out. As a top, the unit's
-       interface ports take their default jet widths, so the e/gamma parameters need a
-       wrapper that builds the interfaces with them.
    * - ``make pnr`` as one command
      - Not run. Each of its steps was run through its own target.
    * - Thin margins
