@@ -33,9 +33,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # The units have thousands of port bits and little logic, so the die is sized for whichever
 # needs more room, the cells at ERY_UTILIZATION or the pins at two tracks each.
-ERY_BOXES := $(subst |, ,$(subst $(ERY_SPACE),_,$(shell python3 $(ERY_ROOT)/syn/die_size.py \
-	--netlist $(ERY_NETLIST) --top $(ERY_TOP) --platform $(FLOW_HOME)/platforms/asap7 \
-	--lef $(ADDITIONAL_LEFS) --utilization $(ERY_UTILIZATION))))
+# The flow reads this file again in each of its nested makes, about 30 times a run, and
+# sizing a large netlist takes seconds each time. The boxes are therefore kept in the work
+# folder after the first sizing. The flow unsets the variables of this file in its nested
+# makes, so a file is used rather than the environment.
+ERY_BOX_FILE = $(or $(WORK_HOME),.)/die_boxes.txt
+ERY_BOXES := $(subst |, ,$(subst $(ERY_SPACE),_,$(shell test -s $(ERY_BOX_FILE) || \
+	python3 $(ERY_ROOT)/syn/die_size.py --netlist $(ERY_NETLIST) --top $(ERY_TOP) \
+	--platform $(FLOW_HOME)/platforms/asap7 --lef $(ADDITIONAL_LEFS) \
+	--utilization $(ERY_UTILIZATION) > $(ERY_BOX_FILE); cat $(ERY_BOX_FILE))))
 export DIE_AREA := $(subst _, ,$(word 1,$(ERY_BOXES)))
 export CORE_AREA := $(subst _, ,$(word 2,$(ERY_BOXES)))
 export PLACE_DENSITY_LB_ADDON = 0.20
