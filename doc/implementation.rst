@@ -184,7 +184,10 @@ Floorplan
 The units have thousands of port bits for little logic (``ery_line_buf`` has 10,854), so
 ``syn/die_size.py`` sizes each square die for whichever needs more room: the standard cells
 at 45 % utilization plus the macros, or the pins at two routing tracks each. Macros get a
-2 um halo.
+2 um halo. The flow reads ``syn/config.mk`` again in each of its nested makes, so the boxes
+are sized once per run and kept in ``die_boxes.txt`` of the flow folder. Sizing them each
+time had added about 90 s to ``make pnr-ery_line_buf`` (314 s against 227 s of flow time,
+with the same layout).
 
 Results
 -------
