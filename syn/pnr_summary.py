@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-top table of make pnr, from the files each layout step leaves; exits 1 on any miss."""
+"""Summary table of make pnr, one row per layout top."""
 
 import argparse
 import os

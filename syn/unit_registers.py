@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Registers of a flat netlist per top-level instance, from the flip-flop and latch cells of the library."""
+"""Registers of a flat netlist per top-level instance."""
 
 import argparse
 import gzip
@@ -74,7 +74,7 @@ def main():
         sys.exit("unit registers: no flip-flop or latch cell in the libraries")
     counts, modules = count_registers(args.netlist, args.top, registers)
 
-    # Refuse what this count cannot stand for
+    # Refuse a netlist that cannot be counted
     if args.top not in modules:
         sys.exit(f"unit registers: no module {args.top} in {args.netlist}")
     if len(modules) > 1:
