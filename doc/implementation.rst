@@ -397,7 +397,7 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - 13.2 / 0.0
      - 0
      - 0
-     - 782
+     - 409
      - pass
      - equivalent
    * - ery_tower_cal
@@ -455,9 +455,10 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
 
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` was
 laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``), and
-``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). The flow
-time of ``ery_sort_eg`` was taken with the 8 cores of the machine loaded far past their
-number (load average 14 to 36), and the stages of the flow add up to 532 s of it.
+``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). The row of
+``ery_sort_eg`` was measured after the die was sized once per run, and the other rows
+before. Its flow time was taken with the 8 cores of the machine loaded far past their number
+(load average about 20 to 25).
 
 Every unit passes: every net is routed, the router reports no violation, setup and hold
 slack are positive at both corners, and the routed netlist is proved equal to the RTL of the
