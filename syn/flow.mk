@@ -55,16 +55,16 @@ synth:
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
 # Lay out, check and prove every top, simulate the block netlist, then summarize
+# The summary is a line of its own, so that make -n only prints it.
 pnr:
-	@mkdir -p $(IMPL)
 	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
-	@status=0; start=$$(date +%s); \
+	@mkdir -p $(IMPL); start=$$(date +%s); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(PNR_JOBS) IMPL_CORES=$(PNR_CORES) \
-	  gate-sim $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
-	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"; \
+	  gate-sim $(addprefix pnr-,$(PNR_UNITS)); \
+	echo $$? > $(IMPL)/pnr_make_status; \
+	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"
 	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
-	  || status=1; \
-	exit $$status
+	  && test "$$(cat $(IMPL)/pnr_make_status)" = 0
 
 # The layout step clears MAKEFLAGS, because the stock flow's make would otherwise join the
 # job server of make pnr and run its stages in parallel, and a stage then misses the
