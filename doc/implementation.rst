@@ -511,3 +511,5 @@ The following were not run, and none of them is counted as passed.
        ``make synth``. ``make -n pnr`` was checked, and ``make pnr IMPL_CORES=4 PNR_JOBS=2
        PNR_UNITS="ery_readout ery_link_rx"`` laid out, checked and proved both units and ran
        the netlist tests side by side. It passed in 1,065 s, with the figures of their rows.
+       After the last change to the target, ``make pnr IMPL_CORES=4 PNR_JOBS=2
+       PNR_UNITS=ery_line_buf`` passed in 330 s.
