@@ -59,6 +59,27 @@ module ery_olr
       eg_count: MENU_RESET.eg_count
   };
 
+  // Hold the e/gamma list until the jet list of its crossing arrives
+  eg_t [EG_SORT_K-1:0] eg_waiting;
+
+  if (EG_LIST_WAIT < 0) begin : g_bad_wait
+    $error("EG_LIST_WAIT is %0d, so the e/gamma list would come after the jet list", EG_LIST_WAIT);
+  end else if (EG_LIST_WAIT > XING_CYCLES) begin : g_long_wait
+    $error(
+        "EG_LIST_WAIT is %0d, longer than the crossing that one hold register covers", EG_LIST_WAIT
+    );
+  end else if (EG_LIST_WAIT == 0) begin : g_no_wait
+    assign eg_waiting = egs.item;
+  end else begin : g_wait
+    // Lists come at least a crossing apart, so one register covers the wait. At a wait of a
+    // whole crossing the next list loads in the cycle that the jet list reads the held one.
+    always_ff @(posedge clk) begin
+      if (egs.sb.valid) begin
+        eg_waiting <= egs.item;
+      end
+    end
+  end
+
   // Capture the lists and the active menu
   jet_t [JET_SORT_K-1:0] jet_list;
   eg_t [EG_SORT_K-1:0] eg_list;
@@ -91,7 +112,7 @@ module ery_olr
   always_ff @(posedge clk) begin
     if (list_load) begin
       jet_list <= jets.item;
-      eg_list  <= egs.item;
+      eg_list  <= eg_waiting;
       list_sb  <= jets.sb;
     end
   end

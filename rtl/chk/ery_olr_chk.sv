@@ -10,6 +10,7 @@ module ery_olr_chk
     input logic [JET_SORT_K-1:0][JET_W-1:0] jet_item,
     input sideband_t eg_sb,
     input logic [EG_SORT_K-1:0][EG_W-1:0] eg_item,
+    input logic [EG_SORT_K-1:0][EG_W-1:0] eg_held,
     input logic req,
     input logic write,
     input logic bank,
@@ -42,6 +43,25 @@ module ery_olr_chk
   logic expected_valid;
   logic unwritten_entry;
   int unsigned wait_cycles;
+
+  // E/gamma lists as presented, EG_LIST_WAIT cycles back
+  sideband_t [EG_LIST_WAIT:0] eg_sb_past;
+  logic [EG_LIST_WAIT:0][EG_SORT_K-1:0][EG_W-1:0] eg_item_past;
+
+  assign eg_sb_past[0]   = eg_sb;
+  assign eg_item_past[0] = eg_item;
+
+  if (EG_LIST_WAIT > 0) begin : g_eg_past
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        eg_sb_past[EG_LIST_WAIT:1]   <= '0;
+        eg_item_past[EG_LIST_WAIT:1] <= '0;
+      end else begin
+        eg_sb_past[EG_LIST_WAIT:1]   <= eg_sb_past[EG_LIST_WAIT-1:0];
+        eg_item_past[EG_LIST_WAIT:1] <= eg_item_past[EG_LIST_WAIT-1:0];
+      end
+    end
+  end
 
   function automatic bit qualifies(eg_t eg, menu_t m);
     return eg.valid && (!m.olr_qual_et || eg.et >= m.olr_eg_min_et) && (!m.olr_qual_iso || eg.iso)
@@ -87,7 +107,7 @@ module ery_olr_chk
           jet_hit[j] = 1'b0;
         end
         for (int e = 0; e < EG_SORT_K; e++) begin
-          egs[e] = eg_t'(eg_item[e]);
+          egs[e] = eg_t'(eg_item_past[EG_LIST_WAIT][e]);
           eg_hit[e] = 1'b0;
         end
         for (int e = 0; e < EG_SORT_K; e++) begin
@@ -148,9 +168,19 @@ module ery_olr_chk
     end
   end
 
-  // Both lists of a crossing arrive together
+  // The e/gamma list of a crossing arrives EG_LIST_WAIT cycles before its jet list
   a_lists_together :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_sb.valid == eg_sb.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_sb.valid == eg_sb_past[EG_LIST_WAIT].valid);
+
+  a_same_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_sb.valid |-> eg_sb_past[EG_LIST_WAIT] == jet_sb);
+
+  // The held list is the one presented with the crossing
+  a_held_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_sb.valid |-> eg_held == eg_item_past[EG_LIST_WAIT]);
 
   // One result per crossing, OLR_DEPTH cycles after the lists
   a_timing :
@@ -198,6 +228,7 @@ bind ery_olr ery_olr_chk u_olr_chk (
     .jet_item(jets.item),
     .eg_sb(egs.sb),
     .eg_item(egs.item),
+    .eg_held(eg_waiting),
     .req(table_access.req),
     .write(table_access.write),
     .bank(table_access.bank),
