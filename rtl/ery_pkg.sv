@@ -271,7 +271,7 @@ package ery_pkg;
   localparam int WIN_SUM_DEPTH = 7;
   localparam int PILEUP_DEPTH = 3;
   localparam int SEED_DEPTH = 12;
-  localparam int EGAMMA_DEPTH = 12;
+  localparam int EGAMMA_DEPTH = 2;
   // Wait of the sorted e/gamma list for the jet list of its crossing, in ery_olr
   localparam int EG_LIST_WAIT = SEED_DEPTH - EGAMMA_DEPTH;
   localparam int SORT_DEPTH = 16;
