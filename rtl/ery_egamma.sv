@@ -122,13 +122,14 @@ module ery_egamma
   // Find the centre rows whose 24 towers are all equal
   logic [CENTRE_ROWS-1:0] row_flat;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
-      row_flat[row] = 1'b1;
+      automatic logic flat = 1'b1;
+
       for (int col = 1; col < NUM_COLS; col++) begin
-        row_flat[row] &= hood.rows[HOOD_ROW_CENTRE+row][col].em
-                      == hood.rows[HOOD_ROW_CENTRE+row][0].em;
+        flat &= hood.rows[HOOD_ROW_CENTRE+row][col].em == hood.rows[HOOD_ROW_CENTRE+row][0].em;
       end
+      row_flat[row] <= flat;
     end
   end
 
@@ -166,12 +167,13 @@ module ery_egamma
     end
   end
 
-  // Decide the seed, add the cluster with its best neighbour, add the ring
-  logic  [CENTRE_ROWS-1:0][CORE_COLS-1:0]              seed;
-  logic  [CENTRE_ROWS-1:0][CORE_COLS-1:0]              cluster_sat;
-  logic  [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_et;
-  logic  [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_had;
-  ring_t [CENTRE_ROWS-1:0][CORE_COLS-1:0]              ring_et;
+  // Compare with the neighbours, add the cluster with its best neighbour, compress the ring
+  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              column_seed;
+  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              row_pass;
+  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              cluster_sat;
+  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_et;
+  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_had;
+  ring_pair_t [CENTRE_ROWS-1:0][CORE_COLS-1:0]              ring_saved;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
@@ -184,10 +186,8 @@ module ery_egamma
         automatic logic [$bits(part_t)-1:0] best_bits = '0;
         automatic part_t best;
         automatic logic column_pass = 1'b1;
-        automatic logic row_pass;
         automatic ring_pair_t level_one[RING_TERMS/COMPRESS_WAYS];
         automatic ring_pair_t level_two[RING_TERMS/COMPRESS_WAYS/2];
-        automatic ring_pair_t ring;
 
         // Compare with the rows above and below
         for (int step = -1; step <= 1; step++) begin
@@ -195,15 +195,9 @@ module ery_egamma
           column_pass &= centre.em >= hood.rows[hood_row+1][col+step].em;
         end
 
-        // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
-        if (instance_zero && row_flat[row]) begin
-          row_pass = phi == 0;
-        end else begin
-          row_pass = (centre.em > hood.rows[hood_row][col-1].em)
-                  && (centre.em >= hood.rows[hood_row][col+1].em);
-        end
-        seed[row][phi] <= (centre.em != '0) && (centre.em >= seed_thr_now) && column_pass
-                       && row_pass;
+        column_seed[row][phi] <= (centre.em != '0) && (centre.em >= seed_thr_now) && column_pass;
+        row_pass[row][phi] <= (centre.em > hood.rows[hood_row][col-1].em)
+                           && (centre.em >= hood.rows[hood_row][col+1].em);
 
         // Ties go to the earlier neighbour in the order up, left, right, down
         neighbour[0] = part_at(hood_row - 1, col);
@@ -247,13 +241,14 @@ module ery_egamma
             level_one[2*group+1].carry
           );
         end
-        ring = compress(level_two[0].sum, level_two[0].carry, level_two[1].sum, level_two[1].carry);
-        ring_et[row][phi] <= ring.sum + ring.carry;
+        ring_saved[row][phi] <= compress(
+            level_two[0].sum, level_two[0].carry, level_two[1].sum, level_two[1].carry
+        );
       end
     end
   end
 
-  // Apply the cluster threshold and the scaled cuts, format items and sort keys
+  // Finish the seed and the ring, apply the thresholds and cuts, format items and sort keys
   logic [GROUP_W-1:0] out_group;
 
   assign out_group = sideband[STAGE_CAND-1].group;
@@ -269,18 +264,27 @@ module ery_egamma
         automatic logic [POS_W-1:0] index = {out_group, LOCAL_POS_W'(pos)};
         automatic logic [PRODUCT_W-1:0] hoe_limit;
         automatic logic [PRODUCT_W-1:0] iso_limit;
+        automatic ring_t ring_et;
+        automatic logic seed;
         automatic eg_t item = '0;
+
+        // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
+        if (instance_zero && row_flat[row]) begin
+          seed = column_seed[row][phi] && (phi == 0);
+        end else begin
+          seed = column_seed[row][phi] && row_pass[row][phi];
+        end
 
         hoe_limit = PRODUCT_W'(hoe_cut) * PRODUCT_W'(cluster_et[row][phi]);
         iso_limit = PRODUCT_W'(iso_cut) * PRODUCT_W'(cluster_et[row][phi]);
+        ring_et   = ring_saved[row][phi].sum + ring_saved[row][phi].carry;
 
-        if (sideband[STAGE_CAND-1].valid && seed[row][phi] && (cluster_et[row][phi] >= eg_thr))
-        begin
+        if (sideband[STAGE_CAND-1].valid && seed && (cluster_et[row][phi] >= eg_thr)) begin
           item.valid = 1'b1;
           item.et = cluster_et[row][phi];
           item.phi = index[PHI_W-1:0];
           item.eta = index[POS_W-1:PHI_W];
-          item.iso = {ring_et[row][phi], EG_CUT_SHIFT'(0)} <= ISO_W'(iso_limit);
+          item.iso = {ring_et, EG_CUT_SHIFT'(0)} <= ISO_W'(iso_limit);
           item.hoe = PRODUCT_W'({cluster_had[row][phi], EG_CUT_SHIFT'(0)}) <= hoe_limit;
           item.sat = cluster_sat[row][phi];
           cand.key[pos] <= {WSUM_W'(item.et), ~index};
