@@ -119,61 +119,36 @@ module ery_egamma
 
   assign instance_zero = instance_id == '0;
 
-  // Find the centre rows whose 24 towers are all equal
-  logic [CENTRE_ROWS-1:0] row_flat;
+  // Compare each centre row with its first tower, for the full-row rule
+  logic [CENTRE_ROWS-1:0][NUM_COLS-1:1] equal_first;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
-      automatic logic flat = 1'b1;
-
       for (int col = 1; col < NUM_COLS; col++) begin
-        flat &= hood.rows[HOOD_ROW_CENTRE+row][col].em == hood.rows[HOOD_ROW_CENTRE+row][0].em;
+        equal_first[row][col] <= hood.rows[HOOD_ROW_CENTRE+row][col].em
+                              == hood.rows[HOOD_ROW_CENTRE+row][0].em;
       end
-      row_flat[row] <= flat;
     end
   end
 
   // Add tower ET around the centre rows
   et_t [RING_ROWS-1:0][RING_COLS-1:0] tower_et;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int row = 0; row < RING_ROWS; row++) begin
       for (int col = 0; col < RING_COLS; col++) begin
-        tower_et[row][col] = TOWER_ET_W'(hood.rows[RING_ROW_FIRST+row][RING_COL_FIRST+col].em)
-                           + TOWER_ET_W'(hood.rows[RING_ROW_FIRST+row][RING_COL_FIRST+col].had);
+        tower_et[row][col] <= TOWER_ET_W'(hood.rows[RING_ROW_FIRST+row][RING_COL_FIRST+col].em)
+                            + TOWER_ET_W'(hood.rows[RING_ROW_FIRST+row][RING_COL_FIRST+col].had);
       end
     end
   end
 
-  // Gather the isolation ring, 5 x 5 less the inner 3 x 3
-  ring_t [CENTRE_ROWS-1:0][CORE_COLS-1:0][RING_TERMS-1:0] ring_terms;
-
-  always_comb begin
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        automatic int term = 0;
-
-        for (int step = 0; step < RING_SPAN; step++) begin
-          ring_terms[row][phi][term]   = RING_W'(tower_et[row][phi+step]);
-          ring_terms[row][phi][term+1] = RING_W'(tower_et[row+RING_EDGE][phi+step]);
-          term += 2;
-        end
-        for (int step = 1; step < RING_EDGE; step++) begin
-          ring_terms[row][phi][term]   = RING_W'(tower_et[row+step][phi]);
-          ring_terms[row][phi][term+1] = RING_W'(tower_et[row+step][phi+RING_EDGE]);
-          term += 2;
-        end
-      end
-    end
-  end
-
-  // Compare with the neighbours, add the cluster with its best neighbour, compress the ring
-  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              column_seed;
-  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              row_pass;
-  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0]              cluster_sat;
-  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_et;
-  logic       [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_had;
-  ring_pair_t [CENTRE_ROWS-1:0][CORE_COLS-1:0]              ring_saved;
+  // Compare with the neighbours, add the cluster with its best neighbour
+  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0]              column_seed;
+  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0]              row_pass;
+  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0]              cluster_sat;
+  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_et;
+  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0][EG_ET_W-1:0] cluster_had;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
@@ -183,11 +158,12 @@ module ery_egamma
         automatic part_t centre = part_at(hood_row, col);
         automatic part_t neighbour[NEIGHBOURS];
         automatic logic [NEIGHBOURS-1:0] first_best;
-        automatic logic [$bits(part_t)-1:0] best_bits = '0;
-        automatic part_t best;
+        automatic logic [EG_ET_W-1:0] et_sum[NEIGHBOURS];
+        automatic logic [EG_ET_W-1:0] had_sum[NEIGHBOURS];
+        automatic logic [EG_ET_W-1:0] et_best = '0;
+        automatic logic [EG_ET_W-1:0] had_best = '0;
+        automatic logic sat_best = 1'b0;
         automatic logic column_pass = 1'b1;
-        automatic ring_pair_t level_one[RING_TERMS/COMPRESS_WAYS];
-        automatic ring_pair_t level_two[RING_TERMS/COMPRESS_WAYS/2];
 
         // Compare with the rows above and below
         for (int step = -1; step <= 1; step++) begin
@@ -215,15 +191,53 @@ module ery_egamma
           end
         end
 
-        // Select the best neighbour by its one-hot flag
+        // Add the centre to every neighbour while the compares settle, then select by the
+        // one-hot flag, to keep this stage one compare and one select deep after the input.
         for (int first = 0; first < NEIGHBOURS; first++) begin
-          best_bits |= {$bits(part_t) {first_best[first]}} & neighbour[first];
+          et_sum[first]  = EG_ET_W'(centre.em) + EG_ET_W'(neighbour[first].em);
+          had_sum[first] = EG_ET_W'(centre.had) + EG_ET_W'(neighbour[first].had);
+          et_best |= {EG_ET_W{first_best[first]}} & et_sum[first];
+          had_best |= {EG_ET_W{first_best[first]}} & had_sum[first];
+          sat_best |= first_best[first] & neighbour[first].sat;
         end
-        best = part_t'(best_bits);
 
-        cluster_et[row][phi]  <= EG_ET_W'(centre.em) + EG_ET_W'(best.em);
-        cluster_had[row][phi] <= EG_ET_W'(centre.had) + EG_ET_W'(best.had);
-        cluster_sat[row][phi] <= centre.sat || best.sat;
+        cluster_et[row][phi]  <= et_best;
+        cluster_had[row][phi] <= had_best;
+        cluster_sat[row][phi] <= centre.sat || sat_best;
+      end
+    end
+  end
+
+  // Gather the isolation ring, 5 x 5 less the inner 3 x 3
+  ring_t [CENTRE_ROWS-1:0][CORE_COLS-1:0][RING_TERMS-1:0] ring_terms;
+
+  always_comb begin
+    for (int row = 0; row < CENTRE_ROWS; row++) begin
+      for (int phi = 0; phi < CORE_COLS; phi++) begin
+        automatic int term = 0;
+
+        for (int step = 0; step < RING_SPAN; step++) begin
+          ring_terms[row][phi][term]   = RING_W'(tower_et[row][phi+step]);
+          ring_terms[row][phi][term+1] = RING_W'(tower_et[row+RING_EDGE][phi+step]);
+          term += 2;
+        end
+        for (int step = 1; step < RING_EDGE; step++) begin
+          ring_terms[row][phi][term]   = RING_W'(tower_et[row+step][phi]);
+          ring_terms[row][phi][term+1] = RING_W'(tower_et[row+step][phi+RING_EDGE]);
+          term += 2;
+        end
+      end
+    end
+  end
+
+  // Compress the ring to a sum and a carry
+  ring_pair_t [CENTRE_ROWS-1:0][CORE_COLS-1:0] ring_saved;
+
+  always_comb begin
+    for (int row = 0; row < CENTRE_ROWS; row++) begin
+      for (int phi = 0; phi < CORE_COLS; phi++) begin
+        automatic ring_pair_t level_one[  RING_TERMS/COMPRESS_WAYS];
+        automatic ring_pair_t level_two[RING_TERMS/COMPRESS_WAYS/2];
 
         for (int group = 0; group < RING_TERMS / COMPRESS_WAYS; group++) begin
           level_one[group] = compress(
@@ -241,9 +255,8 @@ module ery_egamma
             level_one[2*group+1].carry
           );
         end
-        ring_saved[row][phi] <= compress(
-            level_two[0].sum, level_two[0].carry, level_two[1].sum, level_two[1].carry
-        );
+        ring_saved[row][phi] =
+            compress(level_two[0].sum, level_two[0].carry, level_two[1].sum, level_two[1].carry);
       end
     end
   end
@@ -269,7 +282,7 @@ module ery_egamma
         automatic eg_t item = '0;
 
         // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
-        if (instance_zero && row_flat[row]) begin
+        if (instance_zero && (&equal_first[row])) begin
           seed = column_seed[row][phi] && (phi == 0);
         end else begin
           seed = column_seed[row][phi] && row_pass[row][phi];
