@@ -143,19 +143,29 @@ module tb_olr;
     end
   endtask
 
-  // Crossing driver: one slot every ten cycles
+  // Crossing driver: one slot every ten cycles. The e/gamma list goes out in the slot and
+  // the jet list EG_LIST_WAIT cycles later, as the sorters present them in the block.
+  typedef struct {
+    int cycle;
+    sideband_t sb;
+    jet_list_t jets;
+    bit switch_menu;
+    menu_t shadow;
+  } jet_beat_t;
+
   int next_slot = 0;
+  jet_beat_t jet_queue[$];
 
   task automatic send_crossing(input jet_list_t jets, input eg_list_t egs, input bit switch_menu,
                                input menu_t shadow_value, input int gap = 0);
     expected_t expected;
+    jet_beat_t beat;
     if (next_slot < cycle + 2) next_slot = cycle + 2;
     next_slot += gap;
     while (cycle < next_slot - 1) @(negedge clk);
-    if (switch_menu) menu.shadow <= shadow_value;
     @(negedge clk);
     if (switch_menu) model_active = shadow_value;
-    expected.cycle = cycle + OLR_DEPTH;
+    expected.cycle = cycle + EG_LIST_WAIT + OLR_DEPTH;
     expected.sb = '0;
     expected.sb.valid = 1'b1;
     expected.sb.group = GROUP_W'(NUM_GROUPS - 1);
@@ -165,20 +175,36 @@ module tb_olr;
     expected.sb.menu_switch = switch_menu;
     model_crossing(jets, egs, model_active, expected.jets, expected.egs);
     expected_queue.push_back(expected);
-    jet_sorted.sb <= expected.sb;
+    beat.cycle = cycle + EG_LIST_WAIT;
+    beat.sb = expected.sb;
+    beat.jets = jets;
+    beat.switch_menu = switch_menu;
+    beat.shadow = shadow_value;
+    jet_queue.push_back(beat);
     eg_sorted.sb <= expected.sb;
-    jet_sorted.item <= jets;
     eg_sorted.item <= egs;
-    for (int k = 0; k < JET_SORT_K; k++) jet_sorted.key[k] <= KEY_W'($urandom);
     for (int k = 0; k < EG_SORT_K; k++) eg_sorted.key[k] <= KEY_W'($urandom);
     @(negedge clk);
-    jet_sorted.sb <= '0;
     eg_sorted.sb <= '0;
-    jet_sorted.item <= '0;
     eg_sorted.item <= '0;
     crossings_sent++;
     next_slot = cycle + XING_CYCLES - 1;
   endtask
+
+  // Jet lists, and the shadow menu that their marker loads, in their own cycle
+  always @(negedge clk) begin
+    if (jet_queue.size() > 0 && jet_queue[0].cycle == cycle) begin
+      jet_beat_t beat;
+      beat = jet_queue.pop_front();
+      if (beat.switch_menu) menu.shadow <= beat.shadow;
+      jet_sorted.sb <= beat.sb;
+      jet_sorted.item <= beat.jets;
+      for (int k = 0; k < JET_SORT_K; k++) jet_sorted.key[k] <= KEY_W'($urandom);
+    end else begin
+      jet_sorted.sb <= '0;
+      jet_sorted.item <= '0;
+    end
+  end
 
   // Output monitor
   always @(posedge clk) begin
