@@ -4,7 +4,7 @@ import json
 
 import numpy as np
 
-from . import events, spec, system
+from . import events, fixed, spec, system
 from .menu import MENU_RESET, Menu, menu_from_dict
 from .stim import Command
 
@@ -210,6 +210,15 @@ class Builder:
                                 self.rng.uniform(8, 40), leak=self.rng.uniform(0, 0.25),
                                 had_fraction=self.rng.uniform(0, 0.3))
         return ring.instance(self.instance)
+
+    def towers_deposits(self, segment, menu):
+        """Listed towers [row, column, EM, HAD] on an empty or random background."""
+        mix = segment.get("background")
+        em, had = events.random_ring(self.rng, mix).instance(self.instance) if mix else events.empty_towers()
+        for row, col, em_count, had_count in segment["deposits"]:
+            em[row, col] = em_count
+            had[row, col] = had_count
+        return em, had
 
     def towers_random_light(self):
         ring = events.random_ring(self.rng, {"pileup_em": 0.5, "pileup_had": 0.5, "jets": 3, "egs": 2})
@@ -445,10 +454,61 @@ def generate(case):
     fast = system.play(commands, slow=False)
     fast.notes.append(f"derandomizer holds at most {fast.occupancy_max} events with the fastest readout "
                       f"and {slowest} with the slowest")
+    check_contrast(case, builder, fast)
     fill(commands, fast)
     fast.outputs.figures["crossings"] = sum(1 for cmd in commands if cmd.kind == "X")
     fast.outputs.figures["accepts"] = sum(1 for cmd in commands if cmd.kind == "L")
     return commands, fast, builder
+
+
+# Menu fields that decide the frame of a switching crossing
+def contrast_frame(em, had, menu, builder):
+    deta = None
+    if menu.olr_enable:
+        deta = builder.case.get("deta", {}).get(str(menu.olr_bank)) or default_deta(menu.olr_bank)
+    result = fixed.run(em, had, menu, builder.instance, 0, deta)
+    return fixed.frame_beats(result, 0, builder.instance, 0, 0, True, False, 0)
+
+
+def with_field(menu, name, source):
+    changed = menu.copy()
+    setattr(changed, name, getattr(source, name))
+    return changed
+
+
+def only_rows(towers, first, last):
+    kept = np.zeros_like(towers)
+    kept[first:last + 1] = towers[first:last + 1]
+    return kept
+
+
+def check_contrast(case, builder, prediction):
+    """Refuse the case unless each listed field alone changes the frame on both sides of its switch."""
+    crossings = {crossing.index: crossing for crossing in prediction.crossings}
+    for entry in case.get("menu_contrast", []):
+        index = entry["crossing"]
+        old, new = builder.menus[entry["from"]], builder.menus[entry["to"]]
+        marked, before = crossings.get(index), crossings.get(index - 1)
+        if marked is None or before is None or not marked.menu_switch or marked.menu != new:
+            raise system.CaseError(f"crossing {index} is not the switch to menu {entry['to']}")
+        if before.menu != old or before.bad_links or marked.bad_links:
+            raise system.CaseError(f"crossing {index - 1} is not a whole crossing of menu {entry['from']}")
+        groups = [(0, 3, entry["fields"]), (28, 31, entry.get("last_group_fields", []))]
+        for first, last, fields in groups:
+            for name in fields:
+                if getattr(old, name) == getattr(new, name):
+                    raise system.CaseError(f"field {name} is equal in menus {entry['from']} and {entry['to']}")
+                for crossing, base, other, fault in ((before, old, new, "the new value early"),
+                                                     (marked, new, old, "the old value kept")):
+                    for rows in ((0, spec.NUM_ROWS - 1), (first, last)):
+                        em, had = only_rows(crossing.em, *rows), only_rows(crossing.had, *rows)
+                        changed = with_field(base, name, other)
+                        if contrast_frame(em, had, base, builder) == contrast_frame(em, had, changed, builder):
+                            raise system.CaseError(f"crossing {crossing.index} rows {rows[0]} to {rows[1]}: "
+                                                   f"{name} with {fault} gives the same frame")
+            if fields:
+                prediction.notes.append(f"crossing {index}: rows {first} to {last} show {', '.join(fields)} "
+                                        "with the old value kept and with the new value early")
 
 
 def first_difference(a, b):

@@ -372,3 +372,33 @@ def test_busy_cycles_skip_the_first_cycle_after_reset():
     commands, _ = play(case)
     index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
     assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0x40), (0x0048, 0)]
+
+
+def contrast_case(em_count, at=30):
+    menus = {"a": SIMPLE, "b": dict(SIMPLE, menu_id=0x5002, eg_seed_thr=400)}
+    traffic = [{"kind": "deposits", "from": 38, "to": 43, "deposits": [[1, 8, em_count, 0]]},
+               {"kind": "random", "mix": LIGHT}]
+    contrast = [{"crossing": 40, "from": "a", "to": "b", "fields": ["eg_seed_thr"]}]
+    return make_case(menus=menus, menu="a", crossings=70, actions=[{"at": at, "menu": "b"}], traffic=traffic,
+                     menu_contrast=contrast)
+
+
+def test_deposits_are_placed_on_an_empty_background():
+    _, prediction = play(contrast_case(20))
+    marked = next(c for c in prediction.crossings if c.index == 40)
+    assert marked.em[1, 8] == 20 and marked.em.sum() == 20 and marked.had.sum() == 0
+
+
+def test_contrast_accepts_a_seed_between_the_two_thresholds():
+    _, prediction = play(contrast_case(20))
+    assert any("rows 0 to 3 show eg_seed_thr" in note for note in prediction.notes)
+
+
+def test_contrast_refuses_a_seed_above_both_thresholds():
+    with pytest.raises(system.CaseError, match="eg_seed_thr"):
+        play(contrast_case(40))
+
+
+def test_contrast_refuses_a_switch_at_another_crossing():
+    with pytest.raises(system.CaseError, match="not the switch"):
+        play(contrast_case(20, at=45))
