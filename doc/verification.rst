@@ -87,6 +87,17 @@ against the model. It cannot follow a resync or a strobe phase step
      - A window size change from N = 3 to N = 9 with a calibration change at an orbit boundary under traffic
    * - ``menu_switch_threshold``
      - Two menu switches that change only one threshold each
+   * - ``menu_switch_marked_group``
+     - Five menu switches under traffic. The switching crossing, the two before it and the two
+       after it carry deposits in eta rows 0 to 3, and most also in rows 28 to 31, whose frame
+       depends on every field the switch changes: the e/gamma seed and ET thresholds and cuts,
+       ``SUM_TOWER_THR``, the jet seed and ET thresholds, ``HT_THR``, ``PU_THR`` with pileup on,
+       the overlap-removal cut, priority and qualifiers, ``OBJ_COUNTS``, the calibration of rows
+       0 to 3, hot-mask bits set and cleared in rows 0 to 3 and the window size. Some values are
+       raised and others lowered. The generator refuses the case unless the switch falls on the
+       listed crossing and each field alone changes the frame of the switching crossing (old
+       value kept) and of the crossing before it (new value early), with all rows and with the
+       row group alone
    * - ``olr_policies``
      - Overlap removal: electron priority, jet priority, each qualifier and removal off, on bank 1 loaded before traffic, delta-eta writes to a bank in use are refused
    * - ``phase_step``
