@@ -21,11 +21,17 @@ module ery_pileup
   localparam int SCALED_W = RHO_SUM_W + WIN_SIZE_W;
   localparam int PILEUP_W = SCALED_W - RHO_FRAC;
   localparam int DIFF_W = PILEUP_W + 1;
-  localparam int PAD_STAGES = PILEUP_DEPTH - 1;
+  localparam int WINDOW_STAGES = 5;
+  localparam int SUBTRACT_STAGES = 1;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
   typedef logic [ROWS_PER_GROUP-1:0][RHO_W-1:0] group_rho_t;
+
+  // The window sums must arrive exactly when the pileup of their rows is ready
+  if (WIN_SUM_DEPTH != WINDOW_STAGES || PILEUP_DEPTH != SUBTRACT_STAGES) begin : g_depth_error
+    $error("pileup is ready %0d cycles after the calibrated stream", WINDOW_STAGES);
+  end
 
   // Build the reciprocal table, RECIP[k] = round(2^20 / k)
   function automatic logic [RECIP_ENTRIES-1:0][RECIP_W-1:0] recip_table();
@@ -210,13 +216,18 @@ module ery_pileup
   };
   assign taps = size_taps(size_centre);
 
-  // Sum the densities over the window rows
-  logic [ROWS_PER_GROUP-1:0][RHO_SUM_W-1:0] rho_sum_next;
+  // Sum the densities over the window rows, scale by the window size and round
+  logic [ROWS_PER_GROUP-1:0][PILEUP_W-1:0] pileup_next;
+  logic [WIN_SIZE_W-1:0] width;
+
+  assign width = WIN_SIZE_W'(2 * size_centre + 3);
 
   for (genvar row = 0; row < ROWS_PER_GROUP; row++) begin : g_window
     logic [TAPS-1:0][RHO_SUM_W-1:0] operands;
     logic [RHO_SUM_W-1:0] partial_sum;
     logic [RHO_SUM_W-1:0] partial_carry;
+    logic [RHO_SUM_W-1:0] rho_sum;
+    logic [SCALED_W-1:0] scaled;
 
     // History row row + tap is centred on history row row + ROWS_PER_GROUP
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
@@ -232,46 +243,11 @@ module ery_pileup
         .carry(partial_carry)
     );
 
-    assign rho_sum_next[row] = partial_sum + partial_carry;
+    assign rho_sum = partial_sum + partial_carry;
+    assign scaled = SCALED_W'(rho_sum) * SCALED_W'(width);
+    assign pileup_next[row] = PILEUP_W'((scaled + (SCALED_W'(1) << (RHO_FRAC - 1))) >> RHO_FRAC);
   end
 
-  logic [WIN_SIZE_W-1:0] width_sum;
-  logic enable_sum;
-  logic [ROWS_PER_GROUP-1:0][RHO_SUM_W-1:0] rho_sum;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      width_sum  <= '0;
-      enable_sum <= 1'b0;
-    end else begin
-      width_sum  <= WIN_SIZE_W'(2 * size_centre + 3);
-      enable_sum <= enable_centre;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rho_sum <= rho_sum_next;
-  end
-
-  // Scale by the window size
-  logic enable_scaled;
-  logic [ROWS_PER_GROUP-1:0][SCALED_W-1:0] scaled;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enable_scaled <= 1'b0;
-    end else begin
-      enable_scaled <= enable_sum;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      scaled[row] <= SCALED_W'(rho_sum[row]) * SCALED_W'(width_sum);
-    end
-  end
-
-  // Round to the window pileup
   logic enable_pileup;
   logic [ROWS_PER_GROUP-1:0][PILEUP_W-1:0] pileup;
 
@@ -279,14 +255,12 @@ module ery_pileup
     if (!rst_n) begin
       enable_pileup <= 1'b0;
     end else begin
-      enable_pileup <= enable_scaled;
+      enable_pileup <= enable_centre;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      pileup[row] <= PILEUP_W'((scaled[row] + (SCALED_W'(1) << (RHO_FRAC - 1))) >> RHO_FRAC);
-    end
+    pileup <= pileup_next;
   end
 
   // Subtract the pileup from each window
@@ -306,26 +280,25 @@ module ery_pileup
     end
   end
 
-  // Delay to the fixed depth
-  sideband_t [PAD_STAGES:0] sb_pad;
-  logic [PAD_STAGES:0][POSITIONS-1:0][WSUM_W-1:0] et_pad;
-  logic [PAD_STAGES:0][POSITIONS-1:0] sat_pad;
+  sideband_t jet_sb;
+  logic [POSITIONS-1:0][WSUM_W-1:0] jet_value;
+  logic [POSITIONS-1:0] jet_sat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sb_pad <= '0;
+      jet_sb <= '0;
     end else begin
-      sb_pad <= {sb_pad[PAD_STAGES-1:0], wsum.sb};
+      jet_sb <= wsum.sb;
     end
   end
 
   always_ff @(posedge clk) begin
-    et_pad  <= {et_pad[PAD_STAGES-1:0], jet_next};
-    sat_pad <= {sat_pad[PAD_STAGES-1:0], wsum.sat};
+    jet_value <= jet_next;
+    jet_sat   <= wsum.sat;
   end
 
-  assign jet_et.sb  = sb_pad[PAD_STAGES];
-  assign jet_et.et  = et_pad[PAD_STAGES];
-  assign jet_et.sat = sat_pad[PAD_STAGES];
+  assign jet_et.sb  = jet_sb;
+  assign jet_et.et  = jet_value;
+  assign jet_et.sat = jet_sat;
 
 endmodule

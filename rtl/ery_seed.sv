@@ -14,21 +14,27 @@ module ery_seed
 
   localparam int CENTRE_ROWS = ROWS_PER_GROUP;
   localparam int TAPS = WIN_HALF_MAX;
-  localparam int TAP_PAIRS = TAPS / 2;
   localparam int LOCAL_POS_W = $clog2(POSITIONS);
+  localparam int QUADS = POSITIONS / 4;
+  localparam int QUAD_COLS = CORE_COLS / 2;
 
-  // Cycles after the neighbourhood at which the menu-dependent stages are registered
-  localparam int STAGE_ROW_PAIR = 2;
-  localparam int STAGE_COL_PAIR = 6;
-  localparam int STAGE_SEED = 8;
-  localparam int STAGE_CAND = 9;
+  // Cycles after the neighbourhood at which each stage is registered
+  localparam int STAGE_SEED = 2;
+  localparam int STAGE_JET = WIN_SUM_DEPTH + PILEUP_DEPTH - LINE_BUF_DEPTH;
+  localparam int STAGE_QUAD = STAGE_JET + 1;
+
+  if (STAGE_JET < STAGE_SEED || SEED_DEPTH < STAGE_QUAD) begin : g_depth_error
+    $error("jet ET at stage %0d does not fit between the seeds and the unit depth", STAGE_JET);
+  end
 
   typedef logic [TOWER_ET_W-1:0] et_t;
 
+  // One candidate of a 2 x 2 quad, which holds at most one seed
   typedef struct packed {
     logic              sat;
     logic [WSUM_W-1:0] et;
-  } jet_value_t;
+    logic [1:0]        corner;
+  } quad_value_t;
 
   function automatic et_t larger(et_t a, et_t b);
     return (a > b) ? a : b;
@@ -62,39 +68,30 @@ module ery_seed
   end
 
   // Load each active menu copy the cycle before the marker reaches the stage that uses it
-  logic [SIZE_CODE_W-1:0] row_size;
-  logic [SIZE_CODE_W-1:0] col_size;
+  logic [SIZE_CODE_W-1:0] window_size;
   et_t                    seed_thr;
   logic [     WSUM_W-1:0] jet_thr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row_size <= MENU_RESET.jet_size;
-      col_size <= MENU_RESET.jet_size;
-      seed_thr <= MENU_RESET.jet_seed_thr;
-      jet_thr  <= MENU_RESET.jet_thr;
+      window_size <= MENU_RESET.jet_size;
+      seed_thr    <= MENU_RESET.jet_seed_thr;
+      jet_thr     <= MENU_RESET.jet_thr;
     end else begin
-      if (switch_marker[STAGE_ROW_PAIR-2]) begin
-        row_size <= menu.shadow.jet_size;
-      end
-      if (switch_marker[STAGE_COL_PAIR-2]) begin
-        col_size <= menu.shadow.jet_size;
-      end
       if (switch_marker[STAGE_SEED-2]) begin
-        seed_thr <= menu.shadow.jet_seed_thr;
+        window_size <= menu.shadow.jet_size;
+        seed_thr    <= menu.shadow.jet_seed_thr;
       end
-      if (switch_marker[STAGE_CAND-2]) begin
+      if (switch_marker[STAGE_QUAD-2]) begin
         jet_thr <= menu.shadow.jet_thr;
       end
     end
   end
 
-  logic [TAPS-1:0] row_taps;
-  logic [TAPS-1:0] col_taps;
+  logic [TAPS-1:0] taps;
   logic            instance_zero;
 
-  assign row_taps = taps_inside(row_size);
-  assign col_taps = taps_inside(col_size);
+  assign taps = taps_inside(window_size);
   assign instance_zero = instance_id == '0;
 
   // Add tower ET
@@ -109,265 +106,159 @@ module ery_seed
     end
   end
 
-  // Mask row taps outside the window
-  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0][TAPS-1:0] left_tap;
-  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0][TAPS-1:0] right_tap;
+  // Reduce each side of every row within the window
+  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0] side_max;
 
   always_comb begin
     for (int row = 0; row < HOOD_ROWS; row++) begin
       for (int phi = 0; phi < CORE_COLS; phi++) begin
+        et_t [TAPS-1:0] left_tap;
+        et_t [TAPS-1:0] right_tap;
         for (int d = 0; d < TAPS; d++) begin
-          left_tap[row][phi][d]  = row_taps[d] ? tower_et[row][phi+CORE_COL_FIRST-d-1] : '0;
-          right_tap[row][phi][d] = row_taps[d] ? tower_et[row][phi+CORE_COL_FIRST+d+1] : '0;
+          left_tap[d]  = taps[d] ? tower_et[row][phi+CORE_COL_FIRST-d-1] : '0;
+          right_tap[d] = taps[d] ? tower_et[row][phi+CORE_COL_FIRST+d+1] : '0;
         end
+        side_max[row][phi] = larger(
+          larger(
+            larger(left_tap[0], left_tap[1]), larger(left_tap[2], left_tap[3])
+          ),
+          larger(
+            larger(right_tap[0], right_tap[1]), larger(right_tap[2], right_tap[3]))
+        );
       end
     end
   end
 
-  // Reduce row taps in pairs, flag equal centre rows
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0][TAP_PAIRS-1:0] left_pair;
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0][TAP_PAIRS-1:0] right_pair;
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0]                centre_pair;
-  logic [CENTRE_ROWS-1:0][ NUM_COLS-1:0]                equal_first;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < HOOD_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        for (int pair = 0; pair < TAP_PAIRS; pair++) begin
-          left_pair[row][phi][pair] <= larger(
-              left_tap[row][phi][2*pair], left_tap[row][phi][2*pair+1]
-          );
-          right_pair[row][phi][pair] <= larger(
-              right_tap[row][phi][2*pair], right_tap[row][phi][2*pair+1]
-          );
-        end
-        centre_pair[row][phi] <= tower_et[row][phi+CORE_COL_FIRST];
-      end
-    end
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      for (int col = 0; col < NUM_COLS; col++) begin
-        equal_first[row][col] <= tower_et[HOOD_ROW_CENTRE+row][col]
-                              == tower_et[HOOD_ROW_CENTRE+row][0];
-      end
-    end
-  end
-
-  // Reduce each side of the row
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] left_side;
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] right_side;
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] centre_side;
-  logic [CENTRE_ROWS-1:0]                row_equal_side;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < HOOD_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        left_side[row][phi]   <= larger(left_pair[row][phi][0], left_pair[row][phi][1]);
-        right_side[row][phi]  <= larger(right_pair[row][phi][0], right_pair[row][phi][1]);
-        centre_side[row][phi] <= centre_pair[row][phi];
-      end
-    end
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      row_equal_side[row] <= &equal_first[row];
-    end
-  end
-
-  // Join both sides of the row
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] both_sides;
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] centre_both;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] left_both;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] right_both;
-  logic [CENTRE_ROWS-1:0]                row_equal_both;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < HOOD_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        both_sides[row][phi]  <= larger(left_side[row][phi], right_side[row][phi]);
-        centre_both[row][phi] <= centre_side[row][phi];
-      end
-    end
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      left_both[row]  <= left_side[HOOD_ROW_CENTRE+row];
-      right_both[row] <= right_side[HOOD_ROW_CENTRE+row];
-    end
-    row_equal_both <= row_equal_side;
-  end
-
-  // Add the centre column to the row span
-  et_t  [  HOOD_ROWS-1:0][CORE_COLS-1:0] row_span;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] centre_span;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] left_span;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] right_span;
-  logic [CENTRE_ROWS-1:0]                row_equal_span;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < HOOD_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        row_span[row][phi] <= larger(both_sides[row][phi], centre_both[row][phi]);
-      end
-    end
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      centre_span[row] <= centre_both[HOOD_ROW_CENTRE+row];
-    end
-    left_span <= left_both;
-    right_span <= right_both;
-    row_equal_span <= row_equal_both;
-  end
-
-  // Mask the rows before and after each centre row outside the window
-  et_t [CENTRE_ROWS-1:0][CORE_COLS-1:0][TAPS-1:0] before_tap;
-  et_t [CENTRE_ROWS-1:0][CORE_COLS-1:0][TAPS-1:0] after_tap;
+  // Flag centre rows whose towers are all equal
+  logic [CENTRE_ROWS-1:0] row_equal;
 
   always_comb begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        for (int d = 0; d < TAPS; d++) begin
-          before_tap[row][phi][d] = col_taps[d] ? row_span[HOOD_ROW_CENTRE+row-d-1][phi] : '0;
-          after_tap[row][phi][d]  = col_taps[d] ? row_span[HOOD_ROW_CENTRE+row+d+1][phi] : '0;
+      row_equal[row] = 1'b1;
+      for (int col = 1; col < NUM_COLS; col++) begin
+        if (tower_et[HOOD_ROW_CENTRE+row][col] != tower_et[HOOD_ROW_CENTRE+row][0]) begin
+          row_equal[row] = 1'b0;
         end
       end
     end
-  end
-
-  // Reduce the rows before and after in pairs
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0][TAP_PAIRS-1:0] before_pair;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0][TAP_PAIRS-1:0] after_pair;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0]                centre_col_pair;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0]                left_col_pair;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0]                right_col_pair;
-  logic [CENTRE_ROWS-1:0]                               row_equal_col_pair;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        for (int pair = 0; pair < TAP_PAIRS; pair++) begin
-          before_pair[row][phi][pair] <= larger(
-              before_tap[row][phi][2*pair], before_tap[row][phi][2*pair+1]
-          );
-          after_pair[row][phi][pair] <= larger(
-              after_tap[row][phi][2*pair], after_tap[row][phi][2*pair+1]
-          );
-        end
-      end
-    end
-    centre_col_pair <= centre_span;
-    left_col_pair <= left_span;
-    right_col_pair <= right_span;
-    row_equal_col_pair <= row_equal_span;
-  end
-
-  // Reduce the rows before and after
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] before_side;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] after_side;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] centre_col_side;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] left_col_side;
-  et_t  [CENTRE_ROWS-1:0][CORE_COLS-1:0] right_col_side;
-  logic [CENTRE_ROWS-1:0]                row_equal_col_side;
-
-  always_ff @(posedge clk) begin
-    for (int row = 0; row < CENTRE_ROWS; row++) begin
-      for (int phi = 0; phi < CORE_COLS; phi++) begin
-        before_side[row][phi] <= larger(before_pair[row][phi][0], before_pair[row][phi][1]);
-        after_side[row][phi]  <= larger(after_pair[row][phi][0], after_pair[row][phi][1]);
-      end
-    end
-    centre_col_side <= centre_col_pair;
-    left_col_side <= left_col_pair;
-    right_col_side <= right_col_pair;
-    row_equal_col_side <= row_equal_col_pair;
   end
 
   // Compare the centre with every part of its window
-  logic [CENTRE_ROWS-1:0][CORE_COLS-1:0] seed;
+  logic [POSITIONS-1:0] seed_next;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int row = 0; row < CENTRE_ROWS; row++) begin
       for (int phi = 0; phi < CORE_COLS; phi++) begin
-        automatic et_t  centre = centre_col_side[row][phi];
-        automatic logic row_pass;
+        automatic int   hood_row = HOOD_ROW_CENTRE + row;
+        automatic int   col = phi + CORE_COL_FIRST;
+        automatic et_t  centre = tower_et[hood_row][col];
+        automatic logic row_pass = 1'b1;
+        automatic logic col_pass = 1'b1;
 
         // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
-        if (instance_zero && row_equal_col_side[row]) begin
+        if (instance_zero && row_equal[row]) begin
           row_pass = phi == 0;
         end else begin
-          row_pass = (centre > left_col_side[row][phi]) && (centre >= right_col_side[row][phi]);
+          for (int d = 0; d < TAPS; d++) begin
+            if (taps[d]) begin
+              row_pass &= (centre > tower_et[hood_row][col-d-1])
+                       && (centre >= tower_et[hood_row][col+d+1]);
+            end
+          end
         end
 
-        seed[row][phi] <= (centre != '0) && (centre >= seed_thr)
-                       && (centre > before_side[row][phi]) && (centre >= after_side[row][phi])
-                       && row_pass;
+        for (int d = 0; d < TAPS; d++) begin
+          if (taps[d]) begin
+            col_pass &= (centre > side_max[hood_row-d-1][phi])
+                     && (centre > tower_et[hood_row-d-1][col])
+                     && (centre >= side_max[hood_row+d+1][phi])
+                     && (centre >= tower_et[hood_row+d+1][col]);
+          end
+        end
+
+        seed_next[row*CORE_COLS+phi] = (centre != '0) && (centre >= seed_thr)
+                                    && row_pass && col_pass;
       end
     end
   end
 
-  // Apply the jet threshold
-  logic       [POSITIONS-1:0] cand_valid;
-  jet_value_t [POSITIONS-1:0] cand_value;
+  // Hold the seeds until the jet ET arrives
+  logic [STAGE_JET:STAGE_SEED][POSITIONS-1:0] seed;
+
+  always_ff @(posedge clk) begin
+    seed[STAGE_SEED] <= seed_next;
+    for (int stage = STAGE_SEED + 1; stage <= STAGE_JET; stage++) begin
+      seed[stage] <= seed[stage-1];
+    end
+  end
+
+  // Apply the jet threshold and keep the one candidate of each quad
+  logic        [QUADS-1:0][3:0] quad_hits;
+  logic        [QUADS-1:0]      quad_valid_next;
+  quad_value_t [QUADS-1:0]      quad_value_next;
+
+  always_comb begin
+    for (int quad = 0; quad < QUADS; quad++) begin
+      quad_valid_next[quad] = 1'b0;
+      quad_value_next[quad] = '0;
+      for (int corner = 0; corner < 4; corner++) begin
+        automatic
+        int
+        pos = (2 * (quad / QUAD_COLS) + corner / 2) * CORE_COLS
+                          + 2 * (quad % QUAD_COLS) + corner % 2;
+        quad_hits[quad][corner] = seed[STAGE_JET][pos] && (jet_et.et[pos] >= jet_thr);
+        if (quad_hits[quad][corner]) begin
+          quad_valid_next[quad] = sideband[STAGE_JET].valid;
+          quad_value_next[quad].et = jet_et.et[pos];
+          quad_value_next[quad].sat = jet_et.sat[pos];
+          quad_value_next[quad].corner = 2'(corner);
+        end
+      end
+    end
+  end
+
+  // Wait in quads to the unit depth
+  logic        [SEED_DEPTH:STAGE_QUAD][QUADS-1:0] quad_valid;
+  quad_value_t [SEED_DEPTH:STAGE_QUAD][QUADS-1:0] quad_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid <= '0;
+      quad_valid <= '0;
     end else begin
-      for (int pos = 0; pos < POSITIONS; pos++) begin
-        cand_valid[pos] <= sideband[STAGE_CAND-1].valid && seed[pos/CORE_COLS][pos%CORE_COLS]
-                        && (jet_et.et[pos] >= jet_thr);
+      quad_valid[STAGE_QUAD] <= quad_valid_next;
+      for (int stage = STAGE_QUAD + 1; stage <= SEED_DEPTH; stage++) begin
+        quad_valid[stage] <= quad_valid[stage-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int pos = 0; pos < POSITIONS; pos++) begin
-      cand_value[pos].et  <= jet_et.et[pos];
-      cand_value[pos].sat <= jet_et.sat[pos];
+    quad_value[STAGE_QUAD] <= quad_value_next;
+    for (int stage = STAGE_QUAD + 1; stage <= SEED_DEPTH; stage++) begin
+      quad_value[stage] <= quad_value[stage-1];
     end
-  end
-
-  // Pad to the unit depth
-  localparam int PAD_STAGES = SEED_DEPTH - STAGE_CAND - 1;
-
-  logic       [PAD_STAGES:0][POSITIONS-1:0] pad_valid;
-  jet_value_t [PAD_STAGES:0][POSITIONS-1:0] pad_value;
-
-  assign pad_valid[0] = cand_valid;
-  assign pad_value[0] = cand_value;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pad_valid[PAD_STAGES:1] <= '0;
-    end else begin
-      pad_valid[PAD_STAGES:1] <= pad_valid[PAD_STAGES-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pad_value[PAD_STAGES:1] <= pad_value[PAD_STAGES-1:0];
   end
 
   // Format items and sort keys
-  logic [GROUP_W-1:0] out_group;
+  always_comb begin
+    for (int pos = 0; pos < POSITIONS; pos++) begin
+      automatic int quad = (pos / CORE_COLS / 2) * QUAD_COLS + (pos % CORE_COLS) / 2;
+      automatic logic [1:0] corner = 2'(2 * ((pos / CORE_COLS) % 2) + pos % 2);
+      automatic logic [POS_W-1:0] index = {sideband[SEED_DEPTH].group, LOCAL_POS_W'(pos)};
+      automatic quad_value_t value = quad_value[SEED_DEPTH][quad];
+      automatic jet_t item = '0;
 
-  assign out_group = sideband[SEED_DEPTH-1].group;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cand.item <= '0;
-      cand.key  <= '0;
-    end else begin
-      for (int pos = 0; pos < POSITIONS; pos++) begin
-        automatic logic [POS_W-1:0] index = {out_group, LOCAL_POS_W'(pos)};
-        automatic jet_t item = '0;
-
-        if (pad_valid[PAD_STAGES][pos]) begin
-          item.valid = 1'b1;
-          item.et = pad_value[PAD_STAGES][pos].et;
-          item.phi = index[PHI_W-1:0];
-          item.eta = index[POS_W-1:PHI_W];
-          item.sat = pad_value[PAD_STAGES][pos].sat;
-          cand.key[pos] <= {item.et, ~index};
-        end else begin
-          cand.key[pos] <= '0;
-        end
-        cand.item[pos] <= item;
+      if (quad_valid[SEED_DEPTH][quad] && value.corner == corner) begin
+        item.valid = 1'b1;
+        item.et = value.et;
+        item.phi = index[PHI_W-1:0];
+        item.eta = index[POS_W-1:PHI_W];
+        item.sat = value.sat;
+        cand.key[pos] = {item.et, ~index};
+      end else begin
+        cand.key[pos] = '0;
       end
+      cand.item[pos] = item;
     end
   end
 

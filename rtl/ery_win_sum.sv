@@ -13,13 +13,16 @@ module ery_win_sum
   localparam int TAPS = WIN_MAX;
   localparam int ROW_SUM_W = ROW_BELOW_SUM_W;
   localparam int HISTORY_ROWS = HOOD_ROWS;
-  localparam int SUM_STAGES = 4;
-  localparam int PAD_STAGES = WIN_SUM_DEPTH - SUM_STAGES;
+  localparam int SUM_STAGES = 5;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0][ROW_SUM_W-1:0] group_row_sums_t;
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0] group_core_flags_t;
+
+  if (WIN_SUM_DEPTH != SUM_STAGES) begin : g_depth_error
+    $error("window sums take %0d cycles, not WIN_SUM_DEPTH", SUM_STAGES);
+  end
 
   // Taps inside a window of the given size code, centre tap at WIN_HALF_MAX
   function automatic logic [TAPS-1:0] size_taps(input logic [SIZE_CODE_W-1:0] size);
@@ -122,6 +125,27 @@ module ery_win_sum
     row_sat <= row_sat_next;
   end
 
+  // Delay the newest group by one cycle, so that the window meets the pileup of its rows
+  sideband_t sb_after;
+  logic [TAPS-1:0] taps_after;
+  group_row_sums_t after_sum;
+  group_core_flags_t after_sat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sb_after   <= '0;
+      taps_after <= '0;
+    end else begin
+      sb_after   <= sb_row;
+      taps_after <= taps_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    after_sum <= row_sum;
+    after_sat <= row_sat;
+  end
+
   // Keep the two groups before the newest
   sideband_t sb_centre;
   logic [TAPS-1:0] taps_centre;
@@ -135,14 +159,14 @@ module ery_win_sum
       sb_centre   <= '0;
       taps_centre <= '0;
     end else begin
-      sb_centre   <= sb_row;
-      taps_centre <= taps_row;
+      sb_centre   <= sb_after;
+      taps_centre <= taps_after;
     end
   end
 
   always_ff @(posedge clk) begin
-    centre_sum <= row_sum;
-    centre_sat <= row_sat;
+    centre_sum <= after_sum;
+    centre_sat <= after_sat;
     before_sum <= centre_sum;
     before_sat <= centre_sat;
   end
@@ -154,9 +178,9 @@ module ery_win_sum
   logic after_inside;
 
   assign before_inside = sb_centre.group != FIRST_GROUP;
-  assign after_inside  = sb_centre.group != LAST_GROUP;
-  assign history_sum   = {after_inside ? row_sum : '0, centre_sum, before_inside ? before_sum : '0};
-  assign history_sat   = {after_inside ? row_sat : '0, centre_sat, before_inside ? before_sat : '0};
+  assign after_inside = sb_centre.group != LAST_GROUP;
+  assign history_sum = {after_inside ? after_sum : '0, centre_sum, before_inside ? before_sum : '0};
+  assign history_sat = {after_inside ? after_sat : '0, centre_sat, before_inside ? before_sat : '0};
 
   // Sum the row sums along eta
   sideband_t sb_window;
@@ -206,26 +230,8 @@ module ery_win_sum
     window_sat <= window_sat_next;
   end
 
-  // Delay to the fixed depth
-  sideband_t [PAD_STAGES-1:0] sb_pad;
-  logic [PAD_STAGES-1:0][POSITIONS-1:0][WSUM_W-1:0] sum_pad;
-  logic [PAD_STAGES-1:0][POSITIONS-1:0] sat_pad;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sb_pad <= '0;
-    end else begin
-      sb_pad <= {sb_pad[PAD_STAGES-2:0], sb_window};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_pad <= {sum_pad[PAD_STAGES-2:0], window_sum};
-    sat_pad <= {sat_pad[PAD_STAGES-2:0], window_sat};
-  end
-
-  assign wsum.sb  = sb_pad[PAD_STAGES-1];
-  assign wsum.et  = sum_pad[PAD_STAGES-1];
-  assign wsum.sat = sat_pad[PAD_STAGES-1];
+  assign wsum.sb  = sb_window;
+  assign wsum.et  = window_sum;
+  assign wsum.sat = window_sat;
 
 endmodule

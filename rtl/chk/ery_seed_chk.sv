@@ -3,20 +3,21 @@
 module ery_seed_chk
   import ery_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input menu_t                                    shadow,
-    input sideband_t                                hood_sb,
-    input cal_tower_t [HOOD_ROWS-1:0][NUM_COLS-1:0] hood_rows,
-    input sideband_t                                jet_sb,
-    input logic       [POSITIONS-1:0][  WSUM_W-1:0] jet_value,
-    input logic       [POSITIONS-1:0]               jet_sat,
-    input sideband_t                                cand_sb,
-    input logic       [POSITIONS-1:0][   KEY_W-1:0] cand_key,
-    input logic       [POSITIONS-1:0][   JET_W-1:0] cand_item
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input menu_t                                      shadow,
+    input sideband_t                                  hood_sb,
+    input cal_tower_t [  HOOD_ROWS-1:0][NUM_COLS-1:0] hood_rows,
+    input sideband_t                                  jet_sb,
+    input logic       [  POSITIONS-1:0][  WSUM_W-1:0] jet_value,
+    input logic       [  POSITIONS-1:0]               jet_sat,
+    input sideband_t                                  cand_sb,
+    input logic       [  POSITIONS-1:0][   KEY_W-1:0] cand_key,
+    input logic       [  POSITIONS-1:0][   JET_W-1:0] cand_item,
+    input logic       [POSITIONS/4-1:0][         3:0] quad_hits
 );
 
-  localparam int JET_ET_DELAY = 8;
+  localparam int JET_ET_DELAY = WIN_SUM_DEPTH + PILEUP_DEPTH - LINE_BUF_DEPTH;
   localparam int LOCAL_POS_W = $clog2(POSITIONS);
 
   // Count cycles since reset
@@ -74,6 +75,12 @@ module ery_seed_chk
       hood_sb, JET_ET_DELAY
   ))
   else $error("jet ET sideband is not the neighbourhood sideband %0d cycles earlier", JET_ET_DELAY);
+
+  // A 2 x 2 quad carries one candidate, which the tie rule guarantees
+  for (genvar quad = 0; quad < POSITIONS / 4; quad++) begin : g_quad
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(quad_hits[quad]))
+    else $error("quad %0d holds more than one seed", quad);
+  end
 
   for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_position
     jet_t item;
@@ -145,5 +152,6 @@ bind ery_seed ery_seed_chk u_seed_chk (
     .jet_sat(jet_et.sat),
     .cand_sb(cand.sb),
     .cand_key(cand.key),
-    .cand_item(cand.item)
+    .cand_item(cand.item),
+    .quad_hits(quad_hits)
 );
