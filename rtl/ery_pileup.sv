@@ -21,7 +21,8 @@ module ery_pileup
   localparam int SCALED_W = RHO_SUM_W + WIN_SIZE_W;
   localparam int PILEUP_W = SCALED_W - RHO_FRAC;
   localparam int DIFF_W = PILEUP_W + 1;
-  localparam int WINDOW_STAGES = 5;
+  localparam int SCALED_OPERANDS = TAPS * WIN_SIZE_W + 1;
+  localparam int WINDOW_STAGES = 4;
   localparam int SUBTRACT_STAGES = 1;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
@@ -159,27 +160,12 @@ module ery_pileup
     end
   end
 
-  // Round to the density
-  logic [GROUP_W-1:0] group_rho;
-  logic [SIZE_CODE_W-1:0] size_rho;
-  logic enable_rho;
+  // Round the newest product to the density
   group_rho_t rho;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      group_rho  <= '0;
-      size_rho   <= '0;
-      enable_rho <= 1'b0;
-    end else begin
-      group_rho  <= group_product;
-      size_rho   <= size_product;
-      enable_rho <= enable_product;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      rho[row] <= RHO_W'((product[row] + (PRODUCT_W'(1) << (RHO_SHIFT - 1))) >> RHO_SHIFT);
+      rho[row] = RHO_W'((product[row] + (PRODUCT_W'(1) << (RHO_SHIFT - 1))) >> RHO_SHIFT);
     end
   end
 
@@ -196,9 +182,9 @@ module ery_pileup
       size_centre   <= '0;
       enable_centre <= 1'b0;
     end else begin
-      group_centre  <= group_rho;
-      size_centre   <= size_rho;
-      enable_centre <= enable_rho;
+      group_centre  <= group_product;
+      size_centre   <= size_product;
+      enable_centre <= enable_product;
     end
   end
 
@@ -210,42 +196,43 @@ module ery_pileup
   // Drop the rows outside the crossing
   logic [HOOD_ROWS-1:0][RHO_W-1:0] history_rho;
   logic [TAPS-1:0] taps;
+  logic [WIN_SIZE_W-1:0] width;
 
   assign history_rho = {
     group_centre != LAST_GROUP ? rho : '0, centre_rho, group_centre != FIRST_GROUP ? before_rho : '0
   };
   assign taps = size_taps(size_centre);
-
-  // Sum the densities over the window rows, scale by the window size and round
-  logic [ROWS_PER_GROUP-1:0][PILEUP_W-1:0] pileup_next;
-  logic [WIN_SIZE_W-1:0] width;
-
   assign width = WIN_SIZE_W'(2 * size_centre + 3);
 
+  // Sum the densities over the window rows, times the window size, and round
+  logic [ROWS_PER_GROUP-1:0][PILEUP_W-1:0] pileup_next;
+
   for (genvar row = 0; row < ROWS_PER_GROUP; row++) begin : g_window
-    logic [TAPS-1:0][RHO_SUM_W-1:0] operands;
-    logic [RHO_SUM_W-1:0] partial_sum;
-    logic [RHO_SUM_W-1:0] partial_carry;
-    logic [RHO_SUM_W-1:0] rho_sum;
+    logic [SCALED_OPERANDS-1:0][SCALED_W-1:0] operands;
+    logic [SCALED_W-1:0] partial_sum;
+    logic [SCALED_W-1:0] partial_carry;
     logic [SCALED_W-1:0] scaled;
 
-    // History row row + tap is centred on history row row + ROWS_PER_GROUP
+    // Each bit of the window size adds the shifted density of every tap
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
-      assign operands[tap] = taps[tap] ? RHO_SUM_W'(history_rho[row+tap]) : '0;
+      for (genvar bit_index = 0; bit_index < WIN_SIZE_W; bit_index++) begin : g_bit
+        assign operands[tap*WIN_SIZE_W+bit_index] = taps[tap] && width[bit_index]
+            ? SCALED_W'(history_rho[row+tap]) << bit_index : '0;
+      end
     end
+    assign operands[SCALED_OPERANDS-1] = SCALED_W'(1) << (RHO_FRAC - 1);
 
     ery_wsum_csa #(
-        .OPERANDS(TAPS),
-        .WIDTH(RHO_SUM_W)
+        .OPERANDS(SCALED_OPERANDS),
+        .WIDTH(SCALED_W)
     ) u_csa (
         .operands(operands),
         .sum(partial_sum),
         .carry(partial_carry)
     );
 
-    assign rho_sum = partial_sum + partial_carry;
-    assign scaled = SCALED_W'(rho_sum) * SCALED_W'(width);
-    assign pileup_next[row] = PILEUP_W'((scaled + (SCALED_W'(1) << (RHO_FRAC - 1))) >> RHO_FRAC);
+    assign scaled = partial_sum + partial_carry;
+    assign pileup_next[row] = PILEUP_W'(scaled >> RHO_FRAC);
   end
 
   logic enable_pileup;

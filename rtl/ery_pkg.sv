@@ -268,7 +268,7 @@ package ery_pkg;
   localparam int LINK_RX_READ_DEPTH = 2;
   localparam int TOWER_CAL_DEPTH = 3;
   localparam int LINE_BUF_DEPTH = 2;
-  localparam int WIN_SUM_DEPTH = 5;
+  localparam int WIN_SUM_DEPTH = 4;
   localparam int PILEUP_DEPTH = 1;
   localparam int SEED_DEPTH = 12;
   localparam int EGAMMA_DEPTH = 12;

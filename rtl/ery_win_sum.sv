@@ -13,7 +13,7 @@ module ery_win_sum
   localparam int TAPS = WIN_MAX;
   localparam int ROW_SUM_W = ROW_BELOW_SUM_W;
   localparam int HISTORY_ROWS = HOOD_ROWS;
-  localparam int SUM_STAGES = 5;
+  localparam int SUM_STAGES = 4;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
@@ -125,27 +125,6 @@ module ery_win_sum
     row_sat <= row_sat_next;
   end
 
-  // Delay the newest group by one cycle, so that the window meets the pileup of its rows
-  sideband_t sb_after;
-  logic [TAPS-1:0] taps_after;
-  group_row_sums_t after_sum;
-  group_core_flags_t after_sat;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sb_after   <= '0;
-      taps_after <= '0;
-    end else begin
-      sb_after   <= sb_row;
-      taps_after <= taps_row;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    after_sum <= row_sum;
-    after_sat <= row_sat;
-  end
-
   // Keep the two groups before the newest
   sideband_t sb_centre;
   logic [TAPS-1:0] taps_centre;
@@ -159,14 +138,14 @@ module ery_win_sum
       sb_centre   <= '0;
       taps_centre <= '0;
     end else begin
-      sb_centre   <= sb_after;
-      taps_centre <= taps_after;
+      sb_centre   <= sb_row;
+      taps_centre <= taps_row;
     end
   end
 
   always_ff @(posedge clk) begin
-    centre_sum <= after_sum;
-    centre_sat <= after_sat;
+    centre_sum <= row_sum;
+    centre_sat <= row_sat;
     before_sum <= centre_sum;
     before_sat <= centre_sat;
   end
@@ -178,9 +157,9 @@ module ery_win_sum
   logic after_inside;
 
   assign before_inside = sb_centre.group != FIRST_GROUP;
-  assign after_inside = sb_centre.group != LAST_GROUP;
-  assign history_sum = {after_inside ? after_sum : '0, centre_sum, before_inside ? before_sum : '0};
-  assign history_sat = {after_inside ? after_sat : '0, centre_sat, before_inside ? before_sat : '0};
+  assign after_inside  = sb_centre.group != LAST_GROUP;
+  assign history_sum   = {after_inside ? row_sum : '0, centre_sum, before_inside ? before_sum : '0};
+  assign history_sat   = {after_inside ? row_sat : '0, centre_sat, before_inside ? before_sat : '0};
 
   // Sum the row sums along eta
   sideband_t sb_window;
