@@ -106,8 +106,22 @@ module ery_seed
     end
   end
 
-  // Reduce each side of every row within the window
-  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0] side_max;
+  // Reduce each side of every row, choosing the window size last
+  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0] left_max;
+  et_t [HOOD_ROWS-1:0][CORE_COLS-1:0] right_max;
+
+  function automatic et_t side_within(et_t [TAPS-1:0] tap, logic [SIZE_CODE_W-1:0] size);
+    et_t near_pair;
+    et_t far_pair;
+    near_pair = larger(tap[0], tap[1]);
+    far_pair  = larger(tap[2], tap[3]);
+    case (size)
+      2'd0: return tap[0];
+      2'd1: return near_pair;
+      2'd2: return larger(near_pair, tap[2]);
+      default: return larger(near_pair, far_pair);
+    endcase
+  endfunction
 
   always_comb begin
     for (int row = 0; row < HOOD_ROWS; row++) begin
@@ -115,16 +129,11 @@ module ery_seed
         et_t [TAPS-1:0] left_tap;
         et_t [TAPS-1:0] right_tap;
         for (int d = 0; d < TAPS; d++) begin
-          left_tap[d]  = taps[d] ? tower_et[row][phi+CORE_COL_FIRST-d-1] : '0;
-          right_tap[d] = taps[d] ? tower_et[row][phi+CORE_COL_FIRST+d+1] : '0;
+          left_tap[d]  = tower_et[row][phi+CORE_COL_FIRST-d-1];
+          right_tap[d] = tower_et[row][phi+CORE_COL_FIRST+d+1];
         end
-        side_max[row][phi] = larger(
-          larger(
-            larger(left_tap[0], left_tap[1]), larger(left_tap[2], left_tap[3])
-          ),
-          larger(
-            larger(right_tap[0], right_tap[1]), larger(right_tap[2], right_tap[3]))
-        );
+        left_max[row][phi]  = side_within(left_tap, window_size);
+        right_max[row][phi] = side_within(right_tap, window_size);
       end
     end
   end
@@ -169,9 +178,11 @@ module ery_seed
 
         for (int d = 0; d < TAPS; d++) begin
           if (taps[d]) begin
-            col_pass &= (centre > side_max[hood_row-d-1][phi])
+            col_pass &= (centre > left_max[hood_row-d-1][phi])
+                     && (centre > right_max[hood_row-d-1][phi])
                      && (centre > tower_et[hood_row-d-1][col])
-                     && (centre >= side_max[hood_row+d+1][phi])
+                     && (centre >= left_max[hood_row+d+1][phi])
+                     && (centre >= right_max[hood_row+d+1][phi])
                      && (centre >= tower_et[hood_row+d+1][col]);
           end
         end
