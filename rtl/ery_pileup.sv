@@ -267,6 +267,7 @@ module ery_pileup
     end
   end
 
+  // Register the jet ET
   sideband_t jet_sb;
   logic [POSITIONS-1:0][WSUM_W-1:0] jet_value;
   logic [POSITIONS-1:0] jet_sat;
