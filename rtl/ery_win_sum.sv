@@ -14,12 +14,15 @@ module ery_win_sum
   localparam int ROW_SUM_W = ROW_BELOW_SUM_W;
   localparam int HISTORY_ROWS = HOOD_ROWS;
   localparam int SUM_STAGES = 4;
-  localparam int PAD_STAGES = WIN_SUM_DEPTH - SUM_STAGES;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0][ROW_SUM_W-1:0] group_row_sums_t;
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0] group_core_flags_t;
+
+  if (WIN_SUM_DEPTH != SUM_STAGES) begin : g_depth_error
+    $error("window sums take %0d cycles, not WIN_SUM_DEPTH", SUM_STAGES);
+  end
 
   // Taps inside a window of the given size code, centre tap at WIN_HALF_MAX
   function automatic logic [TAPS-1:0] size_taps(input logic [SIZE_CODE_W-1:0] size);
@@ -206,26 +209,8 @@ module ery_win_sum
     window_sat <= window_sat_next;
   end
 
-  // Delay to the fixed depth
-  sideband_t [PAD_STAGES-1:0] sb_pad;
-  logic [PAD_STAGES-1:0][POSITIONS-1:0][WSUM_W-1:0] sum_pad;
-  logic [PAD_STAGES-1:0][POSITIONS-1:0] sat_pad;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sb_pad <= '0;
-    end else begin
-      sb_pad <= {sb_pad[PAD_STAGES-2:0], sb_window};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_pad <= {sum_pad[PAD_STAGES-2:0], window_sum};
-    sat_pad <= {sat_pad[PAD_STAGES-2:0], window_sat};
-  end
-
-  assign wsum.sb  = sb_pad[PAD_STAGES-1];
-  assign wsum.et  = sum_pad[PAD_STAGES-1];
-  assign wsum.sat = sat_pad[PAD_STAGES-1];
+  assign wsum.sb  = sb_window;
+  assign wsum.et  = window_sum;
+  assign wsum.sat = window_sat;
 
 endmodule
