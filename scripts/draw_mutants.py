@@ -421,7 +421,9 @@ def main():
 
     # Draw and write
     order = shuffled(candidates, args.seed)
-    new_rows = draw(order, taken, args.per_class, len(rows) + 1)
+    # Number new rows after the highest id, as rows whose line is gone leave gaps
+    first_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    new_rows = draw(order, taken, args.per_class, first_id)
     write_table(table, rows + new_rows, seeds + [args.seed])
     for row in new_rows:
         print(f"draw: {row['id']} {row['unit']:9s} {row['class']:8s} {row['operator']:16s} "
