@@ -74,11 +74,11 @@ bind ery_link_rx ery_link_rx_cov u_link_rx_cov (
 module ery_seed_cov
   import ery_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     instance_zero,
-    input logic [ROWS_PER_GROUP-1:0]                                row_equal,
-    input logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0][TOWER_ET_W-1:0] centre
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    instance_zero,
+    input logic [ROWS_PER_GROUP-1:0]                               row_equal,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0][TOWER_ET_W-1:0] centre_rows
 );
 
   logic equal_row;
@@ -87,7 +87,7 @@ module ery_seed_cov
   always_comb begin
     equal_row = 1'b0;
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      equal_row |= row_equal[row] && centre[row][0] != '0;
+      equal_row |= row_equal[row] && centre_rows[row][0] != '0;
     end
   end
 
@@ -100,8 +100,8 @@ bind ery_seed ery_seed_cov u_seed_cov (
     .clk          (clk),
     .rst_n        (rst_n),
     .instance_zero(instance_zero),
-    .row_equal    (row_equal_col_side),
-    .centre       (centre_col_side)
+    .row_equal    (row_equal),
+    .centre_rows  (tower_et[HOOD_ROW_CENTRE+ROWS_PER_GROUP-1:HOOD_ROW_CENTRE])
 );
 
 // Overlap removal outcomes and saturated jets
