@@ -196,93 +196,139 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
-from registers.
+from registers. The first column is the block before the pipeline registers were narrowed,
+the second the block as it is now, both measured by ``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure (``make synth``)
-     - Whole block
+     - Before
+     - Now
    * - Cells
      - 751,762
+     - 581,007
    * - Registers
      - 163,680
+     - 85,107
    * - Area
      - 132,389 um2
+     - 103,962 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+     - The same
    * - Worst setup slack, layout estimate
      - 3 ps
+     - 20 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
+     - -148 ps (total -1,351 ps)
 
 ``make synth`` also counts the registers of the flat netlist (``syn/unit_registers.py``).
 A register is an instance of a library cell with a flip-flop or latch group, and it belongs
 to the unit whose instance in ``ery_l1calo`` begins its name. The RAM macros are not
 counted. The total is checked against the register count of synthesis. The counts are
 those of the block netlist and differ from the unit syntheses of ``make pnr-<unit>``
-(``ery_line_buf`` has 7,748 registers here and 8,164 when synthesized alone).
+(``ery_line_buf`` has 7,748 registers here and 8,164 when synthesized alone). Synthesis
+merges registers that hold the same value in two units. The tower ET registers of
+``ery_egamma`` and ``ery_seed`` are such a pair, and the block counts them in ``u_egamma``.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance (``make synth``)
-     - Registers
+     - Registers before
+     - Registers now
    * - ``u_seed``
      - 55,325
+     - 7,776
    * - ``u_egamma``
      - 28,256
+     - 4,427
    * - ``u_tower_cal``
      - 12,656
+     - 12,832
    * - ``u_jet_sort``
      - 11,858
+     - 11,233
    * - ``u_win_sum``
      - 9,774
+     - 5,557
    * - ``u_link_rx``
+     - 8,851
      - 8,851
    * - ``u_readout``
      - 8,019
+     - 8,017
    * - ``u_line_buf``
+     - 7,748
      - 7,748
    * - ``u_eg_sort``
      - 6,750
+     - 6,521
    * - ``u_sums``
      - 5,873
+     - 6,474
    * - ``u_pileup``
      - 5,040
+     - 1,925
    * - ``u_olr``
      - 3,530
+     - 3,746
    * - Total
      - 163,680
+     - 85,107
+
+The block has 48 % fewer registers. Three changes give most of it:
+
+* ``ery_seed`` forms the tower ET in one stage and takes every compare of the window, with the
+  tie rule and the full-row rule of instance 0, in the next. The window size chooses among
+  the side maxima last, so no tap is masked first. The 64 seed bits then wait one cycle for
+  the jet ET. The tie rule allows at most one seed in a 2 x 2 group of positions, so the
+  candidates that meet the jet threshold wait for the unit depth as 16 quads of one candidate
+  each, and the bound checker asserts that no quad holds more than one seed.
+* ``ery_win_sum`` and ``ery_pileup`` lost their delay stages. The pileup rounds the newest
+  density as it enters the window stage, which adds the densities times each bit of the
+  window size in one carry-save tree, so the window sums no longer wait for it.
+  ``WIN_SUM_DEPTH`` is 4 and ``PILEUP_DEPTH`` 1.
+* ``ery_egamma`` finds its candidates in two stages (``EGAMMA_DEPTH`` is 2). The e/gamma list
+  waits where it is narrowest, as the sorted list of 8 at the input of ``ery_olr``, for
+  ``EG_LIST_WAIT`` = ``SEED_DEPTH - EGAMMA_DEPTH`` cycles. Lists arrive at least one crossing
+  apart and the wait is at most one crossing, so one hold register is enough.
+
+``SEED_DEPTH`` stays 12 and the latency is unchanged. The candidates of ``ery_seed`` are
+ready at 4 cycles after the neighbourhood, so the depth could fall to 7, the smallest that
+the sums schedule of ``ery_sums`` takes.
 
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
-tree and the buffering of large fan-outs. Its latest path runs from ``u_win_sum.taps_centre``
-to ``u_win_sum.window_sum`` and meets the clock with 9 ps to spare. The gain stage of
-``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a row in the cycle of
-its multiply. Because the groups of a crossing arrive in order, the group of the next beat is
-known, and the gains of its rows are registered a cycle early: once from the menu that the
-beat uses without a menu-switch marker (``gain_active``) and once from the shadow menu
-(``gain_shadow``), which cannot change while a switch is armed or in flight. The marker then
-picks one of the two registers (``gain_now``) for the 24 multipliers of each row. The paths
-into ``em_product`` and ``had_product``, which held the latest path with 3 ps to spare before,
-are no longer among the four latest paths that ``make synth`` reports, the fourth of which
-has 13.6 ps to spare. The routed ``ery_tower_cal`` meets the clock by 297 ps at the slow
-corner (see Layout).
+tree and the buffering of large fan-outs. Its latest path runs from the merged tower ET
+registers to ``u_seed.seed``, the one-stage compare of the seed finder, and meets the clock
+with 20 ps to spare. The routed ``ery_seed`` meets it by 275 ps at the slow corner (see
+Layout).
+
+The gain stage of ``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a
+row in the cycle of its multiply. Because the groups of a crossing arrive in order, the group
+of the next beat is known, and the gains of its rows are registered a cycle early: once from
+the menu that the beat uses without a menu-switch marker (``gain_active``) and once from the
+shadow menu (``gain_shadow``), which cannot change while a switch is armed or in flight. The
+marker then picks one of the two registers (``gain_now``) for the 24 multipliers of each row.
+The paths into ``em_product`` and ``had_product``, which held the latest path with 3 ps to
+spare before, are no longer among the latest paths of ``make synth``. The routed
+``ery_tower_cal`` meets the clock by 297 ps at the slow corner.
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
-from its fan-out alone, before any buffering. Its worst path is now in ``rtl/ery_pileup.sv``
-(``u_pileup.width_sum`` to ``u_pileup.scaled``), at -283 ps (total -8,138 ps). It was the lane
-multiply of ``rtl/ery_sums_xy.sv`` at -310 ps (total -107,097 ps), a 20 x 16-bit signed
-multiply per lane in one stage. The multiply now takes two stages. The first reduces the
-partial products with carry-save adders to a registered sum and carry (``product_sum_x``,
-``product_carry_x`` and the same for y), and the second adds them (``product_x``,
-``product_y``). The lane sum and the accumulation keep their own stages. The addend of a
-first step is cleared a cycle early (``acc_base_x``, ``acc_base_y``), so the step flag no
-longer gates the accumulator's carry chain. Ex and Ey are ready one cycle later
-(``XY_STAGES`` is 9 in ``rtl/ery_sums.sv``), within the slack of the sums schedule, so
-``ery_sums`` presents its sums in the same cycle as before. The routed ``ery_sums`` meets the
-clock by 287 ps at the slow corner (see Layout), where its latest path is now the 39-bit add
-of the accumulation.
+from its fan-out alone, before any buffering. Its worst path is now the density multiply of
+``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
+the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
+lane in one stage. The multiply now takes two stages. The first reduces the partial products
+with carry-save adders to a registered sum and carry (``product_sum_x``, ``product_carry_x``
+and the same for y), and the second adds them (``product_x``, ``product_y``). The lane sum
+and the accumulation keep their own stages. The addend of a first step is cleared a cycle
+early (``acc_base_x``, ``acc_base_y``), so the step flag no longer gates the accumulator's
+carry chain. Ex and Ey are ready one cycle later (``XY_STAGES`` is 9 in
+``rtl/ery_sums.sv``), within the slack of the sums schedule, so ``ery_sums`` presents its
+sums in the same cycle as before. The routed ``ery_sums`` meets the clock by 287 ps at the
+slow corner, where its latest path is now the 39-bit add of the accumulation.
 
 Layout
 ~~~~~~

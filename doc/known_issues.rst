@@ -10,8 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make formal``, ``make coverage`` or ``make mutants`` fails. No top-level case of
-``dv/tb/tests.txt`` fails, and ``dv/known_failures.txt`` names no test.
+No test of ``make test``, ``make formal`` or ``make coverage`` fails. ``make mutants`` has one
+known survivor, M33 (see Mutants), which is the only entry of ``dv/known_failures.txt``.
 
 Implementation
 --------------
@@ -23,19 +23,14 @@ Implementation
    * - Item
      - Reason
    * - Layout of the whole block
-     - The block has about 750,000 cells, so it is laid out unit by unit
+     - The block has about 580,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
-   * - ``make pnr`` as one command
-     - Not run. Each of its steps was run through its own target.
-   * - Thin margins
-     - In the whole-block synthesis the gain stage of ``ery_tower_cal`` meets the clock by
-       3 ps (layout estimate), and the 20 x 16 lane multiply of ``ery_sums_xy`` misses by
-       310 ps with ideal clocks and unbuffered nets, although the laid-out unit meets it by
-       242 ps. ``ery_seed`` holds at the fast corner by 1.6 ps after routing.
-   * - Area
-     - ``ery_seed`` and ``ery_egamma`` hold many registers that pad the candidates to the
-       fixed depth. The padding could be narrowed.
+   * - Margin of the seed compare
+     - ``ery_seed`` takes every compare of its window in one stage. The routed unit meets the
+       clock by 275 ps at the slow corner, and the block synthesis by 20 ps by the layout
+       estimate, where this stage holds the latest path. Registering the side maxima would
+       give more margin for about 5,400 registers.
 
 Mutants
 -------
@@ -48,8 +43,14 @@ Mutants
      - Reason
    * - Waived mutants
      - M17 is proved equivalent with Yosys's equivalence passes, not with eqy or mcy. M25 is
-       waived on its written argument, because eqy left its two accumulator partitions
+       waived on its written argument, because eqy leaves partitions of the lane multiplier
        undecided (``doc/mutants.rst``).
+   * - Surviving mutant M33
+     - The reset value of ``product_pair_first`` in ``ery_sums_xy`` reaches only the rounding
+       constant, which is added under ``product_valid``, and the clear of ``acc_base_x`` and
+       ``acc_base_y``, which the first step of every crossing repeats before they are read.
+       No test can see it, and it is not yet proved equivalent. It is listed in
+       ``dv/known_failures.txt``.
 
 Verification limits
 -------------------

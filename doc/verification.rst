@@ -212,13 +212,14 @@ with SymbiYosys, and each property is also an assertion that runs in simulation.
    * - ``dv/formal/readout``
      - Every accepted crossing's frame leaves the stream once, in accept order, with its own
        words (zero for a crossing never written), through the latency buffer, its copy engine
-       and the derandomizer, at 8 crossings of 2 lines and 2 events
+       and the derandomizer, at 8 crossings of 2 lines and 2 events. An accept is dropped
+       exactly when the derandomizer is full or another accept was taken in its crossing
      - Bounded, 24 cycles from reset. With the sink always ready, one latency and reset only
-       at the start, 52 cycles from reset
+       at the start, 52 cycles from reset. The accept rule, 12 cycles from reset
 
 Coverage and mutants
 --------------------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator and checks the
-cover points (``doc/coverage.rst``). ``make mutants`` runs 30 deliberate one-line faults
+cover points (``doc/coverage.rst``). ``make mutants`` runs 31 deliberate one-line faults
 against the tests that must catch them (``doc/mutants.rst``).
