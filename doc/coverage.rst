@@ -148,19 +148,25 @@ never excluded, and they stay in the figures until a test reaches them.
    * - ``ery_olr_table.sv``
      - ``default`` of the request state
      - Full case of four states in two bits
+   * - ``ery_sums_xy.sv``
+     - ``remaining``, ``level_count``
+     - Constant functions, evaluated at elaboration
    * - ``ery_tower_cal.sv``
      - Arms of ``clamp_exact``
      - Verilator does not count ``if`` arms that end in ``return`` inside a function
+   * - ``ery_seed.sv``
+     - Items of ``side_within``
+     - Verilator does not count ``case`` items that end in ``return`` inside a function
 
-Note that the ``clamp_exact`` arms run in every crossing, but Verilator 5.052 reports zero for
-each of them. A small function with three returning arms, each one reached, shows the same
+Note that the ``clamp_exact`` arms run in every crossing, and each item of ``side_within`` in
+every crossing of its window size, but Verilator 5.052 reports zero for each of them. A small function with three returning arms, each one reached, shows the same
 zero counts.
 
 Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-106 tests of the lists named above, every one of them passing.
+112 tests of the lists named above, every one of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -174,43 +180,43 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 108 / 108 (100.0%)
      - 0 / 0
    * - Tower calibration
-     - 90 / 90 (100.0%)
-     - 16 / 16 (100.0%)
+     - 94 / 94 (100.0%)
+     - 20 / 20 (100.0%)
      - 6 / 0
    * - Line buffer
      - 11 / 11 (100.0%)
      - 6 / 6 (100.0%)
      - 0 / 0
    * - Window sums
-     - 61 / 61 (100.0%)
-     - 18 / 18 (100.0%)
+     - 53 / 53 (100.0%)
+     - 16 / 16 (100.0%)
      - 14 / 0
    * - Pileup
-     - 112 / 112 (100.0%)
-     - 28 / 28 (100.0%)
+     - 85 / 85 (100.0%)
+     - 22 / 22 (100.0%)
      - 6 / 0
    * - Seed finder
-     - 151 / 151 (100.0%)
-     - 32 / 32 (100.0%)
-     - 0 / 0
-   * - E/gamma
-     - 162 / 162 (100.0%)
+     - 114 / 114 (100.0%)
      - 24 / 24 (100.0%)
+     - 4 / 0
+   * - E/gamma
+     - 144 / 144 (100.0%)
+     - 18 / 18 (100.0%)
      - 0 / 0
    * - Sorter
      - 110 / 110 (100.0%)
      - 40 / 40 (100.0%)
      - 2 / 2
    * - Overlap removal
-     - 206 / 206 (100.0%)
-     - 56 / 56 (100.0%)
+     - 209 / 209 (100.0%)
+     - 58 / 58 (100.0%)
      - 2 / 0
    * - Energy sums
-     - 534 / 537 (99.4%)
-     - 76 / 76 (100.0%)
-     - 0 / 0
+     - 555 / 558 (99.5%)
+     - 82 / 82 (100.0%)
+     - 14 / 0
    * - Readout
-     - 599 / 599 (100.0%)
+     - 595 / 595 (100.0%)
      - 175 / 176 (99.4%)
      - 0 / 0
    * - RAM models
@@ -218,9 +224,9 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2335 / 2338 (99.9%)
-     - 587 / 588 (99.8%)
-     - 30 / 2
+     - 2269 / 2272 (99.9%)
+     - 577 / 578 (99.8%)
+     - 48 / 2
 
 All 23 cover points were hit.
 

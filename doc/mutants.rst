@@ -9,8 +9,11 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 mutants, one a row. It was written by
-``scripts/draw_mutants.py`` and committed before any mutant was run.
+The table ``dv/mutants/mutants.tsv`` holds 31 mutants, one a row, from two draws of
+``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
+mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
+fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
+second draw then added M31 to M36.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +21,7 @@ The table ``dv/mutants/mutants.tsv`` holds 30 mutants, one a row. It was written
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M30``)
+     - Name of the mutant (``M01`` to ``M36``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -37,10 +40,12 @@ The draw works as follows:
 1. The units' files are scanned for lines that can carry a fault: assignments and ``if``
    conditions outside port lists, declarations, loop headers and reset conditions.
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
-   stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1``), so the draw can be
-   repeated exactly.
+   stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
+   ``erinys-jet-mutants-2`` for the second), so each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
-   two in the second, until 15 control and 15 datapath lines are found.
+   two in the second, until the draw has its number of control and datapath lines: 15 of
+   each in the first draw and 3 of each in the second (``--per-class 3``). Lines that carry
+   a row already are skipped, and new rows are numbered after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
 A line is control logic when it lies in a reset branch, is an ``if`` condition, or writes a
@@ -152,7 +157,7 @@ waiver. A row is set to ``equivalent`` only after every partition of its proof i
 
 Run the proofs from the repository root with::
 
-    dv/mutants/proofs/run.sh            # M03, M11, M17 and M28
+    dv/mutants/proofs/run.sh            # M03, M17 and M28
     dv/mutants/proofs/run.sh M03 M25    # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
@@ -165,8 +170,7 @@ Each eqy proof is set up as follows:
 
 1. The gold design is the product source and the gate design is the mutant copy in
    ``build/mutants/<id>/``. A unit with interface ports is read through a wrapper with plain
-   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_pileup_ports.sv``,
-   ``ery_readout_ports.sv``). Both designs are flattened, and memories are mapped to
+   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_readout_ports.sv``). Both designs are flattened, and memories are mapped to
    registers.
 2. Registers without a reset start at zero in both designs (``setundef -init -zero``), and
    X propagation is off. Both designs therefore start in the same state, and the proof
@@ -174,12 +178,10 @@ Each eqy proof is set up as follows:
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
    so they fall into one partition with their reset logic. M25 leaves them out with
-   ``gold-nomatch``. M03, M11 and M28 match only the ports and the registers outside that
-   group (``nodefault``). Every matched net is a cut point. M03 and M28 prove each matched
-   net in one partition, and M11 does so for its delay lines.
-4. Each partition is proved with ABC's PDR (``engine abc pdr``). M11 runs ABC's ``scorr``
-   first, so that the product and mutant registers that always agree are merged. The M25
-   partitions that hold multipliers are given k-induction with an SMT solver instead.
+   ``gold-nomatch``. M03 and M28 match only the ports and the registers outside that group
+   (``nodefault``). Every matched net is a cut point, and each is proved in one partition.
+4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
+   multipliers are given k-induction with an SMT solver instead.
 
 M03 and M28 leave the following registers out of matching:
 
@@ -217,17 +219,12 @@ cycle of it.
    * - M03
      - ``M03.eqy``, ``ery_link_rx`` with plain ports (``ery_link_rx_ports.sv``)
      - Proved, 999 of 999 partitions, in 266 s by ``run.sh`` with 4 parallel jobs.
-   * - M11
-     - ``M11.eqy``, ``ery_pileup`` with plain ports (``ery_pileup_ports.sv``)
-     - Proved, 1,503 of 1,503 partitions, in about 23 minutes on 4 cores. The partition of the
-       delay line ``et_pad`` holds the enable and pileup pipeline and takes 15 minutes of
-       that.
    * - M25
      - ``M25.eqy``, ``ery_sums_xy``
-     - Not proved. 65 of 67 partitions are proved in 40 s, ``done`` among them. The
-       partitions of ``acc_x`` and ``acc_y`` hold four gold and four gate multipliers each.
-       PDR gave no result in 12 minutes, and 24-step induction did not finish its base case
-       at step 5 in 6 minutes, with Yices or with Bitwuzla.
+     - Not proved. With the lane multiply in two stages, 70 of 93 partitions are proved,
+       ``acc_x`` and ``acc_y`` among them. Two partitions of the carry-save outputs of the
+       lane multiplier were undecided after 12 minutes, and 21 had not started when the run
+       was stopped after 15 minutes.
    * - M28
      - ``M28.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
      - Proved, 379 of 379 partitions, in 324 s by ``run.sh`` with 4 parallel jobs. The eight
@@ -243,7 +240,9 @@ that reads the register together with its qualifier.
 Results
 -------
 
-The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``.
+The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
+``make mutants`` on the present RTL. That run closed with ``26 passed, 0 failed``: 26 killed,
+M03 and M28 proved equivalent, M17 and M25 waived and M33 a known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -276,15 +275,15 @@ The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``.
    * - pileup
      - M10
      -
-     - M11
+     -
      -
    * - seed
-     - M12, M13
+     - M31
      -
      -
      -
    * - egamma
-     - M14, M15, M16
+     - M16
      -
      -
      -
@@ -294,22 +293,31 @@ The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``.
      -
      -
    * - olr
-     - M21, M22
+     - M21, M22, M32
      -
      -
      -
    * - sums
-     - M23, M24, M26
+     - M23, M24, M26, M34
      - M25
      -
-     -
+     - M33
    * - readout
-     - M27, M29, M30
+     - M27, M29, M30, M35, M36
      -
      - M28
      -
 
-The first run of ``make mutants``, on 8 cores in 130 s, closed with ``24 passed, 4 failed``.
+M33 flips the reset value of ``product_pair_first`` in ``ery_sums_xy``. The flag is 1 in the
+first cycle after reset and follows ``operand_first`` from then on. Its only readers are the
+rounding constant of the lane sum, which is added only under ``product_valid``, and the clear
+of ``acc_base_x`` and ``acc_base_y``, which the first step of every crossing repeats before
+they are read. No test can therefore see it. It is not proved equivalent yet, and it is listed
+as a known survivor in ``dv/known_failures.txt``, so the run reports it without failing.
+M34 changes one sine value of instance 3. The test that the draw named for the sums unit runs
+instance 0, so the row names ``saturated_inst3``, which runs instance 3 with full column sums.
+
+The first run of ``make mutants``, on the first draw, closed with ``24 passed, 4 failed``.
 Its four survivors were M03, M11, M23 and M28, each the reset value of a register that is read
 only together with a qualifier held low in and just after reset:
 
@@ -323,11 +331,6 @@ only together with a qualifier held low in and just after reset:
      - ``tm_bcid_locked`` (link timer)
      - Read only by ``attempt_start``, which needs a header in the first stage, and by the
        read queue when ``tm_start`` is high. Both come from registers in reset.
-   * - M11
-     - ``enable_sum`` (pileup)
-     - Turns the subtraction on in the third cycle after reset. ``width_sum`` is reset to
-       zero in the same cycle, so the pileup subtracted then is zero and ``jet_next`` equals
-       the window sum.
    * - M23
      - ``sums.sums`` (sums output)
      - The readout takes the sums only when ``sums.sb.valid`` is high, and that sideband is
@@ -336,15 +339,14 @@ only together with a qualifier held low in and just after reset:
      - ``line_index`` (latency buffer)
      - Used only with ``line_we``, which is ``read_pending`` and is reset.
 
-M23 is now killed by the idle check of the energy sums checker (``a_idle_zero`` in
+M23 is killed by the idle check of the energy sums checker (``a_idle_zero`` in
 ``rtl/chk/ery_sums_chk.sv``), which requires the sums and their sideband to be zero whenever
-``sums.sb.valid`` is low. M11 is proved equivalent at the pileup unit's ports. M17 and M25
-stay waived for the reasons given under Waivers. M03 and M28 are proved
-equivalent at the ports of ``ery_link_rx`` and ``ery_readout``, so no survivor remains and
-no mutant is listed as a known issue.
+``sums.sb.valid`` is low. M03 and M28 are proved equivalent at the ports of ``ery_link_rx``
+and ``ery_readout``. M11 was proved equivalent at the pileup unit's ports, and its row left
+the table with its line. M17 and M25 stay waived for the reasons given under Waivers.
 
 Eleven rows of the first run survived with the test that the draw named for their unit.
-Five of them (M01, M04, M08, M14, M15) are killed by other existing tests, and those tests
-are now named in the table. No new test or case was needed for them. The units without their
-own testbench (tower_cal, line_buf, win_sum, pileup, seed, egamma, sums) are tested by
-top-level cases, with the bound checkers where a ``_chk`` case exists.
+Five of them (M01, M04, M08, M14, M15) were killed by other existing tests, and those tests
+are named in the table. The units without their own testbench (tower_cal, line_buf, win_sum,
+pileup, seed, egamma, sums) are tested by top-level cases, with the bound checkers where a
+``_chk`` case exists.
