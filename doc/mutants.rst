@@ -157,7 +157,7 @@ waiver. A row is set to ``equivalent`` only after every partition of its proof i
 
 Run the proofs from the repository root with::
 
-    dv/mutants/proofs/run.sh            # M03, M17 and M28
+    dv/mutants/proofs/run.sh            # M03, M17, M28 and M33
     dv/mutants/proofs/run.sh M03 M25    # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
@@ -178,12 +178,12 @@ Each eqy proof is set up as follows:
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
    so they fall into one partition with their reset logic. M25 leaves them out with
-   ``gold-nomatch``. M03 and M28 match only the ports and the registers outside that group
-   (``nodefault``). Every matched net is a cut point, and each is proved in one partition.
+   ``gold-nomatch``. M03, M28 and M33 match only the ports and the registers outside that
+   group (``nodefault``). Every matched net is a cut point, and each is proved in one partition.
 4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
    multipliers are given k-induction with an SMT solver instead.
 
-M03 and M28 leave the following registers out of matching:
+M03, M28 and M33 leave the following registers out of matching:
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +195,19 @@ M03 and M28 leave the following registers out of matching:
        and ``enable_q`` in every lane
    * - M28
      - ``line_index`` and ``read_pending`` (``line_we``) in the latency buffer
+   * - M33
+     - ``product_pair_first``, ``product_first``, ``acc_base_x`` and ``acc_base_y``, the
+       valid and first flags of every stage before ``lane_valid``, ``running`` and ``step``
+
+M33 keeps the whole step control in the partition of ``acc_x`` and ``acc_y``, because the
+mutant's ``acc_base`` differs from the product's after a reset until the first step of the
+next crossing. The proof needs the flags to show that no ``lane_valid`` comes before that step.
+With ``lane_valid`` matched as a cut point instead, the ``acc_x`` and ``acc_y`` partitions
+fail. The lane multiply is cut at the registers ``operand_*``, ``product_sum_*``,
+``product_carry_*``, ``product_x``, ``product_y`` and ``lane_sum_*``, which are matched.
+Each multiplier then lies in a partition with the same logic on both sides, and PDR proves
+it in 3 s or less. The combinational nets of the lanes (``lane_column``, ``lane_cos``,
+``lane_sin``, ``reduced_sum`` and ``reduced_carry``) are not matched.
 
 A RAM whose inputs do not depend on the mutated register is read as a black box and everted
 (``expose -evert``). Its inputs then become outputs that the proof must show equal, and its
@@ -229,6 +242,10 @@ cycle of it.
      - ``M28.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
      - Proved, 379 of 379 partitions, in 324 s by ``run.sh`` with 4 parallel jobs. The eight
        partitions of the spy RAM words take about 20 s each.
+   * - M33
+     - ``M33.eqy``, ``ery_sums_xy``
+     - Proved, 109 of 109 partitions, in 90 s by ``run.sh`` with 2 parallel jobs. The
+       longest partitions are ``lane_sum_x`` and ``lane_sum_y``, at about 9 s each.
 
 M03 and M28 are reset values of registers that are ports of their own module, so neither is
 equivalent at that module's ports. An earlier proof of M03 at the link timer's ports proved
@@ -242,7 +259,9 @@ Results
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``make mutants`` on the present RTL. That run closed with ``26 passed, 0 failed``: 26 killed,
-M03 and M28 proved equivalent, M17 and M25 waived and M33 a known survivor.
+M03 and M28 proved equivalent, M17 and M25 waived and M33 a known survivor. M33 has since
+been proved equivalent by ``dv/mutants/proofs/run.sh M33``, and its status was set to
+``equivalent``. ``make mutants`` has not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -300,8 +319,8 @@ M03 and M28 proved equivalent, M17 and M25 waived and M33 a known survivor.
    * - sums
      - M23, M24, M26, M34
      - M25
-     -
      - M33
+     -
    * - readout
      - M27, M29, M30, M35, M36
      -
@@ -312,8 +331,8 @@ M33 flips the reset value of ``product_pair_first`` in ``ery_sums_xy``. The flag
 first cycle after reset and follows ``operand_first`` from then on. Its only readers are the
 rounding constant of the lane sum, which is added only under ``product_valid``, and the clear
 of ``acc_base_x`` and ``acc_base_y``, which the first step of every crossing repeats before
-they are read. No test can therefore see it. It is not proved equivalent yet, and it is listed
-as a known survivor in ``dv/known_failures.txt``, so the run reports it without failing.
+they are read. No test can therefore see it, and ``M33.eqy`` proves it equivalent at the ports
+of ``ery_sums_xy``, with ``ex`` and ``ey`` compared in every cycle.
 M34 changes one sine value of instance 3. The test that the draw named for the sums unit runs
 instance 0, so the row names ``saturated_inst3``, which runs instance 3 with full column sums.
 
