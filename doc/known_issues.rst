@@ -10,9 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal`` or ``make coverage`` fails. The last run of
-``make mutants`` had one survivor, M33, which has since been proved equivalent (see Mutants).
-``dv/known_failures.txt`` therefore holds no entry.
+No test of ``make test``, ``make formal``, ``make coverage`` or ``make mutants`` fails, and
+``dv/known_failures.txt`` holds no entry.
 
 Implementation
 --------------

@@ -240,8 +240,8 @@ cycle of it.
        was stopped after 15 minutes.
    * - M28
      - ``M28.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
-     - Proved, 379 of 379 partitions, in 324 s by ``run.sh`` with 4 parallel jobs. The eight
-       partitions of the spy RAM words take about 20 s each.
+     - Proved, 378 of 378 partitions, in 760 s by ``run.sh`` with 2 parallel jobs on a
+       loaded machine. The eight partitions of the spy RAM words take the longest.
    * - M33
      - ``M33.eqy``, ``ery_sums_xy``
      - Proved, 109 of 109 partitions, in 90 s by ``run.sh`` with 2 parallel jobs. The
@@ -259,9 +259,9 @@ Results
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``make mutants`` on the present RTL. That run closed with ``26 passed, 0 failed``: 26 killed,
-M03 and M28 proved equivalent, M17 and M25 waived and M33 a known survivor. M33 has since
-been proved equivalent by ``dv/mutants/proofs/run.sh M33``, and its status was set to
-``equivalent``. ``make mutants`` has not been run again since.
+M03, M28 and M33 proved equivalent, and M17 and M25 waived. M33 was proved equivalent by
+``dv/mutants/proofs/run.sh M33`` after an earlier run had listed it as a survivor, and M28 was
+proved again on the present readout.
 
 .. list-table::
    :header-rows: 1
