@@ -333,18 +333,22 @@ slow corner, where its latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-Each row was measured by ``make pnr-<unit>`` with the present ``syn/config.mk`` and hooks.
-WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast
-(BC) corners. The cells are those of the routed netlist without fill, decap and tap cells.
-The flow time is that of the stock flow on 4 cores, on a machine shared with other jobs.
+Every row was measured by one run of ``make pnr IMPL_CORES=6`` from an empty build folder,
+which laid out the twelve tops three at a time on 2 cores each and ran the netlist tests. It
+passed in 37 minutes of wall time. WNS and TNS are in ps, taken from the routed and extracted
+layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
+the synthesis of each top, and the routed cells those of the routed netlist without fill,
+decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
+layouts of its round running beside it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (``make pnr-<unit>``)
-     - Cells (synthesis)
-     - Area um2 (synthesis)
-     - Cells (routed)
+   * - Top (``make pnr``)
+     - Cells
+     - Area um2
+     - Registers
+     - Cells routed
      - WC setup WNS / TNS
      - WC hold WNS / TNS
      - BC setup WNS / TNS
@@ -354,139 +358,24 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - Flow time s
      - Layout check
      - Equivalence
-   * - ery_line_buf
-     - 21784
-     - 3218
-     - 44413
-     - 1688.0 / 0.0
-     - 22.1 / 0.0
-     - 1802.0 / 0.0
-     - 11.4 / 0.0
+   * - ery_seed
+     - 103246
+     - 12901
+     - 8397
+     - 141478
+     - 275.4 / 0.0
+     - 37.7 / 0.0
+     - 1306.5 / 0.0
+     - 11.9 / 0.0
      - 0
      - 0
-     - 162
-     - pass
-     - equivalent
-   * - ery_olr
-     - 16680
-     - 3997
-     - 19915
-     - 1521.6 / 0.0
-     - 37.2 / 0.0
-     - 1727.1 / 0.0
-     - 14.1 / 0.0
-     - 0
-     - 0
-     - 154
-     - pass
-     - equivalent
-   * - ery_pileup
-     - 23159
-     - 3427
-     - 32521
-     - 252.3 / 0.0
-     - 15.1 / 0.0
-     - 1142.6 / 0.0
-     - 12.1 / 0.0
-     - 0
-     - 0
-     - 150
-     - pass
-     - equivalent
-   * - ery_sums
-     - 30697
-     - 4712
-     - 35854
-     - 287.2 / 0.0
-     - 16.6 / 0.0
-     - 1308.2 / 0.0
-     - 13.7 / 0.0
-     - 0
-     - 0
-     - 399
-     - pass
-     - equivalent
-   * - ery_link_rx
-     - 33039
-     - 10443
-     - 53140
-     - 834.9 / 0.0
-     - 28.0 / 0.0
-     - 1373.2 / 0.0
-     - 13.6 / 0.0
-     - 0
-     - 0
-     - 169
-     - pass
-     - equivalent
-   * - ery_readout
-     - 38253
-     - 19906
-     - 50535
-     - 887.0 / 0.0
-     - 34.7 / 0.0
-     - 1335.2 / 0.0
-     - 14.7 / 0.0
-     - 0
-     - 0
-     - 201
-     - pass
-     - equivalent
-   * - ery_win_sum
-     - 68314
-     - 9558
-     - 81983
-     - 482.5 / 0.0
-     - 36.1 / 0.0
-     - 1441.9 / 0.0
-     - 11.4 / 0.0
-     - 0
-     - 0
-     - 212
-     - pass
-     - equivalent
-   * - ery_sort_eg
-     - 79467
-     - 11262
-     - 89376
-     - 394.6 / 0.0
-     - 19.8 / 0.0
-     - 1187.7 / 0.0
-     - 13.2 / 0.0
-     - 0
-     - 0
-     - 409
-     - pass
-     - equivalent
-   * - ery_tower_cal
-     - 87011
-     - 11836
-     - 100611
-     - 297.4 / 0.0
-     - 37.2 / 0.0
-     - 1129.1 / 0.0
-     - 13.1 / 0.0
-     - 0
-     - 0
-     - 796
-     - pass
-     - equivalent
-   * - ery_egamma
-     - 119677
-     - 18873
-     - 157021
-     - 584.0 / 0.0
-     - 20.6 / 0.0
-     - 1347.6 / 0.0
-     - 12.6 / 0.0
-     - 0
-     - 0
-     - 381
+     - 954
      - pass
      - equivalent
    * - ery_sort
      - 147444
      - 20751
+     - 18275
      - 173708
      - 440.3 / 0.0
      - 42.3 / 0.0
@@ -494,52 +383,178 @@ The flow time is that of the stock flow on 4 cores, on a machine shared with oth
      - 13.5 / 0.0
      - 0
      - 0
-     - 486
+     - 1204
      - pass
      - equivalent
-   * - ery_seed
-     - 194503
-     - 28764
-     - 243997
-     - 982.6 / 0.0
-     - 28.4 / 0.0
-     - 1497.2 / 0.0
-     - 1.6 / 0.0
+   * - ery_egamma
+     - 82127
+     - 11601
+     - 5995
+     - 109261
+     - 429.9 / 0.0
+     - 32.3 / 0.0
+     - 1210.5 / 0.0
+     - 14.1 / 0.0
      - 0
      - 0
-     - 507
+     - 703
+     - pass
+     - equivalent
+   * - ery_tower_cal
+     - 87011
+     - 11836
+     - 13120
+     - 100611
+     - 297.4 / 0.0
+     - 37.2 / 0.0
+     - 1129.1 / 0.0
+     - 13.1 / 0.0
+     - 0
+     - 0
+     - 416
+     - pass
+     - equivalent
+   * - ery_win_sum
+     - 59562
+     - 8082
+     - 6724
+     - 67882
+     - 515.7 / 0.0
+     - 28.0 / 0.0
+     - 1514.3 / 0.0
+     - 12.7 / 0.0
+     - 0
+     - 0
+     - 269
+     - pass
+     - equivalent
+   * - ery_readout
+     - 38158
+     - 19895
+     - 8022
+     - 48889
+     - 612.4 / 0.0
+     - 28.8 / 0.0
+     - 1128.0 / 0.0
+     - 14.9 / 0.0
+     - 0
+     - 0
+     - 292
+     - pass
+     - equivalent
+   * - ery_link_rx
+     - 33039
+     - 10443
+     - 8831
+     - 53140
+     - 834.9 / 0.0
+     - 28.0 / 0.0
+     - 1373.2 / 0.0
+     - 13.6 / 0.0
+     - 0
+     - 0
+     - 208
+     - pass
+     - equivalent
+   * - ery_sort_eg
+     - 79467
+     - 11262
+     - 12275
+     - 89376
+     - 394.6 / 0.0
+     - 19.8 / 0.0
+     - 1187.7 / 0.0
+     - 13.2 / 0.0
+     - 0
+     - 0
+     - 522
+     - pass
+     - equivalent
+   * - ery_sums
+     - 30697
+     - 4712
+     - 6930
+     - 35854
+     - 287.2 / 0.0
+     - 16.6 / 0.0
+     - 1308.2 / 0.0
+     - 13.7 / 0.0
+     - 0
+     - 0
+     - 215
+     - pass
+     - equivalent
+   * - ery_pileup
+     - 21248
+     - 2885
+     - 1985
+     - 27162
+     - 292.1 / 0.0
+     - 21.1 / 0.0
+     - 1160.6 / 0.0
+     - 14.8 / 0.0
+     - 0
+     - 0
+     - 186
+     - pass
+     - equivalent
+   * - ery_olr
+     - 17333
+     - 4095
+     - 3755
+     - 20365
+     - 1499.8 / 0.0
+     - 34.1 / 0.0
+     - 1714.9 / 0.0
+     - 14.1 / 0.0
+     - 0
+     - 0
+     - 202
+     - pass
+     - equivalent
+   * - ery_line_buf
+     - 21784
+     - 3218
+     - 8164
+     - 44413
+     - 1688.0 / 0.0
+     - 22.1 / 0.0
+     - 1802.0 / 0.0
+     - 11.4 / 0.0
+     - 0
+     - 0
+     - 214
      - pass
      - equivalent
 
-Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` was
+Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
 laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``), and
-``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). The row of
-``ery_sort_eg`` was measured after the die was sized once per run, and the other rows
-before. Its flow time was taken with the 8 cores of the machine loaded far past their number
-(load average about 20 to 25).
+``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). Alone,
+each sorter keeps more registers than its instance in the block, where synthesis removes
+the bits that the candidates leave constant, so these two layouts are conservative.
 
-Every unit passes: every net is routed, the router reports no violation, setup and hold
-slack are positive at both corners, and the routed netlist is proved equal to the RTL of the
-unit. The e/gamma sorter passes in the same way, proved equal to ``syn/top/ery_sort_eg.f``. ``ery_seed`` has the least hold slack, 1.6 ps at the fast corner on its ``cand``
-outputs, where detailed routing took most of the 15 ps hold margin.
+Every top passes: every net is routed, the router reports no violation, setup and hold slack
+are positive at both corners, and the routed netlist is proved equal to the RTL of the top
+(``syn/top/ery_sort_eg.f`` for the e/gamma sorter). The least setup slack at the slow corner
+is that of ``ery_seed``, 275 ps, whose one-stage window compare holds its latest path. The
+least hold slack is 11.4 ps, in ``ery_line_buf`` at the fast corner.
 
 Hold repair after the clock tree and after global routing aims at 15 ps of slack
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the flow does not repair timing after
-detailed routing. With no margin, ``ery_seed`` missed hold at the fast corner by 6.3 ps on
-the same outputs.
+detailed routing, and detailed routing can take a few ps of it on short output paths.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth`` was simulated with ``make -o synth gate-sim`` (the netlist
-tests of ``make pnr``), with the ASAP7 cell models and the RAM macro models in ``syn/sim``
+The netlist of the block synthesis was simulated by ``gate-sim`` within the ``make pnr`` run
+above, with the ASAP7 cell models and the RAM macro models in ``syn/sim``
 (written to the behaviour that the RAM wrappers expect), without timing. Every register
 starts unknown.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test (``make gate-sim``)
+   * - Test (``make pnr``, ``gate-sim``)
      - Result
    * - ``syn/sim/ery_reset_x_tb.sv``: reset held 16 cycles, reset values checked in reset,
        then ``trig_valid``, ``trig_sof``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
@@ -551,7 +566,7 @@ starts unknown.
 Not run
 -------
 
-The following were not run, and none of them is counted as passed.
+The following was not run, and it is not counted as passed.
 
 .. list-table::
    :header-rows: 1
@@ -559,15 +574,7 @@ The following were not run, and none of them is counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 751,762 cells, so it is laid out unit by unit. Paths between
-       units are covered only by the port budgets of the constraints. The tightest of them
-       in the block synthesis, from ``ery_link_rx`` into the gain stage of
-       ``ery_tower_cal``, meets the layout estimate by 3 ps.
-   * - ``make pnr`` as one command, on every top
-     - Not run on every top. Every row of the layout table was measured with its own ``make
-       pnr-<unit>``, and the netlist tests with ``make -o synth gate-sim`` on the netlist of
-       ``make synth``. ``make -n pnr`` was checked, and ``make pnr IMPL_CORES=4 PNR_JOBS=2
-       PNR_UNITS="ery_readout ery_link_rx"`` laid out, checked and proved both units and ran
-       the netlist tests side by side. It passed in 1,065 s, with the figures of their rows.
-       After the last change to the target, ``make pnr IMPL_CORES=4 PNR_JOBS=2
-       PNR_UNITS=ery_line_buf`` passed in 330 s.
+     - Not run. The block has 581,007 cells, so it is laid out unit by unit. Paths between
+       units are covered only by the port budgets of the constraints. The tightest path of
+       the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
+       estimate by 20 ps.
