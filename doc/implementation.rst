@@ -296,6 +296,11 @@ The block has 48 % fewer registers. Three changes give most of it:
   ``EG_LIST_WAIT`` = ``SEED_DEPTH - EGAMMA_DEPTH`` cycles. Lists arrive at least one crossing
   apart and the wait is at most one crossing, so one hold register is enough.
 
+Compare levels were folded only as far as the routed slack allows. The margin kept is at
+least 250 ps of setup slack at the slow corner in every unit that was changed: ``ery_seed``
+275 ps, ``ery_egamma`` 430 ps, ``ery_win_sum`` 516 ps and ``ery_pileup`` 292 ps (see
+Layout).
+
 ``SEED_DEPTH`` stays 12 and the latency is unchanged. The candidates of ``ery_seed`` are
 ready at 4 cycles after the neighbourhood, so the depth could fall to 7, the smallest that
 the sums schedule of ``ery_sums`` takes.
