@@ -148,9 +148,6 @@ never excluded, and they stay in the figures until a test reaches them.
    * - ``ery_olr_table.sv``
      - ``default`` of the request state
      - Full case of four states in two bits
-   * - ``ery_sums_xy.sv``
-     - ``remaining``, ``level_count``
-     - Constant functions, evaluated at elaboration
    * - ``ery_tower_cal.sv``
      - Arms of ``clamp_exact``
      - Verilator does not count ``if`` arms that end in ``return`` inside a function
@@ -212,9 +209,9 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 58 / 58 (100.0%)
      - 2 / 0
    * - Energy sums
-     - 555 / 558 (99.5%)
+     - 554 / 557 (99.5%)
      - 82 / 82 (100.0%)
-     - 14 / 0
+     - 0 / 0
    * - Readout
      - 595 / 595 (100.0%)
      - 175 / 176 (99.4%)
@@ -224,9 +221,9 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2269 / 2272 (99.9%)
+     - 2268 / 2271 (99.9%)
      - 577 / 578 (99.8%)
-     - 48 / 2
+     - 34 / 2
 
 All 23 cover points were hit.
 

@@ -326,7 +326,7 @@ from its fan-out alone, before any buffering. Its worst path is now the density 
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
 lane in one stage. The multiply now takes two stages. The first reduces the partial products
-with carry-save adders to a registered sum and carry (``product_sum_x``, ``product_carry_x``
+with the carry-save tree of ``rtl/ery_wsum_csa.sv`` to a registered sum and carry (``product_sum_x``, ``product_carry_x``
 and the same for y), and the second adds them (``product_x``, ``product_y``). The lane sum
 and the accumulation keep their own stages. The addend of a first step is cleared a cycle
 early (``acc_base_x``, ``acc_base_y``), so the step flag no longer gates the accumulator's
@@ -531,6 +531,10 @@ layouts of its round running beside it.
      - 214
      - pass
      - equivalent
+
+After that run, the partial products of ``ery_sums_xy`` were reduced with the block's
+carry-save tree (``ery_wsum_csa``) instead of a copy of it. ``make pnr-ery_sums`` and ``make
+synth`` then gave the same netlists and the same figures, and ``make gate-sim`` passed again.
 
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
 laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``), and

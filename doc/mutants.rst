@@ -244,7 +244,7 @@ cycle of it.
        loaded machine. The eight partitions of the spy RAM words take the longest.
    * - M33
      - ``M33.eqy``, ``ery_sums_xy``
-     - Proved, 109 of 109 partitions, in 90 s by ``run.sh`` with 2 parallel jobs. The
+     - Proved, 109 of 109 partitions, in 109 s by ``run.sh`` with 2 parallel jobs. The
        longest partitions are ``lane_sum_x`` and ``lane_sum_y``, at about 9 s each.
 
 M03 and M28 are reset values of registers that are ports of their own module, so neither is

@@ -95,85 +95,44 @@ module ery_sums_xy
   localparam int AXES = 2;
   localparam int PARTIALS = TRIG_COEF_W;
 
-  // Operands left after a number of 3:2 levels
-  function automatic int remaining(input int levels);
-    int count;
-    count = PARTIALS;
-    for (int level = 0; level < levels; level++) begin
-      count = count - count / 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int level_count();
-    int levels;
-    levels = 0;
-    while (remaining(
-        levels
-    ) > 2) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int LEVELS = level_count();
-
   logic [PRODUCT_W-1:0] reduced_sum  [AXES][LANES];
   logic [PRODUCT_W-1:0] reduced_carry[AXES][LANES];
 
   // Axis 0 is x with the cosine, axis 1 is y with the sine
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_product
     for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
-      logic [  PRODUCT_W-1:0] multiplicand;
+      logic [PRODUCT_W-1:0] multiplicand;
       logic [TRIG_COEF_W-1:0] coefficient;
+      logic [PARTIALS-1:0][PRODUCT_W-1:0] partial_row;
 
       assign multiplicand = PRODUCT_W'(operand_column[lane]);
       assign coefficient  = axis == 0 ? operand_cos[lane] : operand_sin[lane];
 
-      for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-        logic [remaining(level)-1:0][PRODUCT_W-1:0] value;
-
-        if (level == 0) begin : g_partial
-          for (genvar partial = 0; partial < PARTIALS; partial++) begin : g_row
-            logic [PRODUCT_W-1:0] shifted;
-            logic [PRODUCT_W-1:0] row;
-            assign shifted = multiplicand << partial;
-            if (partial == PARTIALS - 1) begin : g_sign
-              assign row = coefficient[partial] ? ~shifted : '0;
-            end else begin : g_magnitude
-              assign row = coefficient[partial] ? shifted : '0;
-            end
-            if (partial == 1) begin : g_negate
-              assign value[partial] = row | PRODUCT_W'(coefficient[PARTIALS-1]);
-            end else begin : g_plain
-              assign value[partial] = row;
-            end
-          end
-        end else begin : g_reduce
-          localparam int COUNT = remaining(level - 1);
-          localparam int TRIPLES = COUNT / 3;
-
-          // Compress each triple to a sum and a carry
-          for (genvar triple = 0; triple < TRIPLES; triple++) begin : g_triple
-            logic [PRODUCT_W-1:0] a;
-            logic [PRODUCT_W-1:0] b;
-            logic [PRODUCT_W-1:0] c;
-            assign a = g_level[level-1].value[3*triple];
-            assign b = g_level[level-1].value[3*triple+1];
-            assign c = g_level[level-1].value[3*triple+2];
-            assign value[2*triple] = a ^ b ^ c;
-            assign value[2*triple+1] = ((a & b) | (a & c) | (b & c)) << 1;
-          end
-
-          // Pass the operands left over
-          for (genvar spare = 0; spare < COUNT - 3 * TRIPLES; spare++) begin : g_spare
-            assign value[2*TRIPLES+spare] = g_level[level-1].value[3*TRIPLES+spare];
-          end
+      // Form the partial product rows
+      for (genvar partial = 0; partial < PARTIALS; partial++) begin : g_row
+        logic [PRODUCT_W-1:0] shifted;
+        logic [PRODUCT_W-1:0] row;
+        assign shifted = multiplicand << partial;
+        if (partial == PARTIALS - 1) begin : g_sign
+          assign row = coefficient[partial] ? ~shifted : '0;
+        end else begin : g_magnitude
+          assign row = coefficient[partial] ? shifted : '0;
+        end
+        if (partial == 1) begin : g_negate
+          assign partial_row[partial] = row | PRODUCT_W'(coefficient[PARTIALS-1]);
+        end else begin : g_plain
+          assign partial_row[partial] = row;
         end
       end
 
-      assign reduced_sum[axis][lane]   = g_level[LEVELS].value[0];
-      assign reduced_carry[axis][lane] = g_level[LEVELS].value[1];
+      ery_wsum_csa #(
+          .OPERANDS(PARTIALS),
+          .WIDTH(PRODUCT_W)
+      ) u_csa (
+          .operands(partial_row),
+          .sum(reduced_sum[axis][lane]),
+          .carry(reduced_carry[axis][lane])
+      );
     end
   end
 

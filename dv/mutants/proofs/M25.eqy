@@ -2,14 +2,14 @@
 
 # Registers without a reset start at zero in both designs, so they start equal.
 [gold]
-read_slang --top ery_sums_xy rtl/ery_pkg.sv rtl/ery_trig_rom.sv rtl/ery_sums_xy.sv
+read_slang --top ery_sums_xy rtl/ery_pkg.sv rtl/ery_trig_rom.sv rtl/ery_wsum_csa.sv rtl/ery_sums_xy.sv
 prep -flatten -top ery_sums_xy
 memory_map
 opt_clean
 setundef -init -zero
 
 [gate]
-read_slang --top ery_sums_xy rtl/ery_pkg.sv rtl/ery_trig_rom.sv build/mutants/M25/rtl/ery_sums_xy.sv
+read_slang --top ery_sums_xy rtl/ery_pkg.sv rtl/ery_trig_rom.sv rtl/ery_wsum_csa.sv build/mutants/M25/rtl/ery_sums_xy.sv
 prep -flatten -top ery_sums_xy
 memory_map
 opt_clean
