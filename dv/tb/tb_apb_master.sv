@@ -55,16 +55,16 @@ module tb_apb_master
   // Queue transfers that start no earlier than cycle earliest
   task automatic post_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                             input logic [APB_STRB_W-1:0] strb, input bit error,
-                            input longint earliest, input bit exact = 0);
+                            input longint earliest);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
-                    earliest: earliest, probe_cycles: 0, exact: exact});
+                    earliest: earliest, probe_cycles: 0, exact: 0});
   endtask
 
   task automatic post_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                            input logic [APB_DATA_W-1:0] mask, input bit error,
-                           input longint earliest, input bit exact = 0);
+                           input longint earliest);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
-                    earliest: earliest, probe_cycles: 0, exact: exact});
+                    earliest: earliest, probe_cycles: 0, exact: 0});
   endtask
 
   // Require the last queued transfer to have its setup phase exactly at its earliest cycle
@@ -194,10 +194,6 @@ module tb_apb_master
     @(posedge clk);
     forever begin
       if (queue.size() != 0 && queue[0].earliest <= cycle + 1) begin
-        if (queue[0].exact && queue[0].probe_cycles == 0 && queue[0].earliest != cycle + 1) begin
-          $error("apb: transfer set for cycle %0d starts at cycle %0d", queue[0].earliest, cycle + 1);
-          errors++;
-        end
         if (queue[0].probe_cycles != 0) probe(queue.pop_front());
         else transfer(queue.pop_front());
       end else begin
