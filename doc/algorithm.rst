@@ -44,10 +44,15 @@ Boundary table
      - 18-bit sum times 21-bit reciprocal
      - Rows outside 0 to 31 contribute nothing
    * - Seeds
-     - 64 centres per cycle, N x N for jets, 3 x 3 for e/gamma
+     - 64 centres per cycle, N x N for jets, 3 x 3 for e/gamma and taus
      - comparisons
      - none
      - Rows outside 0 to 31 are zero
+   * - Tau isolation
+     - 64 centres per cycle, 3 x 3 core in an N_c x N_c cone
+     - 18-bit tau ET, 21-bit cone sum and isolation
+     - ring pileup 29 bits with 8 fraction bits, rounded once
+     - Rows outside 0 to 31 are zero, stride 1
    * - Sort key
      - 64 candidates per cycle, one list per crossing
      - 30 bits, ET then inverted position
@@ -159,13 +164,42 @@ column before, column after, row below is taken. Rows outside 0 to 31 give zero 
 
 The centre is an e/gamma candidate when it is a seed and ``E >= EG_THR``.
 
+Taus
+----
+
+The cone size is ``N_c = 2 * TAU_CFG.cone + 3``, which is 5, 7 or 9, and ``h_c = (N_c - 1) /
+2``. A core centre is a tau seed when ``ET > 0``, ``ET >= TAU_SEED_THR``, and it passes the tie
+rule on tower ET against every other tower of its 3 x 3 window, with the full-row rule of
+instance 0 as given under "Seed order and tie rule". For a tau seed at row ``r``:
+
+* Tau ET ``T`` is the sum of the tower ET of the 3 x 3 window around the seed, 18 bits, with
+  rows outside 0 to 31 zero. It is exact and has no pileup subtracted.
+* Cone sum ``C`` is ``W(r, c)`` of *Window sums* with ``N_c`` in place of ``N``, 21 bits.
+* Ring pileup ``P(r)`` is 0 when ``TAU_CFG`` bit 8 is clear. When it is set,
+
+  ``P(r) = round((N_c * A(r, h_c) - 3 * A(r, 1)) / 2^8)``,
+
+  where ``A(r, k)`` is the sum of ``rho(r')`` over ``r - k <= r' <= r + k``, ``0 <= r' <=
+  31``. The numerator is never negative, because the core rows are cone rows and ``N_c > 3``.
+  ``P`` depends on the row only, and ``rho`` is the density of *Pileup*.
+* Isolation ``I = max(0, C - T - P(r))``.
+* The tau is isolated when ``2^s * I <= CUT * T``, with ``CUT = TAU_ISO.cut`` (8 bits) and
+  ``s = TAU_ISO.shift`` (0 to 7). A cut of 0 isolates only a tau with ``I = 0``.
+* The tau is saturated when any tower of its 3 x 3 window is saturated.
+
+The seed is a tau candidate when ``T >= TAU_THR`` and, with ``TAU_CFG`` bit 9 set, it is
+isolated. The candidate carries ``T``, its eta, core phi and the two flags. Taus take no part in
+overlap removal.
+
 Sorting
 -------
 
-The sort key of a candidate is ``{ET, 511 - position}``, 30 bits, with e/gamma ET
+The sort key of a candidate is ``{ET, 511 - position}``, 30 bits, with e/gamma ET and tau ET
 zero-extended to 21 bits. A larger key is better, so ties of ET go to the lower position.
-Each crossing, the jet list keeps the 16 best jet candidates and the e/gamma list the 8 best
-e/gamma candidates, in descending key order. Entries past the number of candidates are zero.
+Each crossing, the jet list keeps the 16 best jet candidates, the e/gamma list the 8 best
+e/gamma candidates and the tau list the 4 best tau candidates, in descending key order.
+Entries past the number of candidates are zero. The first ``min(4, OBJ_COUNTS.taus)`` taus of
+the list are sent.
 
 Overlap removal
 ---------------
@@ -215,3 +249,9 @@ window pileup is ``N`` times the sum of densities, with no rounding. Seeds are t
 fixed-point model, so both models report the same jets. The accuracy target compares their
 ``JET_ET`` at every jet candidate whose float ET is above 20 GeV (640 LSB): at least 99.5 % of
 them must be within 2 %.
+
+For taus the float model takes the same seeds from the fixed-point model and computes ``T``
+and ``C`` from the exact calibrated parts, and ``P`` from the exact densities ``S / count``
+with no rounding. The isolation flag of the float model is the same compare made on these
+real values. Taus have no accuracy target. The model's own tests bound the difference of each
+float and fixed-point quantity by the roundings that enter it.

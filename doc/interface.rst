@@ -459,6 +459,9 @@ and slots without an object, are zero.
      - 79:72
      - Crossing sequence number, low 8 bits.
    * -
+     - 83:80
+     - Number of taus sent.
+   * -
      - others
      - Zero.
    * - 1 to 3
@@ -479,7 +482,10 @@ and slots without an object, are zero.
    * -
      - 127:96
      - Ey, as Ex.
-   * - 7 to 9
+   * - 7
+     - 32s+31:32s
+     - Tau ``s``, in the tau slot format.
+   * - 8 to 9
      - all
      - Zero.
 
@@ -517,6 +523,24 @@ and slots without an object, are zero.
    * - 25
      - Passes the H/E cut.
    * - 26
+     - Saturated.
+
+.. list-table:: Tau slot (``tau_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Valid.
+   * - 18:1
+     - Tau ET, 1/32 GeV.
+   * - 22:19
+     - Core phi.
+   * - 27:23
+     - Eta.
+   * - 28
+     - Isolated.
+   * - 29
      - Saturated.
    * - 31:27
      - Zero.
@@ -626,7 +650,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
      - Register map version.
    * - 0x0008
      - ``CTRL``
@@ -780,8 +804,9 @@ Register map
    * - 0x082C
      - ``OBJ_COUNTS``
      - RW menu
-     - 0x8C
-     - Bits 3:0 jets sent, legal 0 to 12. Bits 7:4 e/gamma sent, legal 0 to 8.
+     - 0x48C
+     - Bits 3:0 jets sent, legal 0 to 12. Bits 7:4 e/gamma sent, legal 0 to 8. Bits 11:8 taus
+       sent, legal 0 to 4.
    * - 0x0830
      - ``SUM_TOWER_THR``
      - RW menu
@@ -797,6 +822,27 @@ Register map
      - RW menu
      - 0
      - ``w`` = 0 to 3. Byte ``j`` is delta-phi squared for a phi difference of ``4w + j``.
+   * - 0x0880
+     - ``TAU_CFG``
+     - RW menu
+     - 0x1
+     - Bits 1:0 cone size code (N_c = 5, 7, 9 for 1 to 3), legal 1 to 3. Bit 8 ring pileup
+       subtraction enable, bit 9 isolated taus only.
+   * - 0x0884
+     - ``TAU_SEED_THR``
+     - RW menu
+     - 0
+     - Bits 13:0, tower ET.
+   * - 0x0888
+     - ``TAU_THR``
+     - RW menu
+     - 0
+     - Bits 17:0, tau ET.
+   * - 0x088C
+     - ``TAU_ISO``
+     - RW menu
+     - 0
+     - Bits 7:0 isolation cut, bits 10:8 shift ``s``.
    * - 0x0900 + 8 r
      - ``CAL_EM[r]``
      - RW menu

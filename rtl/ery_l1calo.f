@@ -11,6 +11,7 @@ rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
 rtl/ery_table_if.sv
 rtl/ery_win_if.sv
+rtl/ery_rho_if.sv
 rtl/ery_ram_1r1w_model.sv
 rtl/ery_ram_1r1w.sv
 rtl/ery_link_crc.sv
@@ -25,6 +26,7 @@ rtl/ery_win_sum.sv
 rtl/ery_pileup.sv
 rtl/ery_seed.sv
 rtl/ery_egamma.sv
+rtl/ery_tau.sv
 rtl/ery_sort_rank.sv
 rtl/ery_sort_merge.sv
 rtl/ery_sort_core.sv

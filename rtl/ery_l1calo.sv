@@ -53,8 +53,11 @@ module ery_l1calo
   ery_hood_if hood ();
   ery_win_if wsum ();
   ery_win_if jet_et ();
+  ery_win_if cone ();
+  ery_rho_if rho ();
   ery_cand_if #(.ITEM_W(JET_W)) jet_cand ();
   ery_cand_if #(.ITEM_W(EG_W)) eg_cand ();
+  ery_cand_if #(.ITEM_W(TAU_W)) tau_cand ();
   ery_sorted_if #(
       .K(JET_SORT_K),
       .ITEM_W(JET_W)
@@ -63,6 +66,10 @@ module ery_l1calo
       .K(EG_SORT_K),
       .ITEM_W(EG_W)
   ) eg_sorted ();
+  ery_sorted_if #(
+      .K(TAU_SORT_K),
+      .ITEM_W(TAU_W)
+  ) tau_sorted ();
   ery_olr_if objects ();
   ery_sums_if energy_sums ();
 
@@ -109,7 +116,8 @@ module ery_l1calo
       .menu(menu.unit),
       .cal(cal.dst),
       .wsum(wsum.dst),
-      .jet_et(jet_et.src)
+      .jet_et(jet_et.src),
+      .rho(rho.src)
   );
 
   ery_seed u_seed (
@@ -131,6 +139,28 @@ module ery_l1calo
       .cand(eg_cand.src)
   );
 
+  // Tau path
+  ery_win_sum #(
+      .CONE(1'b1)
+  ) u_cone_sum (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .menu (menu.unit),
+      .cal  (cal.dst),
+      .wsum (cone.src)
+  );
+
+  ery_tau u_tau (
+      .clk(clk),
+      .rst_n(rst_n),
+      .instance_id(instance_id),
+      .menu(menu.unit),
+      .hood(hood.dst),
+      .cone(cone.dst),
+      .rho(rho.dst),
+      .cand(tau_cand.src)
+  );
+
   // Sorting and overlap removal
   ery_sort #(
       .K(JET_SORT_K),
@@ -150,6 +180,16 @@ module ery_l1calo
       .rst_n(rst_n),
       .cand(eg_cand.dst),
       .sorted(eg_sorted.src)
+  );
+
+  ery_sort #(
+      .K(TAU_SORT_K),
+      .ITEM_W(TAU_W)
+  ) u_tau_sort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(tau_cand.dst),
+      .sorted(tau_sorted.src)
   );
 
   ery_olr u_olr (
@@ -183,6 +223,7 @@ module ery_l1calo
       .table_access(table_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
+      .taus(tau_sorted.dst),
       .sums(energy_sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),

@@ -8,7 +8,8 @@ module ery_pileup
     ery_menu_if.unit menu,
     ery_cal_if.dst cal,
     ery_win_if.dst wsum,
-    ery_win_if.src jet_et
+    ery_win_if.src jet_et,
+    ery_rho_if.src rho
 );
 
   localparam int TAPS = WIN_MAX;
@@ -111,7 +112,7 @@ module ery_pileup
     assign recip_next[row] = RECIP[count];
   end
 
-  logic [GROUP_W-1:0] group_count;
+  sideband_t sb_count;
   logic [SIZE_CODE_W-1:0] size_count;
   logic enable_count;
   logic [ROWS_PER_GROUP-1:0][ROW_BELOW_SUM_W-1:0] below_sum;
@@ -119,11 +120,11 @@ module ery_pileup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_count  <= '0;
+      sb_count     <= '0;
       size_count   <= '0;
       enable_count <= 1'b0;
     end else begin
-      group_count  <= cal.sb.group;
+      sb_count     <= cal.sb;
       size_count   <= size_now;
       enable_count <= enable_now;
     end
@@ -135,18 +136,18 @@ module ery_pileup
   end
 
   // Multiply the sum by the reciprocal
-  logic [GROUP_W-1:0] group_product;
+  sideband_t sb_product;
   logic [SIZE_CODE_W-1:0] size_product;
   logic enable_product;
   logic [ROWS_PER_GROUP-1:0][PRODUCT_W-1:0] product;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_product  <= '0;
+      sb_product     <= '0;
       size_product   <= '0;
       enable_product <= 1'b0;
     end else begin
-      group_product  <= group_count;
+      sb_product     <= sb_count;
       size_product   <= size_count;
       enable_product <= enable_count;
     end
@@ -161,16 +162,16 @@ module ery_pileup
   end
 
   // Round the newest product to the density
-  group_rho_t rho;
+  group_rho_t newest_rho;
 
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      rho[row] = RHO_W'((product[row] + (PRODUCT_W'(1) << (RHO_SHIFT - 1))) >> RHO_SHIFT);
+      newest_rho[row] = RHO_W'((product[row] + (PRODUCT_W'(1) << (RHO_SHIFT - 1))) >> RHO_SHIFT);
     end
   end
 
   // Keep the two groups before the newest
-  logic [GROUP_W-1:0] group_centre;
+  sideband_t sb_centre;
   logic [SIZE_CODE_W-1:0] size_centre;
   logic enable_centre;
   group_rho_t centre_rho;
@@ -178,20 +179,24 @@ module ery_pileup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_centre  <= '0;
+      sb_centre     <= '0;
       size_centre   <= '0;
       enable_centre <= 1'b0;
     end else begin
-      group_centre  <= group_product;
+      sb_centre     <= sb_product;
       size_centre   <= size_product;
       enable_centre <= enable_product;
     end
   end
 
   always_ff @(posedge clk) begin
-    centre_rho <= rho;
+    centre_rho <= newest_rho;
     before_rho <= centre_rho;
   end
+
+  // Publish the density of each row for the tau isolation
+  assign rho.sb  = sb_centre;
+  assign rho.rho = centre_rho;
 
   // Drop the rows outside the crossing
   logic [HOOD_ROWS-1:0][RHO_W-1:0] history_rho;
@@ -199,7 +204,9 @@ module ery_pileup
   logic [WIN_SIZE_W-1:0] width;
 
   assign history_rho = {
-    group_centre != LAST_GROUP ? rho : '0, centre_rho, group_centre != FIRST_GROUP ? before_rho : '0
+    sb_centre.group != LAST_GROUP ? newest_rho : '0,
+    centre_rho,
+    sb_centre.group != FIRST_GROUP ? before_rho : '0
   };
   assign taps = size_taps(size_centre);
   assign width = WIN_SIZE_W'(2 * size_centre + 3);

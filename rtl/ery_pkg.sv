@@ -133,8 +133,25 @@ package ery_pkg;
     logic               valid;
   } eg_t;
 
+  // Taus
+  localparam int TAU_ET_W = 18;
+  localparam int TAU_SORT_K = 4;
+  localparam int TAU_CUT_W = 8;
+  localparam int TAU_SHIFT_W = 3;
+  localparam logic [SIZE_CODE_W-1:0] TAU_CONE_MIN = 2'd1;
+
+  typedef struct packed {
+    logic                sat;
+    logic                iso;
+    logic [ETA_W-1:0]    eta;
+    logic [PHI_W-1:0]    phi;
+    logic [TAU_ET_W-1:0] et;
+    logic                valid;
+  } tau_t;
+
   localparam int JET_W = $bits(jet_t);
   localparam int EG_W = $bits(eg_t);
+  localparam int TAU_W = $bits(tau_t);
 
   // Overlap removal
   localparam int DR2_W = 9;
@@ -145,6 +162,7 @@ package ery_pkg;
   localparam int DETA_RAM_ADDR_W = 6;
   localparam int OUT_JETS = 12;
   localparam int OUT_EGS = 8;
+  localparam int OUT_TAUS = 4;
   localparam int OBJ_COUNT_W = 4;
 
   // Energy sums
@@ -198,6 +216,14 @@ package ery_pkg;
     logic [EG_ET_W-1:0]                eg_thr;
     logic [EG_CUT_W-1:0]               eg_hoe_cut;
     logic [EG_CUT_W-1:0]               eg_iso_cut;
+    // taus
+    logic [TOWER_ET_W-1:0]             tau_seed_thr;
+    logic [TAU_ET_W-1:0]               tau_thr;
+    logic [SIZE_CODE_W-1:0]            tau_cone;
+    logic                              tau_pu_enable;
+    logic                              tau_iso_only;
+    logic [TAU_CUT_W-1:0]              tau_iso_cut;
+    logic [TAU_SHIFT_W-1:0]            tau_iso_shift;
     // overlap removal
     logic                              olr_enable;
     logic                              olr_jet_priority;
@@ -211,6 +237,7 @@ package ery_pkg;
     // frame
     logic [OBJ_COUNT_W-1:0]            jet_count;
     logic [OBJ_COUNT_W-1:0]            eg_count;
+    logic [OBJ_COUNT_W-1:0]            tau_count;
     // sums
     logic [TOWER_ET_W-1:0]             sum_tower_thr;
     logic [WSUM_W-1:0]                 ht_thr;
@@ -219,7 +246,7 @@ package ery_pkg;
     logic [NUM_COLS-1:0][NUM_ROWS-1:0] hot_mask;
   } menu_t;
 
-  // Menu reset value: unit gains, full object counts, everything else zero
+  // Menu reset value: unit gains, full object counts, 5 x 5 cone, everything else zero
   localparam logic [GAIN_W-1:0] GAIN_ONE = 11'd512;
 
   function automatic menu_t menu_reset_value();
@@ -227,6 +254,8 @@ package ery_pkg;
     menu = '0;
     menu.jet_count = OBJ_COUNT_W'(OUT_JETS);
     menu.eg_count = OBJ_COUNT_W'(OUT_EGS);
+    menu.tau_count = OBJ_COUNT_W'(OUT_TAUS);
+    menu.tau_cone = TAU_CONE_MIN;
     for (int row = 0; row < NUM_ROWS; row++) begin
       menu.cal[row].em_gain  = GAIN_ONE;
       menu.cal[row].had_gain = GAIN_ONE;
@@ -245,6 +274,7 @@ package ery_pkg;
   localparam int BEAT_JETS = 1;
   localparam int BEAT_EGS = 4;
   localparam int BEAT_SUMS = 6;
+  localparam int BEAT_TAUS = 7;
 
   // Readout
   localparam int AXIS_W = 64;
@@ -272,11 +302,15 @@ package ery_pkg;
   localparam int PILEUP_DEPTH = 1;
   localparam int SEED_DEPTH = 12;
   localparam int EGAMMA_DEPTH = 2;
+  localparam int TAU_DEPTH = 5;
   // Wait of the sorted e/gamma list for the jet list of its crossing, in ery_olr
   localparam int EG_LIST_WAIT = SEED_DEPTH - EGAMMA_DEPTH;
   localparam int SORT_DEPTH = 16;
   localparam int OLR_DEPTH = 16;
   localparam int FRAME_DEPTH = 2;
+  // Wait of the sorted tau list for the objects of its crossing, and the lists it holds
+  localparam int TAU_LIST_WAIT = SEED_DEPTH + OLR_DEPTH - TAU_DEPTH;
+  localparam int TAU_HOLD_DEPTH = 4;
   localparam int SUMS_DEPTH = LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH;
   localparam int FRAME_OFFSET = LINK_RX_READ_DEPTH + TOWER_CAL_DEPTH + LINE_BUF_DEPTH
                               + SEED_DEPTH + (NUM_GROUPS - 1) + SORT_DEPTH + OLR_DEPTH

@@ -13,6 +13,7 @@ module ery_readout
     ery_table_if.regs table_access,
     ery_raw_if.dst    raw,
     ery_olr_if.dst    objects,
+    ery_sorted_if.dst taus,
     ery_sums_if.dst   sums,
 
     // Trigger output

@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;
@@ -64,6 +64,10 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_SUM_TOWER_THR = 16'h0830;
   localparam logic [15:0] REG_HT_THR = 16'h0834;
   localparam logic [15:0] REG_DPHI_BASE = 16'h0840;
+  localparam logic [15:0] REG_TAU_CFG = 16'h0880;
+  localparam logic [15:0] REG_TAU_SEED_THR = 16'h0884;
+  localparam logic [15:0] REG_TAU_THR = 16'h0888;
+  localparam logic [15:0] REG_TAU_ISO = 16'h088C;
   localparam logic [15:0] REG_CAL_BASE = 16'h0900;
   localparam logic [15:0] REG_HOT_MASK_BASE = 16'h0A00;
 
@@ -86,6 +90,16 @@ package ery_regs_pkg;
   // OBJ_COUNTS fields
   localparam int OBJ_COUNTS_JETS_LSB = 0;
   localparam int OBJ_COUNTS_EGS_LSB = 4;
+  localparam int OBJ_COUNTS_TAUS_LSB = 8;
+
+  // TAU_CFG fields
+  localparam int TAU_CFG_CONE_LSB = 0;
+  localparam int TAU_CFG_PU_ENABLE = 8;
+  localparam int TAU_CFG_ISO_ONLY = 9;
+
+  // TAU_ISO fields
+  localparam int TAU_ISO_CUT_LSB = 0;
+  localparam int TAU_ISO_SHIFT_LSB = 8;
 
   // CAL word fields, EM at row offset 0 and hadronic at 4
   localparam int CAL_GAIN_LSB = 0;

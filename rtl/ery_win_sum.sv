@@ -2,7 +2,9 @@
 
 module ery_win_sum
   import ery_pkg::*;
-(
+#(
+    parameter bit CONE = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     ery_menu_if.unit menu,
@@ -33,6 +35,13 @@ module ery_win_sum
     return taps;
   endfunction
 
+  // Take the size from the tau cone field in the cone instance
+  localparam logic [SIZE_CODE_W-1:0] SIZE_RESET = CONE ? MENU_RESET.tau_cone : MENU_RESET.jet_size;
+
+  logic [SIZE_CODE_W-1:0] shadow_size;
+
+  assign shadow_size = CONE ? menu.shadow.tau_cone : menu.shadow.jet_size;
+
   // Keep the active window size
   logic [SIZE_CODE_W-1:0] active_size;
   logic menu_load;
@@ -40,13 +49,13 @@ module ery_win_sum
 
   // The marked group already uses the shadow size, so it bypasses the active copy.
   assign menu_load = cal.sb.valid & cal.sb.menu_switch;
-  assign size_now  = menu_load ? menu.shadow.jet_size : active_size;
+  assign size_now  = menu_load ? shadow_size : active_size;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_size <= MENU_RESET.jet_size;
+      active_size <= SIZE_RESET;
     end else if (menu_load) begin
-      active_size <= menu.shadow.jet_size;
+      active_size <= shadow_size;
     end
   end
 
