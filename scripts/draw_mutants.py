@@ -23,6 +23,7 @@ UNIT_FILES = {
     "pileup": ("ery_pileup.sv",),
     "seed": ("ery_seed.sv",),
     "egamma": ("ery_egamma.sv",),
+    "tau": ("ery_tau.sv",),
     "sort": ("ery_sort.sv", "ery_sort_core.sv", "ery_sort_merge.sv", "ery_sort_rank.sv"),
     "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_olr_table.sv"),
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
@@ -40,6 +41,7 @@ UNIT_TEST = {
     "pileup": "pileup_heavy_on",
     "seed": "basic_n3_chk",
     "egamma": "egamma_cuts",
+    "tau": "tau_cone_pileup",
     "sort": "sort_jet_random",
     "olr": "olr_seed1",
     "sums": "basic_n3_chk",
@@ -133,6 +135,17 @@ def unit_lines(unit, name):
         if re.match(r"\s*(end\s+)?else\s+if\b|\s*if\b", code) or "=" in code:
             yield {"unit": unit, "file": f"rtl/{name}", "line": number, "text": code.strip(),
                    "raw": raw, "reset": in_reset}
+
+
+# Lines of a file added or changed since a revision
+def changed_lines(name, revision):
+    diff = subprocess.run(["git", "diff", "--unified=0", revision, "--", f"rtl/{name}"],
+                          cwd=ROOT, text=True, capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
 
 
 def words_of(name):
@@ -390,6 +403,7 @@ def main():
     parser.add_argument("--add", action="store_true", help="add a new draw to an existing table")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--since", help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
     table = Path(args.table)
 
@@ -397,8 +411,13 @@ def main():
     candidates = []
     for unit, names in UNIT_FILES.items():
         for name in names:
-            candidates += list(unit_lines(unit, name))
-    print(f"draw: {len(candidates)} candidate lines in {len(UNIT_FILES)} units", flush=True)
+            lines = list(unit_lines(unit, name))
+            if args.since:
+                changed = changed_lines(name, args.since)
+                lines = [line for line in lines if line["line"] in changed]
+            candidates += lines
+    since = f" changed since {args.since}" if args.since else ""
+    print(f"draw: {len(candidates)} candidate lines{since} in {len(UNIT_FILES)} units", flush=True)
     if args.list:
         for candidate in candidates:
             kind = classify(candidate["text"], candidate["reset"])
