@@ -524,6 +524,8 @@ and slots without an object, are zero.
      - Passes the H/E cut.
    * - 26
      - Saturated.
+   * - 31:27
+     - Zero.
 
 .. list-table:: Tau slot (``tau_t``)
    :header-rows: 1
@@ -542,7 +544,7 @@ and slots without an object, are zero.
      - Isolated.
    * - 29
      - Saturated.
-   * - 31:27
+   * - 31:30
      - Zero.
 
 Level-1 accept and readout
