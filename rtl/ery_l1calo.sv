@@ -54,7 +54,7 @@ module ery_l1calo
   ery_win_if wsum ();
   ery_win_if jet_et ();
   ery_win_if cone ();
-  ery_rho_if rho ();
+  ery_rho_if density ();
   ery_cand_if #(.ITEM_W(JET_W)) jet_cand ();
   ery_cand_if #(.ITEM_W(EG_W)) eg_cand ();
   ery_cand_if #(.ITEM_W(TAU_W)) tau_cand ();
@@ -117,7 +117,7 @@ module ery_l1calo
       .cal(cal.dst),
       .wsum(wsum.dst),
       .jet_et(jet_et.src),
-      .rho(rho.src)
+      .rho(density.src)
   );
 
   ery_seed u_seed (
@@ -157,7 +157,7 @@ module ery_l1calo
       .menu(menu.unit),
       .hood(hood.dst),
       .cone(cone.dst),
-      .rho(rho.dst),
+      .rho(density.dst),
       .cand(tau_cand.src)
   );
 
