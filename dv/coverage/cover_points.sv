@@ -104,6 +104,74 @@ bind ery_seed ery_seed_cov u_seed_cov (
     .centre_rows  (tower_et[HOOD_ROW_CENTRE+ROWS_PER_GROUP-1:HOOD_ROW_CENTRE])
 );
 
+// Tau cone sizes, isolation and ring pileup
+module ery_tau_cov
+  import ery_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [   SIZE_CODE_W-1:0]             ring_cone,
+    input logic                                  ring_enable,
+    input logic                                  ring_valid,
+    input logic [ROWS_PER_GROUP-1:0][WSUM_W-1:0] ring_pileup,
+    input logic [     POSITIONS-1:0][ TAU_W-1:0] items
+);
+
+  localparam int CONE_TO_CAND = 3;
+
+  logic found;
+  logic found_iso;
+  logic found_non_iso;
+  logic [CONE_TO_CAND:1][SIZE_CODE_W-1:0] cone_delayed;
+
+  // Fold the candidate slots
+  always_comb begin
+    found = 1'b0;
+    found_iso = 1'b0;
+    found_non_iso = 1'b0;
+    for (int pos = 0; pos < POSITIONS; pos++) begin
+      automatic tau_t item = items[pos];
+      found |= item.valid;
+      found_iso |= item.valid && item.iso;
+      found_non_iso |= item.valid && !item.iso;
+    end
+  end
+
+  // Follow the cone size of a beat to its candidates
+  always_ff @(posedge clk) begin
+    cone_delayed[1] <= ring_cone;
+    for (int stage = 2; stage <= CONE_TO_CAND; stage++) begin
+      cone_delayed[stage] <= cone_delayed[stage-1];
+    end
+  end
+
+  tau_cone_n5 :
+  cover property (@(posedge clk) disable iff (!rst_n) found && cone_delayed[CONE_TO_CAND] == 2'd1);
+  tau_cone_n7 :
+  cover property (@(posedge clk) disable iff (!rst_n) found && cone_delayed[CONE_TO_CAND] == 2'd2);
+  tau_cone_n9 :
+  cover property (@(posedge clk) disable iff (!rst_n) found && cone_delayed[CONE_TO_CAND] == 2'd3);
+  tau_isolated :
+  cover property (@(posedge clk) disable iff (!rst_n) found_iso);
+  tau_not_isolated :
+  cover property (@(posedge clk) disable iff (!rst_n) found_non_iso);
+  tau_ring_pileup :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_valid && $past(
+      ring_enable
+  ) && ring_pileup != '0);
+
+endmodule
+
+bind ery_tau ery_tau_cov u_tau_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ring_cone  (ring_cone),
+    .ring_enable(ring_enable),
+    .ring_valid (sideband[STAGE_RING].valid),
+    .ring_pileup(ring_pileup),
+    .items      (cand.item)
+);
+
 // Overlap removal outcomes and saturated jets
 module ery_olr_cov
   import ery_pkg::*;
