@@ -16,14 +16,15 @@ module ery_tau_chk
     input sideband_t                                     cand_sb,
     input logic       [     POSITIONS-1:0][   KEY_W-1:0] cand_key,
     input logic       [     POSITIONS-1:0][   TAU_W-1:0] cand_item,
-    // Active menu copies of the unit, with the stage that uses each
+    // Active menu copies and ring pileup of the unit
     input logic       [    TOWER_ET_W-1:0]               seed_thr,
     input logic       [      TAU_ET_W-1:0]               tau_thr,
     input logic       [     TAU_CUT_W-1:0]               iso_cut,
     input logic       [   SIZE_CODE_W-1:0]               ring_cone,
     input logic                                          ring_enable,
     input logic       [   TAU_SHIFT_W-1:0]               iso_shift,
-    input logic                                          iso_only
+    input logic                                          iso_only,
+    input logic       [ROWS_PER_GROUP-1:0][  WSUM_W-1:0] ring_pileup
 );
 
   localparam int LOCAL_POS_W = $clog2(POSITIONS);
@@ -35,6 +36,7 @@ module ery_tau_chk
   localparam int USE_RING = 2;
   localparam int USE_SHIFT = 3;
   localparam int USE_ISO_ONLY = 4;
+  localparam int RING_READY = 3;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
@@ -233,6 +235,14 @@ module ery_tau_chk
       .sb(cand_sb)
   );
 
+  // Ring pileup of every row of a valid beat
+  a_ring_pileup :
+  assert property (@(posedge clk) disable iff (!rst_n) (warm > TAU_DEPTH) && cand_sb.valid |->
+    $past(
+      ring_pileup, TAU_DEPTH - RING_READY
+  ) == ref_ring)
+  else $error("ring pileup of group %0d differs", cand_sb.group);
+
   // Menu copies change only with the marker of their stage
   a_menu_seed :
   assert property (@(posedge clk) disable iff (!rst_n) warm > USE_SEED_THR |-> seed_thr == $past(
@@ -322,5 +332,6 @@ bind ery_tau ery_tau_chk u_tau_chk (
     .ring_cone(ring_cone),
     .ring_enable(ring_enable),
     .iso_shift(iso_shift),
-    .iso_only(iso_only)
+    .iso_only(iso_only),
+    .ring_pileup(ring_pileup)
 );
