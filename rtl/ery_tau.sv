@@ -111,13 +111,13 @@ module ery_tau
       iso_only    <= MENU_RESET.tau_iso_only;
     end else begin
       if (switch_marker[STAGE_SEED-2]) begin
-        seed_thr <= menu.shadow.tau_seed_thr;
-      end
-      if (switch_marker[STAGE_RING-2]) begin
-        tau_thr     <= menu.shadow.tau_thr;
-        iso_cut     <= menu.shadow.tau_iso_cut;
+        seed_thr    <= menu.shadow.tau_seed_thr;
         ring_cone   <= menu.shadow.tau_cone;
         ring_enable <= menu.shadow.tau_pu_enable;
+      end
+      if (switch_marker[STAGE_RING-2]) begin
+        tau_thr <= menu.shadow.tau_thr;
+        iso_cut <= menu.shadow.tau_iso_cut;
       end
       if (switch_marker[STAGE_ISO-2]) begin
         iso_shift <= menu.shadow.tau_iso_shift;
@@ -211,6 +211,17 @@ module ery_tau
     tau_sat_seed <= core_sat_next;
   end
 
+  // Decode the row weights a stage ahead, to keep the decoder and its fan-out off the ring path
+  logic [TAPS-1:0][COEF_W-1:0] weight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weight <= ring_weights(MENU_RESET.tau_cone, MENU_RESET.tau_pu_enable);
+    end else begin
+      weight <= ring_weights(ring_cone, ring_enable);
+    end
+  end
+
   // Keep the densities of the centre group and the group before it
   group_rho_t centre_rho;
   group_rho_t before_rho;
@@ -222,14 +233,12 @@ module ery_tau
 
   // Drop the rows outside the crossing
   logic [HOOD_ROWS-1:0][RHO_W-1:0] history_rho;
-  logic [TAPS-1:0][COEF_W-1:0] weight;
 
   assign history_rho = {
     sideband[STAGE_RING-1].group != LAST_GROUP ? rho.rho : '0,
     centre_rho,
     sideband[STAGE_RING-1].group != FIRST_GROUP ? before_rho : '0
   };
-  assign weight = ring_weights(ring_cone, ring_enable);
 
   // Weigh the densities of the cone rows and round once
   logic [CENTRE_ROWS-1:0][RING_W-1:0] ring_next;

@@ -117,7 +117,7 @@ module ery_tau_cov
     input logic [     POSITIONS-1:0][ TAU_W-1:0] items
 );
 
-  localparam int CONE_TO_CAND = 3;
+  localparam int CONE_TO_CAND = 4;
 
   logic found;
   logic found_iso;
@@ -157,7 +157,7 @@ module ery_tau_cov
   cover property (@(posedge clk) disable iff (!rst_n) found_non_iso);
   tau_ring_pileup :
   cover property (@(posedge clk) disable iff (!rst_n) ring_valid && $past(
-      ring_enable
+      ring_enable, 2
   ) && ring_pileup != '0);
 
 endmodule

@@ -32,7 +32,7 @@ module ery_tau_chk
   localparam int RHO_DELAY = 1;
   localparam int COPY_ROW_FIRST = HOOD_ROW_CENTRE - 1;
   localparam int COPY_ROWS = ROWS_PER_GROUP + 2;
-  localparam int USE_SEED_THR = 1;
+  localparam int USE_SEED = 1;
   localparam int USE_RING = 2;
   localparam int USE_SHIFT = 3;
   localparam int USE_ISO_ONLY = 4;
@@ -245,22 +245,22 @@ module ery_tau_chk
 
   // Menu copies change only with the marker of their stage
   a_menu_seed :
-  assert property (@(posedge clk) disable iff (!rst_n) warm > USE_SEED_THR |-> seed_thr == $past(
-      menu_now.seed_thr, USE_SEED_THR
+  assert property (@(posedge clk) disable iff (!rst_n) warm > USE_SEED |-> seed_thr == $past(
+      menu_now.seed_thr, USE_SEED
+  ) && ring_cone == $past(
+      menu_now.cone, USE_SEED
+  ) && ring_enable == $past(
+      menu_now.pu_enable, USE_SEED
   ))
-  else $error("tau seed threshold is not the menu of its beat");
+  else $error("tau seed threshold or cone is not the menu of its beat");
 
   a_menu_ring :
   assert property (@(posedge clk) disable iff (!rst_n) warm > USE_RING |-> tau_thr == $past(
       menu_now.thr, USE_RING
   ) && iso_cut == $past(
       menu_now.iso_cut, USE_RING
-  ) && ring_cone == $past(
-      menu_now.cone, USE_RING
-  ) && ring_enable == $past(
-      menu_now.pu_enable, USE_RING
   ))
-  else $error("tau threshold, cut or cone is not the menu of its beat");
+  else $error("tau threshold or cut is not the menu of its beat");
 
   a_menu_shift :
   assert property (@(posedge clk) disable iff (!rst_n) warm > USE_SHIFT |-> iso_shift == $past(
