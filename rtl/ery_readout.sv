@@ -73,6 +73,10 @@ module ery_readout
   logic switch_done;
   logic [15:0] active_menu_id;
 
+  // Tau list of the crossing at the frame builder
+  tau_t [OUT_TAUS-1:0] tau_list;
+  logic tau_list_valid;
+
   // Latency buffer
   logic lat_we;
   logic [LAT_ADDR_W-1:0] lat_addr;
@@ -214,15 +218,28 @@ module ery_readout
       .busy_cycle_count(busy_cycle_count)
   );
 
+  ery_ro_tau_hold u_tau_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .taus(taus),
+      .take(objects.sb.valid),
+      .take_seq(objects.sb.seq),
+      .list(tau_list),
+      .list_valid(tau_list_valid)
+  );
+
   ery_ro_frame u_frame (
       .clk(clk),
       .rst_n(rst_n),
       .instance_id(instance_id),
       .objects(objects),
       .sums(sums),
+      .taus(tau_list),
+      .taus_valid(tau_list_valid),
       .shadow_menu_id(shadow.menu_id),
       .shadow_jet_count(shadow.jet_count),
       .shadow_eg_count(shadow.eg_count),
+      .shadow_tau_count(shadow.tau_count),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),

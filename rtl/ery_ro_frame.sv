@@ -16,10 +16,15 @@ module ery_ro_frame
     ery_olr_if.dst  objects,
     ery_sums_if.dst sums,
 
+    // Tau list of the crossing that the objects bring
+    input tau_t [OUT_TAUS-1:0] taus,
+    input logic                taus_valid,
+
     // Shadow menu fields used here
     input logic [           15:0] shadow_menu_id,
     input logic [OBJ_COUNT_W-1:0] shadow_jet_count,
     input logic [OBJ_COUNT_W-1:0] shadow_eg_count,
+    input logic [OBJ_COUNT_W-1:0] shadow_tau_count,
 
     // Trigger output
     output logic              trig_valid,
@@ -47,6 +52,7 @@ module ery_ro_frame
   localparam int FRAME_JETS_LSB = 64;
   localparam int FRAME_EGS_LSB = 68;
   localparam int FRAME_SEQ_LSB = 72;
+  localparam int FRAME_TAUS_LSB = 80;
   localparam int SUM_LANE_SAT = OBJ_SLOT_W - 1;
   localparam int SUM_XY_EXT_W = OBJ_SLOT_W - 1;
   localparam int MENU_ID_W = 16;
@@ -55,13 +61,16 @@ module ery_ro_frame
   logic [MENU_ID_W-1:0] frame_menu_id;
   logic [OBJ_COUNT_W-1:0] jet_count;
   logic [OBJ_COUNT_W-1:0] eg_count;
+  logic [OBJ_COUNT_W-1:0] tau_count;
   logic [MENU_ID_W-1:0] use_menu_id;
   logic [OBJ_COUNT_W-1:0] use_jet_count;
   logic [OBJ_COUNT_W-1:0] use_eg_count;
+  logic [OBJ_COUNT_W-1:0] use_tau_count;
 
   // Crossing held for its beats
   jet_t [OUT_JETS-1:0] hold_jets;
   eg_t [OUT_EGS-1:0] hold_egs;
+  tau_t [OUT_TAUS-1:0] hold_taus;
   sums_t hold_sums;
   sums_t last_sums;
   logic [BCID_W-1:0] hold_bcid;
@@ -77,6 +86,7 @@ module ery_ro_frame
   logic [TRIG_W-1:0] beat;
   logic [OBJ_COUNT_W-1:0] jets_sent;
   logic [OBJ_COUNT_W-1:0] egs_sent;
+  logic [OBJ_COUNT_W-1:0] taus_sent;
   logic out_switch;
   logic out_last;
 
@@ -84,16 +94,19 @@ module ery_ro_frame
   assign use_menu_id   = objects.sb.menu_switch ? shadow_menu_id : frame_menu_id;
   assign use_jet_count = objects.sb.menu_switch ? shadow_jet_count : jet_count;
   assign use_eg_count  = objects.sb.menu_switch ? shadow_eg_count : eg_count;
+  assign use_tau_count = objects.sb.menu_switch ? shadow_tau_count : tau_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_menu_id <= MENU_RESET.menu_id;
       jet_count     <= MENU_RESET.jet_count;
       eg_count      <= MENU_RESET.eg_count;
+      tau_count     <= MENU_RESET.tau_count;
     end else if (objects.sb.valid) begin
       frame_menu_id <= use_menu_id;
       jet_count     <= use_jet_count;
       eg_count      <= use_eg_count;
+      tau_count     <= use_tau_count;
     end
   end
 
@@ -111,6 +124,7 @@ module ery_ro_frame
     if (!rst_n) begin
       hold_jets        <= '0;
       hold_egs         <= '0;
+      hold_taus        <= '0;
       hold_sums        <= '0;
       hold_bcid        <= '0;
       hold_seq         <= '0;
@@ -124,6 +138,9 @@ module ery_ro_frame
       end
       for (int slot = 0; slot < OUT_EGS; slot++) begin
         hold_egs[slot] <= slot < use_eg_count ? objects.egs[slot] : '0;
+      end
+      for (int slot = 0; slot < OUT_TAUS; slot++) begin
+        hold_taus[slot] <= taus_valid && slot < use_tau_count ? taus[slot] : '0;
       end
       hold_sums        <= sums.sb.valid ? sums.sums : last_sums;
       hold_bcid        <= objects.sb.bcid;
@@ -139,11 +156,15 @@ module ery_ro_frame
   always_comb begin
     jets_sent = '0;
     egs_sent  = '0;
+    taus_sent = '0;
     for (int slot = 0; slot < OUT_JETS; slot++) begin
       jets_sent = jets_sent + OBJ_COUNT_W'(hold_jets[slot].valid);
     end
     for (int slot = 0; slot < OUT_EGS; slot++) begin
       egs_sent = egs_sent + OBJ_COUNT_W'(hold_egs[slot].valid);
+    end
+    for (int slot = 0; slot < OUT_TAUS; slot++) begin
+      taus_sent = taus_sent + OBJ_COUNT_W'(hold_taus[slot].valid);
     end
   end
 
@@ -161,6 +182,7 @@ module ery_ro_frame
         beat[FRAME_JETS_LSB+:OBJ_COUNT_W] = jets_sent;
         beat[FRAME_EGS_LSB+:OBJ_COUNT_W] = egs_sent;
         beat[FRAME_SEQ_LSB+:SEQ_W] = hold_seq;
+        beat[FRAME_TAUS_LSB+:OBJ_COUNT_W] = taus_sent;
       end
       BEAT_W'(BEAT_SUMS): begin
         beat[0*OBJ_SLOT_W+:SUM_ET_W] = hold_sums.et;
@@ -187,6 +209,11 @@ module ery_ro_frame
             if (beat_index == BEAT_W'(BEAT_EGS + eg_beat)) begin
               beat[OBJ_SLOT_W*lane+:OBJ_SLOT_W] = OBJ_SLOT_W'(hold_egs[SLOTS_PER_BEAT*eg_beat+lane]);
             end
+          end
+        end
+        for (int slot = 0; slot < OUT_TAUS; slot++) begin
+          if (beat_index == BEAT_W'(BEAT_TAUS)) begin
+            beat[OBJ_SLOT_W*slot+:OBJ_SLOT_W] = OBJ_SLOT_W'(hold_taus[slot]);
           end
         end
       end

@@ -38,6 +38,9 @@ module ery_readout_ports
     input  sideband_t                                           objects_sb,
     input  jet_t       [      OUT_JETS-1:0]                     objects_jets,
     input  eg_t        [       OUT_EGS-1:0]                     objects_egs,
+    input  sideband_t                                           taus_sb,
+    input  logic       [    TAU_SORT_K-1:0][         KEY_W-1:0] taus_key,
+    input  logic       [    TAU_SORT_K-1:0][         TAU_W-1:0] taus_item,
     input  sideband_t                                           sums_sb,
     input  sums_t                                               sums_sums,
     output logic                                                trig_valid,
@@ -67,6 +70,10 @@ module ery_readout_ports
   ery_raw_if raw ();
   ery_olr_if objects ();
   ery_sums_if sums ();
+  ery_sorted_if #(
+      .K(TAU_SORT_K),
+      .ITEM_W(TAU_W)
+  ) taus ();
 
   assign ctrl.menu_marker_sent = menu_marker_sent;
   assign ctrl.phase_locked = phase_locked;
@@ -86,6 +93,9 @@ module ery_readout_ports
   assign objects.sb = objects_sb;
   assign objects.jets = objects_jets;
   assign objects.egs = objects_egs;
+  assign taus.sb = taus_sb;
+  assign taus.key = taus_key;
+  assign taus.item = taus_item;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_sums;
 
@@ -98,6 +108,7 @@ module ery_readout_ports
       .table_access(table_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
+      .taus(taus.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),

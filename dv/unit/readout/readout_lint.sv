@@ -38,6 +38,9 @@ module readout_lint
     input sideband_t obj_sb,
     input jet_t [OUT_JETS-1:0] jets,
     input eg_t [OUT_EGS-1:0] egs,
+    input sideband_t taus_sb,
+    input logic [TAU_SORT_K-1:0][KEY_W-1:0] taus_key,
+    input logic [TAU_SORT_K-1:0][TAU_W-1:0] taus_item,
     input sideband_t sums_sb,
     input sums_t sums_in,
     output logic trig_valid,
@@ -66,6 +69,10 @@ module readout_lint
   ery_raw_if raw ();
   ery_olr_if objects ();
   ery_sums_if sums ();
+  ery_sorted_if #(
+      .K(TAU_SORT_K),
+      .ITEM_W(TAU_W)
+  ) taus ();
 
   assign ctrl.menu_marker_sent = menu_marker_sent;
   assign ctrl.phase_locked = phase_locked;
@@ -99,6 +106,9 @@ module readout_lint
   assign objects.sb = obj_sb;
   assign objects.jets = jets;
   assign objects.egs = egs;
+  assign taus.sb = taus_sb;
+  assign taus.key = taus_key;
+  assign taus.item = taus_item;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_in;
 
@@ -111,6 +121,7 @@ module readout_lint
       .table_access(table_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
+      .taus(taus.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),

@@ -5,6 +5,7 @@ rtl/ery_menu_if.sv
 rtl/ery_table_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv
+rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
@@ -13,6 +14,7 @@ rtl/ery_ram_1r1w.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv
+rtl/ery_ro_tau_hold.sv
 rtl/ery_ro_frame.sv
 rtl/ery_ro_latbuf.sv
 rtl/ery_ro_derand.sv
