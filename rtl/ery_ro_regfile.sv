@@ -279,9 +279,11 @@ module ery_ro_regfile
       REG_OBJ_COUNTS: begin
         menu_hit = 1'b1;
         legal = pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_JETS)
-             && pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_EGS);
+             && pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_EGS)
+             && pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_TAUS);
         read_value[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] = shadow.jet_count;
         read_value[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] = shadow.eg_count;
+        read_value[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] = shadow.tau_count;
       end
       REG_SUM_TOWER_THR: begin
         menu_hit   = 1'b1;
@@ -290,6 +292,26 @@ module ery_ro_regfile
       REG_HT_THR: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.ht_thr);
+      end
+      REG_TAU_CFG: begin
+        menu_hit = 1'b1;
+        legal = pwdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W] >= TAU_CONE_MIN;
+        read_value[TAU_CFG_CONE_LSB+:SIZE_CODE_W] = shadow.tau_cone;
+        read_value[TAU_CFG_PU_ENABLE] = shadow.tau_pu_enable;
+        read_value[TAU_CFG_ISO_ONLY] = shadow.tau_iso_only;
+      end
+      REG_TAU_SEED_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.tau_seed_thr);
+      end
+      REG_TAU_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.tau_thr);
+      end
+      REG_TAU_ISO: begin
+        menu_hit = 1'b1;
+        read_value[TAU_ISO_CUT_LSB+:TAU_CUT_W] = shadow.tau_iso_cut;
+        read_value[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W] = shadow.tau_iso_shift;
       end
       default: begin
         mapped = 1'b0;
@@ -495,9 +517,21 @@ module ery_ro_regfile
         REG_OBJ_COUNTS: begin
           shadow.jet_count <= pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W];
           shadow.eg_count  <= pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W];
+          shadow.tau_count <= pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W];
         end
         REG_SUM_TOWER_THR: shadow.sum_tower_thr <= pwdata[TOWER_ET_W-1:0];
         REG_HT_THR:        shadow.ht_thr <= pwdata[WSUM_W-1:0];
+        REG_TAU_CFG: begin
+          shadow.tau_cone      <= pwdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W];
+          shadow.tau_pu_enable <= pwdata[TAU_CFG_PU_ENABLE];
+          shadow.tau_iso_only  <= pwdata[TAU_CFG_ISO_ONLY];
+        end
+        REG_TAU_SEED_THR:  shadow.tau_seed_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_TAU_THR:       shadow.tau_thr <= pwdata[TAU_ET_W-1:0];
+        REG_TAU_ISO: begin
+          shadow.tau_iso_cut   <= pwdata[TAU_ISO_CUT_LSB+:TAU_CUT_W];
+          shadow.tau_iso_shift <= pwdata[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W];
+        end
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin

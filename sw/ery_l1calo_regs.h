@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00010000u
+#define ERY_VERSION_VALUE               0x00010100u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u
@@ -107,6 +107,10 @@
 #define ERY_REG_HT_THR                  0x0834u
 #define ERY_REG_DPHI_BASE               0x0840u
 #define ERY_REG_DPHI2(w)                (ERY_REG_DPHI_BASE + 4u * (w))
+#define ERY_REG_TAU_CFG                 0x0880u
+#define ERY_REG_TAU_SEED_THR            0x0884u
+#define ERY_REG_TAU_THR                 0x0888u
+#define ERY_REG_TAU_ISO                 0x088Cu
 #define ERY_REG_CAL_BASE                0x0900u
 #define ERY_REG_CAL_EM(row)             (ERY_REG_CAL_BASE + 8u * (row))
 #define ERY_REG_CAL_HAD(row)            (ERY_REG_CAL_BASE + 8u * (row) + 4u)
@@ -143,8 +147,23 @@
 #define ERY_OBJ_COUNTS_EGS_SHIFT        4u
 #define ERY_OBJ_COUNTS_EGS_MASK         (0xFu << ERY_OBJ_COUNTS_EGS_SHIFT)
 #define ERY_OBJ_COUNTS_EGS_MAX          8u
+#define ERY_OBJ_COUNTS_TAUS_SHIFT       8u
+#define ERY_OBJ_COUNTS_TAUS_MASK        (0xFu << ERY_OBJ_COUNTS_TAUS_SHIFT)
+#define ERY_OBJ_COUNTS_TAUS_MAX         4u
 #define ERY_SUM_TOWER_THR_MASK          0x3FFFu
 #define ERY_HT_THR_MASK                 0x1FFFFFu
+#define ERY_TAU_CFG_CONE_SHIFT          0u
+#define ERY_TAU_CFG_CONE_MASK           (0x3u << ERY_TAU_CFG_CONE_SHIFT)
+#define ERY_TAU_CFG_CONE_MIN            1u
+#define ERY_TAU_CFG_CONE_MAX            3u
+#define ERY_TAU_CFG_PU_ENABLE           (1u << 8)
+#define ERY_TAU_CFG_ISO_ONLY            (1u << 9)
+#define ERY_TAU_SEED_THR_MASK           0x3FFFu
+#define ERY_TAU_THR_MASK                0x3FFFFu
+#define ERY_TAU_ISO_CUT_SHIFT           0u
+#define ERY_TAU_ISO_CUT_MASK            (0xFFu << ERY_TAU_ISO_CUT_SHIFT)
+#define ERY_TAU_ISO_SHIFT_SHIFT         8u
+#define ERY_TAU_ISO_SHIFT_MASK          (0x7u << ERY_TAU_ISO_SHIFT_SHIFT)
 #define ERY_CAL_GAIN_SHIFT              0u
 #define ERY_CAL_GAIN_MASK               (0x7FFu << ERY_CAL_GAIN_SHIFT)
 #define ERY_CAL_OFFSET_SHIFT            16u
@@ -152,7 +171,8 @@
 
 /* Shadow menu reset values */
 #define ERY_MENU_ID_RESET               0x00000000u
-#define ERY_OBJ_COUNTS_RESET            0x0000008Cu
+#define ERY_OBJ_COUNTS_RESET            0x0000048Cu
+#define ERY_TAU_CFG_RESET               0x00000001u
 #define ERY_CAL_RESET                   0x00000200u
 #define ERY_MENU_OTHER_RESET            0x00000000u
 
