@@ -21,6 +21,10 @@ module tb_readout;
   ery_raw_if raw ();
   ery_olr_if objects ();
   ery_sums_if sums ();
+  ery_sorted_if #(
+      .K(TAU_SORT_K),
+      .ITEM_W(TAU_W)
+  ) taus ();
 
   logic trig_valid;
   logic trig_sof;
@@ -50,6 +54,7 @@ module tb_readout;
       .table_access(table_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
+      .taus(taus.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
@@ -138,9 +143,11 @@ module tb_readout;
   logic [15:0] model_menu_id = 16'd0;
   int model_jet_count = OUT_JETS;
   int model_eg_count = OUT_EGS;
+  int model_tau_count = OUT_TAUS;
   logic [15:0] shadow_menu_id = 16'd0;
   int shadow_jet_count = OUT_JETS;
   int shadow_eg_count = OUT_EGS;
+  int shadow_tau_count = OUT_TAUS;
   int switch_xing = -1;
   logic marker_pending = 1'b0;
 
@@ -158,6 +165,16 @@ module tb_readout;
     return 32'(jet);
   endfunction
 
+  function automatic logic [31:0] random_tau(input int slot, input int filled);
+    tau_t tau;
+    tau = tau_t'($urandom);
+    tau.valid = slot < filled;
+    if (!tau.valid) begin
+      tau = '0;
+    end
+    return 32'(tau);
+  endfunction
+
   function automatic logic [31:0] random_eg(input int slot, input int filled);
     eg_t eg;
     eg = eg_t'($urandom);
@@ -172,13 +189,16 @@ module tb_readout;
   function automatic frame_t model_frame(
       input int frame_xing, input jet_t [OUT_JETS-1:0] jets, input eg_t [OUT_EGS-1:0] egs,
       input sums_t s, input logic [NUM_LINKS-1:0] bad, input logic switch_bit,
-      input logic [15:0] menu_id, input int jet_count, input int eg_count);
+      input logic [15:0] menu_id, input int jet_count, input int eg_count,
+      input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count);
     frame_t frame;
     int jets_sent;
     int egs_sent;
+    int taus_sent;
     frame = '0;
     jets_sent = 0;
     egs_sent = 0;
+    taus_sent = 0;
     for (int i = 0; i < OUT_JETS; i++) begin
       if (i < jet_count && jets[i].valid) begin
         frame[1+i/4][32*(i%4)+:32] = 32'(jets[i]);
@@ -195,6 +215,14 @@ module tb_readout;
         end
       end
     end
+    for (int i = 0; i < OUT_TAUS; i++) begin
+      if (i < tau_count) begin
+        frame[7][32*i+:32] = 32'(tau_list[i]);
+        if (tau_list[i].valid) begin
+          taus_sent++;
+        end
+      end
+    end
     frame[0][11:0] = 12'(frame_xing % ORBIT_LENGTH_RESET);
     frame[0][14:12] = instance_id;
     frame[0][31:16] = menu_id;
@@ -204,6 +232,7 @@ module tb_readout;
     frame[0][67:64] = 4'(jets_sent);
     frame[0][71:68] = 4'(egs_sent);
     frame[0][79:72] = 8'(frame_xing);
+    frame[0][83:80] = 4'(taus_sent);
     frame[6][22:0] = s.et;
     frame[6][31] = s.et_sat;
     frame[6][61:32] = s.ht;
@@ -214,6 +243,36 @@ module tb_readout;
     frame[6][127] = s.ey_sat;
     return frame;
   endfunction
+
+  // Drive the tau list of each crossing TAU_LIST_WAIT cycles ahead of its objects
+  tau_t [OUT_TAUS-1:0] tau_lists[int];
+
+  always @(posedge clk) begin
+    int ahead;
+    ahead = XING_CYCLES * xing + phase - (OBJ_PHASE - 1) + TAU_LIST_WAIT;
+    taus.sb <= '0;
+    if (running && ahead % XING_CYCLES == 0 && ahead / XING_CYCLES - OBJ_DELAY_XINGS >= 0) begin
+      int list_xing;
+      int fill;
+      tau_t [TAU_SORT_K-1:0] list;
+      logic [TAU_SORT_K-1:0][KEY_W-1:0] keys;
+      sideband_t sb;
+      list_xing = ahead / XING_CYCLES - OBJ_DELAY_XINGS;
+      fill = $urandom_range(0, TAU_SORT_K);
+      for (int i = 0; i < TAU_SORT_K; i++) begin
+        list[i] = tau_t'(random_tau(i, fill));
+        keys[i] = KEY_W'({$urandom, $urandom});
+      end
+      sb = '0;
+      sb.valid = 1'b1;
+      sb.bcid = BCID_W'(list_xing % ORBIT_LENGTH_RESET);
+      sb.seq = SEQ_W'(list_xing);
+      taus.sb   <= sb;
+      taus.key  <= keys;
+      taus.item <= list;
+      tau_lists[list_xing] = list[OUT_TAUS-1:0];
+    end
+  end
 
   // Drive the objects of crossing xing - OBJ_DELAY_XINGS
   always @(posedge clk) begin
@@ -241,6 +300,10 @@ module tb_readout;
         model_menu_id   = shadow_menu_id;
         model_jet_count = shadow_jet_count;
         model_eg_count  = shadow_eg_count;
+        model_tau_count = shadow_tau_count;
+      end
+      if (!tau_lists.exists(frame_xing)) begin
+        fail($sformatf("no tau list sent for crossing %0d", frame_xing));
       end
       sb = '0;
       sb.valid = 1'b1;
@@ -254,8 +317,20 @@ module tb_readout;
       objects.egs <= egs;
       sums.sb <= sb;
       sums.sums <= s;
-      expected_frame[frame_xing] = model_frame(frame_xing, jets, egs, s, bad, switch_bit,
-                                               model_menu_id, model_jet_count, model_eg_count);
+      expected_frame[frame_xing] = model_frame(
+        frame_xing,
+        jets,
+        egs,
+        s,
+        bad,
+        switch_bit,
+        model_menu_id,
+        model_jet_count,
+        model_eg_count,
+        tau_lists[frame_xing],
+        model_tau_count
+      );
+      tau_lists.delete(frame_xing);
     end
   end
 
@@ -625,7 +700,11 @@ module tb_readout;
     reg_check(REG_BUSY_THRESHOLD, 32'd2);
     reg_check(REG_SPY_BCID, 32'd0);
     reg_check(REG_ACTIVE_MENU_ID, 32'd0);
-    reg_check(REG_OBJ_COUNTS, 32'h8C);
+    reg_check(REG_OBJ_COUNTS, 32'h48C);
+    reg_check(REG_TAU_CFG, 32'h1);
+    reg_check(REG_TAU_SEED_THR, 32'h0);
+    reg_check(REG_TAU_THR, 32'h0);
+    reg_check(REG_TAU_ISO, 32'h0);
     reg_check(REG_CAL_BASE, 32'h200);
     reg_check(REG_CAL_BASE + 16'h4, 32'h200);
     reg_check(REG_CAL_BASE + 16'hFC, 32'h200);
@@ -678,9 +757,39 @@ module tb_readout;
     apb(1'b1, REG_SPY_BCID, 32'd7, 4'b0111, data, err);
     expect_equal("partial strobe write", err, 1'b1);
     reg_check(REG_SPY_BCID, 32'd0);
-    reg_write(REG_OBJ_COUNTS, 32'h0D, 1'b1);
-    reg_write(REG_OBJ_COUNTS, 32'h9C, 1'b1);
-    reg_check(REG_OBJ_COUNTS, 32'h8C);
+    reg_write(REG_OBJ_COUNTS, 32'h40D, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h49C, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h58C, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'hF8C, 1'b1);
+    reg_check(REG_OBJ_COUNTS, 32'h48C);
+    reg_write(REG_OBJ_COUNTS, 32'hFFFF_F08C, 1'b0);
+    reg_check(REG_OBJ_COUNTS, 32'h08C);
+    expect_equal("shadow tau count", menu.shadow.tau_count, 4'd0);
+    reg_write(REG_OBJ_COUNTS, 32'h48C, 1'b0);
+    reg_write(REG_TAU_CFG, 32'h0, 1'b1);
+    reg_write(REG_TAU_CFG, 32'hFFFF_FFFC, 1'b1);
+    reg_check(REG_TAU_CFG, 32'h1);
+    reg_write(REG_TAU_CFG, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_TAU_CFG, 32'h303);
+    expect_equal("shadow tau cone", menu.shadow.tau_cone, 2'd3);
+    expect_equal("shadow tau pileup", menu.shadow.tau_pu_enable, 1'b1);
+    expect_equal("shadow tau isolated only", menu.shadow.tau_iso_only, 1'b1);
+    reg_write(REG_TAU_CFG, 32'h202, 1'b0);
+    reg_check(REG_TAU_CFG, 32'h202);
+    reg_write(REG_TAU_CFG, 32'h1, 1'b0);
+    reg_write(REG_TAU_SEED_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_TAU_SEED_THR, 32'h3FFF);
+    reg_write(REG_TAU_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_TAU_THR, 32'h3_FFFF);
+    reg_write(REG_TAU_ISO, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_TAU_ISO, 32'h7FF);
+    reg_write(REG_TAU_ISO, 32'h5A3, 1'b0);
+    reg_check(REG_TAU_ISO, 32'h5A3);
+    expect_equal("shadow tau isolation cut", menu.shadow.tau_iso_cut, 8'hA3);
+    expect_equal("shadow tau isolation shift", menu.shadow.tau_iso_shift, 3'd5);
+    reg_write(REG_TAU_SEED_THR, 32'h0, 1'b0);
+    reg_write(REG_TAU_THR, 32'h0, 1'b0);
+    reg_write(REG_TAU_ISO, 32'h0, 1'b0);
     reg_write(REG_JET_CFG, 32'hFFFF_FFFF, 1'b0);
     reg_check(REG_JET_CFG, 32'h103);
     reg_write(REG_JET_CFG, 32'h0, 1'b0);
@@ -742,15 +851,19 @@ module tb_readout;
     int flight_seen;
     $display("[%0t] menu switch", $time);
     reg_write(REG_MENU_ID, 32'h0000_BEEF, 1'b0);
-    reg_write(REG_OBJ_COUNTS, 32'h35, 1'b0);
+    reg_write(REG_OBJ_COUNTS, 32'h235, 1'b0);
     reg_write(REG_OLR_CFG, 32'h100, 1'b0);
     shadow_menu_id   = 16'hBEEF;
     shadow_jet_count = 5;
     shadow_eg_count  = 3;
+    shadow_tau_count = 2;
     marker_pending   = 1'b1;
     reg_write(REG_CTRL, 32'h4, 1'b0);
     reg_check(REG_STATUS, 32'h7);
     reg_write(REG_PU_THR, 32'h1, 1'b1);
+    reg_write(REG_TAU_CFG, 32'h2, 1'b1);
+    reg_write(REG_TAU_ISO, 32'h1, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h135, 1'b1);
     reg_write(REG_CTRL, 32'h4, 1'b1);
     apb(1'b1, REG_DETA_BASE + REG_DETA_BANK_STRIDE, 32'h1, 4'hF, data, err);
     expect_equal("write to the bank the shadow selects", err, 1'b1);
@@ -763,10 +876,14 @@ module tb_readout;
     reg_check(REG_STATUS, 32'hB);
     reg_check(REG_ACTIVE_MENU_ID, 32'h0);
     reg_write(REG_MENU_ID, 32'h1, 1'b1);
+    reg_write(REG_TAU_THR, 32'h1, 1'b1);
     wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
     wait_cycles(2);
     reg_check(REG_STATUS, 32'h3);
     reg_check(REG_ACTIVE_MENU_ID, 32'hBEEF);
+    reg_check(REG_TAU_CFG, 32'h1);
+    reg_check(REG_TAU_THR, 32'h0);
+    reg_check(REG_OBJ_COUNTS, 32'h235);
     reg_write(REG_OLR_CFG, 32'h0, 1'b0);
   endtask
 
