@@ -248,3 +248,39 @@ bind ery_ro_spy ery_ro_spy_cov u_ro_spy_cov (
     .rst_n   (rst_n),
     .spy_done(spy_done)
 );
+
+// Tau list longer than the tau count
+module ery_ro_frame_tau_cov
+  import ery_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   take,
+    input tau_t [   OUT_TAUS-1:0] taus,
+    input logic                   taus_valid,
+    input logic [OBJ_COUNT_W-1:0] tau_count
+);
+
+  logic [OBJ_COUNT_W-1:0] listed;
+
+  // Count the valid taus of the list
+  always_comb begin
+    listed = '0;
+    for (int slot = 0; slot < OUT_TAUS; slot++) begin
+      listed = listed + OBJ_COUNT_W'(taus[slot].valid);
+    end
+  end
+
+  tau_list_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) take && taus_valid && listed > tau_count);
+
+endmodule
+
+bind ery_ro_frame ery_ro_frame_tau_cov u_ro_frame_tau_cov (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .take      (objects.sb.valid),
+    .taus      (taus),
+    .taus_valid(taus_valid),
+    .tau_count (use_tau_count)
+);

@@ -6,7 +6,8 @@ module ery_readout_chk
 #(
     localparam int LAT_ADDR_W = $clog2(LATBUF_XINGS * FRAME_BEATS / 2),
     localparam int LINE_INDEX_W = $clog2(FRAME_BEATS / 2),
-    localparam int OCC_W = $clog2(DERAND_EVENTS + 1)
+    localparam int OCC_W = $clog2(DERAND_EVENTS + 1),
+    localparam int HOLD_INDEX_W = $clog2(TAU_HOLD_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,20 @@ module ery_readout_chk
     input logic [COUNTER_W-1:0] event_count,
     input logic [COUNTER_W-1:0] busy_cycle_count,
     input logic [COUNTER_W-1:0] strobe_err_count,
-    input logic [COUNTER_W-1:0] bc0_err_count
+    input logic [COUNTER_W-1:0] bc0_err_count,
+
+    // Tau lists and the frame builder
+    input logic                                 taus_valid,
+    input logic [         SEQ_W-1:0]            taus_seq,
+    input tau_t [      OUT_TAUS-1:0]            taus_items,
+    input logic                                 objects_valid,
+    input logic [         SEQ_W-1:0]            objects_seq,
+    input logic                                 objects_switch,
+    input logic [TAU_HOLD_DEPTH-1:0]            hold_valid,
+    input logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] hold_tag,
+    input logic [  HOLD_INDEX_W-1:0]            taken_index,
+    input tau_t [      OUT_TAUS-1:0]            taken_list,
+    input logic [   OBJ_COUNT_W-1:0]            tau_count
 );
 
   localparam int LAST_LINE = FRAME_BEATS / 2 - 1;
@@ -107,6 +121,15 @@ module ery_readout_chk
   int word;
   int stall;
   logic [AXIS_W-1:0] expected_word;
+
+  // Tau lists stored and not yet taken
+  logic [TAU_HOLD_DEPTH-1:0] list_waiting;
+  tau_t [TAU_HOLD_DEPTH-1:0][OUT_TAUS-1:0] stored_list;
+  logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_tag;
+  logic [HOLD_INDEX_W-1:0] write_index;
+  logic [HOLD_INDEX_W-1:0] take_index;
+  logic [OBJ_COUNT_W-1:0] last_tau_count;
+  logic last_marker;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -261,6 +284,35 @@ module ery_readout_chk
     counts_valid <= rst_n;
   end
 
+  // Follow the tau lists from the sorter to the frame builder
+  assign write_index = taus_seq[HOLD_INDEX_W-1:0];
+  assign take_index  = objects_seq[HOLD_INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_waiting <= '0;
+    end else begin
+      if (objects_valid && stored_tag[take_index] == objects_seq) begin
+        list_waiting[take_index] <= 1'b0;
+      end
+      if (taus_valid) begin
+        list_waiting[write_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (taus_valid) begin
+      stored_list[write_index] <= taus_items;
+      stored_tag[write_index]  <= taus_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_tau_count <= tau_count;
+    last_marker    <= objects_valid && objects_switch;
+  end
+
   // APB4
   a_reset_outputs :
   assert property (@(posedge clk) started && $past(!rst_n) |-> !pready && !pslverr && prdata == '0)
@@ -371,6 +423,36 @@ module ery_readout_chk
                    || lat_addr > copy_addr + LAT_ADDR_W'(LAST_LINE) - LAT_ADDR_W'(copy_line))
   else $error("latency buffer write into the slot being copied");
 
+  // Tau list hold
+  a_tau_list_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   objects_valid |-> hold_valid[taken_index] && hold_tag[taken_index] == objects_seq)
+  else
+    $error(
+        "crossing %0d took tau entry %0d, valid %b, of crossing %0d",
+        objects_seq,
+        taken_index,
+        hold_valid[taken_index],
+        hold_tag[taken_index]
+    );
+
+  a_tau_list_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   objects_valid && list_waiting[take_index] && stored_tag[take_index] == objects_seq
+                   |-> taken_list == stored_list[take_index])
+  else $error("crossing %0d took tau items not sent for it", objects_seq);
+
+  a_tau_list_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   taus_valid && list_waiting[write_index]
+                   |-> objects_valid && stored_tag[write_index] == objects_seq)
+  else $error("tau list of crossing %0d written over a list not yet taken", taus_seq);
+
+  a_tau_count_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid && tau_count != last_tau_count |-> last_marker)
+  else $error("active tau count changed off the marker");
+
   // Counters step by one, saturate, and clear
   for (genvar index = 0; index < 6; index++) begin : g_counter
     a_counter_step :
@@ -422,5 +504,16 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .event_count(event_count),
     .busy_cycle_count(busy_cycle_count),
     .strobe_err_count(strobe_err_count),
-    .bc0_err_count(bc0_err_count)
+    .bc0_err_count(bc0_err_count),
+    .taus_valid(taus.sb.valid),
+    .taus_seq(taus.sb.seq),
+    .taus_items(taus.item),
+    .objects_valid(objects.sb.valid),
+    .objects_seq(objects.sb.seq),
+    .objects_switch(objects.sb.menu_switch),
+    .hold_valid(u_tau_hold.entry_valid),
+    .hold_tag(u_tau_hold.entry_tag),
+    .taken_index(u_tau_hold.take_index),
+    .taken_list(u_tau_hold.list),
+    .tau_count(u_frame.tau_count)
 );
