@@ -48,6 +48,22 @@ class EGamma:
 
 
 @dataclass
+class Tau:
+    et: int
+    eta: int
+    phi: int
+    iso: bool
+    sat: bool
+
+    @property
+    def position(self):
+        return 16 * self.eta + self.phi
+
+    def key(self):
+        return (self.et << 9) | (511 - self.position)
+
+
+@dataclass
 class Sums:
     et: int = 0
     et_sat: bool = False
@@ -71,6 +87,13 @@ class Result:
     jet_et: np.ndarray = None
     jet_seeds: np.ndarray = None
     eg_seeds: np.ndarray = None
+    tau_seeds: np.ndarray = None
+    tau_et: np.ndarray = None
+    tau_cone: np.ndarray = None
+    tau_pileup: np.ndarray = None
+    tau_iso_sum: np.ndarray = None
+    tau_iso: np.ndarray = None
+    tau_sat: np.ndarray = None
     jet_cands: list = field(default_factory=list)
     eg_cands: list = field(default_factory=list)
     jets_sorted: list = field(default_factory=list)
@@ -79,6 +102,9 @@ class Result:
     egs_kept: list = field(default_factory=list)
     jets_sent: list = field(default_factory=list)
     egs_sent: list = field(default_factory=list)
+    tau_cands: list = field(default_factory=list)
+    taus_sorted: list = field(default_factory=list)
+    taus_sent: list = field(default_factory=list)
     sums: Sums = None
 
 
@@ -122,10 +148,12 @@ def pad_rows(array, half):
 def window_sum(values, size):
     half = (size - 1) // 2
     padded = pad_rows(values.astype(np.int64), half)
+    rows = np.zeros((ROWS, COLS), dtype=np.int64)
+    for dr in range(size):
+        rows += padded[dr:dr + ROWS]
     total = np.zeros((ROWS, spec.CORE_COLS), dtype=np.int64)
-    for dr in range(-half, half + 1):
-        for dc in range(-half, half + 1):
-            total += padded[half + dr:half + dr + ROWS, spec.CORE_FIRST + dc:spec.CORE_FIRST + dc + spec.CORE_COLS]
+    for dc in range(-half, half + 1):
+        total += rows[:, spec.CORE_FIRST + dc:spec.CORE_FIRST + dc + spec.CORE_COLS]
     return total
 
 
@@ -134,16 +162,19 @@ def window_any(flags, size):
 
 
 # Pileup density and window pileup
+def row_sums(values, half):
+    """Sum over rows r - half to r + half, rows outside 0 to 31 left out."""
+    return np.convolve(values, np.ones(2 * half + 1, dtype=np.int64), mode="same")
+
+
 def pileup(et, below, size):
-    core_et = et[:, CORE]
+    core_et = et[:, CORE].astype(np.int64)
     core_below = below[:, CORE]
     count = core_below.sum(axis=1)
     total = np.where(core_below, core_et, 0).sum(axis=1)
-    rho = np.array([0 if count[r] == 0 else round_shift(int(total[r]) * spec.RECIP[count[r]], 12)
-                    for r in range(ROWS)], dtype=np.int64)
-    half = (size - 1) // 2
-    window = np.array([rho[max(0, r - half):min(ROWS, r + half + 1)].sum() for r in range(ROWS)], dtype=np.int64)
-    pu = round_shift(size * window, 8)
+    recip = np.asarray(spec.RECIP, dtype=np.int64)[count]
+    rho = np.where(count == 0, 0, round_shift(total * recip, 12))
+    pu = round_shift(size * row_sums(rho, (size - 1) // 2), 8)
     return rho, pu
 
 
@@ -179,15 +210,18 @@ def eg_seeds(em, menu, instance):
     return (centre > 0) & (centre >= menu.eg_seed_thr) & local_max(em, 3, instance)
 
 
+def tau_seeds(et, menu, instance):
+    centre = et[:, CORE]
+    return (centre > 0) & (centre >= menu.tau_seed_thr) & local_max(et, 3, instance)
+
+
 def tower(array, row, col):
     if 0 <= row < ROWS:
         return int(array[row, col])
     return 0
 
 
-def egamma_candidates(em, had, sat, et, seeds, menu):
-    ring5 = window_sum(et, 5)
-    ring3 = window_sum(et, 3)
+def egamma_candidates(em, had, sat, seeds, menu, ring3, ring5):
     cands = []
     for row, phi in zip(*np.nonzero(seeds)):
         col = phi + spec.CORE_FIRST
@@ -205,6 +239,38 @@ def egamma_candidates(em, had, sat, et, seeds, menu):
                                 hoe=64 * hadronic <= menu.eg_hoe_cut * energy,
                                 sat=saturated))
     return cands
+
+
+# Taus
+def ring_pileup(rho, cone):
+    numerator = cone * row_sums(rho, (cone - 1) // 2) - 3 * row_sums(rho, 1)
+    return round_shift(numerator, 8)
+
+
+def tau_candidates(result, menu):
+    cands = []
+    wanted = result.tau_seeds & (result.tau_et >= menu.tau_thr)
+    if menu.tau_iso_only:
+        wanted &= result.tau_iso
+    for row, phi in zip(*np.nonzero(wanted)):
+        cands.append(Tau(et=int(result.tau_et[row, phi]), eta=int(row), phi=int(phi),
+                         iso=bool(result.tau_iso[row, phi]), sat=bool(result.tau_sat[row, phi])))
+    return cands
+
+
+def taus(result, et, sat, menu, instance, windows):
+    cone = menu.tau_cone_size
+    result.tau_seeds = tau_seeds(et, menu, instance)
+    result.tau_et = windows(3)
+    result.tau_cone = windows(cone)
+    result.tau_sat = window_any(sat, 3)
+    if menu.tau_pu_enable:
+        result.tau_pileup = ring_pileup(result.rho, cone)
+    else:
+        result.tau_pileup = np.zeros(ROWS, dtype=np.int64)
+    result.tau_iso_sum = np.maximum(0, result.tau_cone - result.tau_et - result.tau_pileup[:, None])
+    result.tau_iso = (result.tau_iso_sum << menu.tau_iso_shift) <= menu.tau_iso_cut * result.tau_et
+    result.tau_cands = tau_candidates(result, menu)
 
 
 # Overlap removal
@@ -264,9 +330,16 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
     et = em + had
     result.em, result.had, result.sat, result.below, result.et = em, had, sat, below, et
 
+    sums = {}
+
+    def windows(size):
+        if size not in sums:
+            sums[size] = window_sum(et, size)
+        return sums[size]
+
     # Jets
     size = menu.window
-    result.wsum = window_sum(et, size)
+    result.wsum = windows(size)
     result.wsat = window_any(sat, size)
     result.rho, result.pileup = pileup(et, below, size)
     if menu.pu_enable:
@@ -281,11 +354,15 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
 
     # E/gamma
     result.eg_seeds = eg_seeds(em, menu, instance)
-    result.eg_cands = egamma_candidates(em, had, sat, et, result.eg_seeds, menu)
+    result.eg_cands = egamma_candidates(em, had, sat, result.eg_seeds, menu, windows(3), windows(5))
+
+    # Taus
+    taus(result, et, sat, menu, instance, windows)
 
     # Sorting and overlap removal
     result.jets_sorted = sorted(result.jet_cands, key=lambda jet: jet.key(), reverse=True)[:spec.JET_SORT_K]
     result.egs_sorted = sorted(result.eg_cands, key=lambda eg: eg.key(), reverse=True)[:spec.EG_SORT_K]
+    result.taus_sorted = sorted(result.tau_cands, key=lambda tau: tau.key(), reverse=True)[:spec.TAU_SORT_K]
     if deta is None:
         if menu.olr_enable:
             raise ValueError("overlap removal needs the delta-eta table")
@@ -293,6 +370,7 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
     result.jets_kept, result.egs_kept = overlap_removal(result.jets_sorted, result.egs_sorted, menu, deta)
     result.jets_sent = result.jets_kept[:min(spec.OUT_JETS, menu.jet_count)]
     result.egs_sent = result.egs_kept[:min(spec.OUT_EGS, menu.eg_count)]
+    result.taus_sent = result.taus_sorted[:min(spec.OUT_TAUS, menu.tau_count)]
 
     result.sums = energy_sums(et, sat, result.jet_cands, menu, instance)
     return result
@@ -308,15 +386,21 @@ def eg_slot(eg):
             | (int(eg.hoe) << 25) | (int(eg.sat) << 26))
 
 
+def tau_slot(tau):
+    return 1 | (tau.et << 1) | (tau.phi << 19) | (tau.eta << 23) | (int(tau.iso) << 28) | (int(tau.sat) << 29)
+
+
 def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_switch, seq):
     beats = [0] * spec.FRAME_BEATS
     beats[0] = (bcid | (instance << 12) | (menu_id << 16) | (bad_links << 32) | (int(bcid_locked) << 56)
                 | (int(menu_switch) << 57) | (len(result.jets_sent) << 64)
-                | (len(result.egs_sent) << 68) | ((seq & 0xFF) << 72))
+                | (len(result.egs_sent) << 68) | ((seq & 0xFF) << 72) | (len(result.taus_sent) << 80))
     for index, jet in enumerate(result.jets_sent):
         beats[1 + index // 4] |= jet_slot(jet) << (32 * (index % 4))
     for index, eg in enumerate(result.egs_sent):
         beats[4 + index // 4] |= eg_slot(eg) << (32 * (index % 4))
+    for index, tau in enumerate(result.taus_sent):
+        beats[7] |= tau_slot(tau) << (32 * index)
     sums = result.sums
     beats[6] = (sums.et | (int(sums.et_sat) << 31)
                 | ((sums.ht | (int(sums.ht_sat) << 31)) << 32)

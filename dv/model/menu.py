@@ -19,6 +19,10 @@ REG_OBJ_COUNTS = 0x082C
 REG_SUM_TOWER_THR = 0x0830
 REG_HT_THR = 0x0834
 REG_DPHI_BASE = 0x0840
+REG_TAU_CFG = 0x0880
+REG_TAU_SEED_THR = 0x0884
+REG_TAU_THR = 0x0888
+REG_TAU_ISO = 0x088C
 REG_CAL_BASE = 0x0900
 REG_HOT_MASK_BASE = 0x0A00
 SHADOW_FIRST = 0x0800
@@ -35,6 +39,8 @@ THRESHOLDS = {
     REG_OLR_EG_MIN_ET: ("olr_eg_min_et", 14),
     REG_SUM_TOWER_THR: ("sum_tower_thr", 14),
     REG_HT_THR: ("ht_thr", 21),
+    REG_TAU_SEED_THR: ("tau_seed_thr", 14),
+    REG_TAU_THR: ("tau_thr", spec.TAU_ET_BITS),
 }
 
 OLR_BITS = {"olr_enable": 0, "olr_jet_priority": 1, "olr_qual_et": 2, "olr_qual_iso": 3,
@@ -44,7 +50,8 @@ SCALARS = ("menu_id", "jet_size", "pu_enable", "jet_seed_thr", "jet_thr", "pu_th
            "eg_seed_thr", "eg_thr", "eg_hoe_cut", "eg_iso_cut", "olr_enable",
            "olr_jet_priority", "olr_qual_et", "olr_qual_iso", "olr_qual_hoe",
            "olr_eg_min_et", "olr_cut", "olr_bank", "jet_count", "eg_count",
-           "sum_tower_thr", "ht_thr")
+           "sum_tower_thr", "ht_thr", "tau_seed_thr", "tau_thr", "tau_cone", "tau_pu_enable",
+           "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count")
 
 
 class Menu:
@@ -72,6 +79,14 @@ class Menu:
         self.eg_count = spec.OUT_EGS
         self.sum_tower_thr = 0
         self.ht_thr = 0
+        self.tau_seed_thr = 0
+        self.tau_thr = 0
+        self.tau_cone = spec.TAU_CONE_MIN
+        self.tau_pu_enable = 0
+        self.tau_iso_only = 0
+        self.tau_iso_cut = 0
+        self.tau_iso_shift = 0
+        self.tau_count = spec.OUT_TAUS
         self.em_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
         self.em_offset = [0] * spec.NUM_ROWS
         self.had_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
@@ -87,6 +102,10 @@ class Menu:
     def window(self):
         return spec.window_size(self.jet_size)
 
+    @property
+    def tau_cone_size(self):
+        return spec.window_size(self.tau_cone)
+
     def copy(self):
         return copy.deepcopy(self)
 
@@ -98,14 +117,18 @@ class Menu:
 
     def check(self):
         limits = {name: width for name, width in THRESHOLDS.values()}
-        limits.update(menu_id=16, jet_size=2, pu_enable=1, eg_hoe_cut=8, eg_iso_cut=8)
+        limits.update(menu_id=16, jet_size=2, pu_enable=1, eg_hoe_cut=8, eg_iso_cut=8, tau_cone=2,
+                      tau_pu_enable=1, tau_iso_only=1, tau_iso_cut=8, tau_iso_shift=3)
         limits.update({name: 1 for name in OLR_BITS})
         for name, width in limits.items():
             value = getattr(self, name)
             if not 0 <= value < (1 << width):
                 raise ValueError(f"menu field {name} = {value} out of range")
-        if not 0 <= self.jet_count <= spec.OUT_JETS or not 0 <= self.eg_count <= spec.OUT_EGS:
+        if not 0 <= self.jet_count <= spec.OUT_JETS or not 0 <= self.eg_count <= spec.OUT_EGS \
+                or not 0 <= self.tau_count <= spec.OUT_TAUS:
             raise ValueError("object counts out of range")
+        if self.tau_cone < spec.TAU_CONE_MIN:
+            raise ValueError(f"menu field tau_cone = {self.tau_cone} out of range")
         for row in range(spec.NUM_ROWS):
             for gain, offset in ((self.em_gain[row], self.em_offset[row]),
                                  (self.had_gain[row], self.had_offset[row])):
@@ -123,7 +146,9 @@ class Menu:
             REG_JET_CFG: self.jet_size | (self.pu_enable << 8),
             REG_EG_CUTS: self.eg_hoe_cut | (self.eg_iso_cut << 8),
             REG_OLR_CFG: sum(getattr(self, name) << bit for name, bit in OLR_BITS.items()),
-            REG_OBJ_COUNTS: self.jet_count | (self.eg_count << 4),
+            REG_OBJ_COUNTS: self.jet_count | (self.eg_count << 4) | (self.tau_count << 8),
+            REG_TAU_CFG: self.tau_cone | (self.tau_pu_enable << 8) | (self.tau_iso_only << 9),
+            REG_TAU_ISO: self.tau_iso_cut | (self.tau_iso_shift << 8),
         }
         for addr, (name, _) in THRESHOLDS.items():
             regs[addr] = getattr(self, name)
@@ -160,10 +185,21 @@ class Menu:
         elif addr == REG_OBJ_COUNTS:
             jets = data & 0xF
             egs = (data >> 4) & 0xF
-            if jets > spec.OUT_JETS or egs > spec.OUT_EGS:
+            taus = (data >> 8) & 0xF
+            if jets > spec.OUT_JETS or egs > spec.OUT_EGS or taus > spec.OUT_TAUS:
                 return False
             self.jet_count = jets
             self.eg_count = egs
+            self.tau_count = taus
+        elif addr == REG_TAU_CFG:
+            if data & 3 < spec.TAU_CONE_MIN:
+                return False
+            self.tau_cone = data & 3
+            self.tau_pu_enable = (data >> 8) & 1
+            self.tau_iso_only = (data >> 9) & 1
+        elif addr == REG_TAU_ISO:
+            self.tau_iso_cut = data & 0xFF
+            self.tau_iso_shift = (data >> 8) & 7
         elif REG_DPHI_BASE <= addr < REG_DPHI_BASE + 16:
             word = (addr - REG_DPHI_BASE) // 4
             for j in range(4):

@@ -284,16 +284,19 @@ def test_object_counts_limit_the_frame():
     rng = np.random.default_rng(3)
     ring = events.random_ring(rng, {"jets": 20, "egs": 12, "jet_gev": [20, 60]})
     em, had = ring.instance(1)
-    result = fixed.run(em, had, Menu(jet_count=5, eg_count=3), 1)
+    result = fixed.run(em, had, Menu(jet_count=5, eg_count=3, tau_count=2), 1)
     assert len(result.jets_sent) == min(5, len(result.jets_kept))
     assert len(result.egs_sent) == min(3, len(result.egs_kept))
+    assert len(result.taus_sent) == min(2, len(result.taus_sorted)) == 2
     beats = fixed.frame_beats(result, 0x123, 1, 0xBEEF, 0xA5, True, False, 300)
     assert beats[0] & 0xFFF == 0x123 and (beats[0] >> 12) & 7 == 1 and (beats[0] >> 16) & 0xFFFF == 0xBEEF
     assert (beats[0] >> 32) & 0xFFFFFF == 0xA5 and (beats[0] >> 56) & 3 == 1
     assert (beats[0] >> 64) & 0xF == len(result.jets_sent) and (beats[0] >> 72) & 0xFF == 300 & 0xFF
     for index in range(len(result.jets_sent), 12):
         assert (beats[1 + index // 4] >> (32 * (index % 4))) & 0xFFFFFFFF == 0
-    assert all(beat == 0 for beat in beats[7:])
+    assert (beats[0] >> 80) & 0xF == 2 and beats[0] >> 84 == 0
+    assert beats[7] >> 64 == 0 and beats[7] & 1 and (beats[7] >> 32) & 1
+    assert all(beat == 0 for beat in beats[8:])
 
 
 # Energy sums
@@ -331,3 +334,149 @@ def test_full_ring_sums_cancel():
         ex += result.sums.ex
         ey += result.sums.ey
     assert abs(ex) <= 6 and abs(ey) <= 6
+
+
+# Taus
+def uniform_pileup_towers():
+    em = np.zeros((32, 24), int)
+    em[:, 4:20] = 2
+    return em, np.zeros((32, 24), int)
+
+
+@pytest.mark.parametrize("cone_code, inner, edge", [(1, 512, 288), (2, 1280, 704), (3, 2304, 1248)])
+def test_ring_pileup_of_a_uniform_density(cone_code, inner, edge):
+    em, had = uniform_pileup_towers()
+    menu = Menu(pu_thr=100, tau_pu_enable=1, tau_cone=cone_code)
+    result = fixed.run(em, had, menu, 2)
+    assert (result.rho == 32 * 256).all()
+    assert result.tau_pileup[0] == edge and result.tau_pileup[31] == edge
+    assert result.tau_pileup[15] == inner
+    print(f"N_c = {menu.tau_cone_size}: P = {edge} at eta 0 and 31, {inner} at eta 15")
+    menu.tau_pu_enable = 0
+    assert not fixed.run(em, had, menu, 2).tau_pileup.any()
+
+
+def test_ring_pileup_rounds_half_up():
+    em = np.zeros((32, 24), int)
+    em[0, 10] = 1
+    gains = [512] * 32
+    gains[0] = 256
+    menu = Menu(pu_thr=100, tau_pu_enable=1, em_gain=gains)
+    result = fixed.run(em, np.zeros((32, 24), int), menu, 2)
+    assert result.rho[0] == 128 and not result.rho[1:].any()
+    assert list(result.tau_pileup[:4]) == [1, 1, 3, 0]
+    assert not result.tau_pileup[4:].any()
+
+
+def isolation_towers(ring_gain):
+    em = np.zeros((32, 24), int)
+    em[10, 10] = 100
+    em[12, 10] = 32
+    gains = [512] * 32
+    gains[12] = ring_gain
+    return em, np.zeros((32, 24), int), gains
+
+
+@pytest.mark.parametrize("ring_et, isolated", [(1199, True), (1200, True), (1201, False)])
+def test_isolation_on_the_cut_and_one_lsb_either_side(ring_et, isolated):
+    em, had, gains = isolation_towers(ring_et)
+    menu = Menu(em_gain=gains, tau_iso_cut=3, tau_iso_shift=2)
+    result = fixed.run(em, had, menu, 1)
+    assert result.tau_et[10, 6] == 1600 and result.tau_cone[10, 6] == 1600 + ring_et
+    assert result.tau_iso_sum[10, 6] == ring_et
+    taus = {(tau.eta, tau.phi): tau for tau in result.tau_cands}
+    assert taus[(10, 6)].iso == isolated
+    menu.tau_iso_only = 1
+    kept = {(tau.eta, tau.phi) for tau in fixed.run(em, had, menu, 1).tau_cands}
+    assert ((10, 6) in kept) == isolated
+
+
+def test_isolation_cut_of_zero_needs_an_empty_ring():
+    em, had, gains = isolation_towers(512)
+    em[12, 10] = 0
+    result = fixed.run(em, had, Menu(), 1)
+    assert [(tau.eta, tau.phi, tau.iso) for tau in result.tau_cands] == [(10, 6, True)]
+    em[12, 10] = 1
+    result = fixed.run(em, had, Menu(), 1)
+    assert {(tau.eta, tau.phi): tau.iso for tau in result.tau_cands}[(10, 6)] is False
+
+
+def test_tau_seed_and_tau_thresholds_are_inclusive():
+    em = np.zeros((32, 24), int)
+    em[5, 8] = 20
+    em[5, 9] = 4
+    em[30, 15] = 10
+    had = np.zeros((32, 24), int)
+    positions = lambda menu: {(tau.eta, tau.phi, tau.et) for tau in fixed.run(em, had, menu, 4).tau_cands}
+    assert positions(Menu(tau_seed_thr=320, tau_thr=384)) == {(5, 4, 384)}
+    assert positions(Menu(tau_seed_thr=321)) == set()
+    assert positions(Menu(tau_seed_thr=160, tau_thr=385)) == set()
+    assert positions(Menu(tau_seed_thr=160, tau_thr=160)) == {(5, 4, 384), (30, 11, 160)}
+
+
+def test_tau_saturation_from_any_tower_of_the_core():
+    em = np.full((32, 24), 0)
+    had = np.full((32, 24), 0)
+    em[7, 12] = 254
+    had[7, 12] = 254
+    em[8, 13] = 255
+    gains = [512] * 32
+    gains[7] = 2047
+    menu = Menu(em_gain=gains, had_gain=gains)
+    result = fixed.run(em, had, menu, 3)
+    taus = {(tau.eta, tau.phi): tau for tau in result.tau_cands}
+    assert taus[(7, 8)].et == 16382 + 8191 and taus[(7, 8)].sat
+    assert not result.sat[7, 12]
+
+
+def test_tau_list_keeps_the_four_best_and_the_count_limits_the_frame():
+    em = np.zeros((32, 24), int)
+    for row, col, value in ((2, 6, 30), (2, 12, 50), (9, 5, 50), (20, 16, 40), (27, 8, 30), (14, 18, 20)):
+        em[row, col] = value
+    had = np.zeros((32, 24), int)
+    result = fixed.run(em, had, Menu(tau_count=3), 0)
+    assert [(tau.eta, tau.phi) for tau in result.taus_sorted] == [(2, 8), (9, 1), (20, 12), (2, 2)]
+    assert result.taus_sent == result.taus_sorted[:3]
+    beats = fixed.frame_beats(result, 0, 0, 0, 0, True, False, 0)
+    assert (beats[0] >> 80) & 0xF == 3 and beats[7] >> 96 == 0
+    result = fixed.run(em, had, Menu(tau_count=0), 0)
+    beats = fixed.frame_beats(result, 0, 0, 0, 0, True, False, 0)
+    assert (beats[0] >> 80) & 0xF == 0 and beats[7] == 0
+
+
+def test_tau_slot_layout():
+    tau = fixed.Tau(et=0x2ABCD, eta=21, phi=9, iso=True, sat=False)
+    assert fixed.tau_slot(tau) == 0x1ACD579B
+    tau = fixed.Tau(et=1, eta=0, phi=0, iso=False, sat=True)
+    assert fixed.tau_slot(tau) == 0x20000003
+
+
+def test_saturated_ring_gives_one_tau():
+    ring = events.saturated_ring()
+    for cone_code in (1, 2, 3):
+        menu = Menu(tau_cone=cone_code, tau_pu_enable=1, pu_thr=16383)
+        taus = []
+        for instance in range(spec.NUM_INSTANCES):
+            em, had = ring.instance(instance)
+            result = fixed.run(em, had, menu, instance)
+            taus += [(instance, tau.eta, tau.phi, tau.et, tau.sat) for tau in result.tau_cands]
+        assert taus == [(0, 0, 0, 6 * 16382, True)]
+
+
+def test_tau_registers():
+    menu = Menu()
+    regs = menu.registers()
+    assert regs[0x0880] == 0x1 and regs[0x082C] == 0x48C
+    assert regs[0x0884] == regs[0x0888] == regs[0x088C] == 0
+    assert not menu.write(0x0880, 0x300) and menu.tau_cone == 1
+    assert not menu.write(0x082C, 0x58C) and menu.tau_count == 4
+    assert menu.write(0x0880, 0xFFFFFFFF) and (menu.tau_cone, menu.tau_pu_enable, menu.tau_iso_only) == (3, 1, 1)
+    assert menu.read(0x0880) == 0x303
+    assert menu.write(0x088C, 0xFFFFFFFF) and (menu.tau_iso_cut, menu.tau_iso_shift) == (255, 7)
+    assert menu.write(0x0884, 0xFFFFFFFF) and menu.tau_seed_thr == 0x3FFF
+    assert menu.write(0x0888, 0xFFFFFFFF) and menu.tau_thr == 0x3FFFF
+    assert menu.write(0x082C, 0x08C) and menu.tau_count == 0
+    with pytest.raises(ValueError):
+        Menu(tau_cone=0)
+    with pytest.raises(ValueError):
+        Menu(tau_count=5)
