@@ -1,8 +1,19 @@
-# Float reference of the jet path
+# Float reference of the jet and tau paths
+
+from dataclasses import dataclass
 
 import numpy as np
 
 from . import fixed, spec
+
+
+@dataclass
+class TauValues:
+    et: np.ndarray
+    cone: np.ndarray
+    pileup: np.ndarray
+    iso_sum: np.ndarray
+    iso: np.ndarray
 
 
 def calibrate_part(raw, gain, offset):
@@ -12,30 +23,61 @@ def calibrate_part(raw, gain, offset):
     return np.where(raw == spec.RAW_SATURATED, float(spec.CAL_FULL_SCALE), value)
 
 
-def jet_et(raw_em, raw_had, menu, bad_links=0):
-    """Return the float jet ET of every core centre, in 1/32 GeV."""
+def towers(raw_em, raw_had, menu, bad_links=0):
+    """Exact tower ET and the pileup flag, which both models share."""
     em = calibrate_part(raw_em, menu.em_gain, menu.em_offset)
     had = calibrate_part(raw_had, menu.had_gain, menu.had_offset)
     _, _, _, below = fixed.calibrate(raw_em, raw_had, menu, bad_links)
     masked = fixed.tower_mask(menu, bad_links)
-    et = np.where(masked, 0.0, em + had)
+    return np.where(masked, 0.0, em + had), below
 
-    size = menu.window
+
+def window_sum(et, size):
     half = (size - 1) // 2
     padded = fixed.pad_rows(et, half)
-    wsum = np.zeros((spec.NUM_ROWS, spec.CORE_COLS))
+    total = np.zeros((spec.NUM_ROWS, spec.CORE_COLS))
     for dr in range(-half, half + 1):
         for dc in range(-half, half + 1):
-            wsum += padded[half + dr:half + dr + spec.NUM_ROWS,
-                           spec.CORE_FIRST + dc:spec.CORE_FIRST + dc + spec.CORE_COLS]
-    if not menu.pu_enable:
-        return wsum
+            total += padded[half + dr:half + dr + spec.NUM_ROWS,
+                            spec.CORE_FIRST + dc:spec.CORE_FIRST + dc + spec.CORE_COLS]
+    return total
 
+
+def densities(et, below):
     core_et = et[:, fixed.CORE]
     core_below = below[:, fixed.CORE]
     count = core_below.sum(axis=1)
     total = np.where(core_below, core_et, 0.0).sum(axis=1)
-    rho = np.where(count > 0, total / np.maximum(count, 1), 0.0)
-    window = np.array([rho[max(0, r - half):min(spec.NUM_ROWS, r + half + 1)].sum()
-                       for r in range(spec.NUM_ROWS)])
+    return np.where(count > 0, total / np.maximum(count, 1), 0.0)
+
+
+def row_sums(values, half):
+    return np.array([values[max(0, r - half):min(spec.NUM_ROWS, r + half + 1)].sum()
+                     for r in range(spec.NUM_ROWS)])
+
+
+def jet_et(raw_em, raw_had, menu, bad_links=0):
+    """Return the float jet ET of every core centre, in 1/32 GeV."""
+    et, below = towers(raw_em, raw_had, menu, bad_links)
+    size = menu.window
+    wsum = window_sum(et, size)
+    if not menu.pu_enable:
+        return wsum
+    window = row_sums(densities(et, below), (size - 1) // 2)
     return np.maximum(0.0, wsum - size * window[:, None])
+
+
+def tau_values(raw_em, raw_had, menu, bad_links=0):
+    """Return the float tau quantities of every core centre, in 1/32 GeV."""
+    et, below = towers(raw_em, raw_had, menu, bad_links)
+    cone = menu.tau_cone_size
+    tau_et = window_sum(et, 3)
+    cone_sum = window_sum(et, cone)
+    if menu.tau_pu_enable:
+        rho = densities(et, below)
+        pileup = cone * row_sums(rho, (cone - 1) // 2) - 3 * row_sums(rho, 1)
+    else:
+        pileup = np.zeros(spec.NUM_ROWS)
+    iso_sum = np.maximum(0.0, cone_sum - tau_et - pileup[:, None])
+    iso = 2.0 ** menu.tau_iso_shift * iso_sum <= menu.tau_iso_cut * tau_et
+    return TauValues(et=tau_et, cone=cone_sum, pileup=pileup, iso_sum=iso_sum, iso=iso)
