@@ -13,7 +13,7 @@ from model import fixed, spec, stim, system  # noqa: E402
 
 BEAT0_FIELDS = (("crossing ID", 0, 12), ("instance", 12, 3), ("menu ID", 16, 16), ("bad links", 32, 24),
                 ("ID locked", 56, 1), ("new menu", 57, 1), ("jets sent", 64, 4), ("e/gamma sent", 68, 4),
-                ("sequence", 72, 8))
+                ("sequence", 72, 8), ("taus sent", 80, 4))
 REPORT_LIMIT = 40
 
 
@@ -40,6 +40,11 @@ def describe_beat(beat, expected, actual):
             e, a = field(expected, 32 * lane, 32), field(actual, 32 * lane, 32)
             if e != a:
                 names.append(f"{name} {e:#010x} != {a:#010x}")
+    elif beat == 7:
+        for lane in range(spec.OUT_TAUS):
+            e, a = field(expected, 32 * lane, 32), field(actual, 32 * lane, 32)
+            if e != a:
+                names.append(f"tau {lane} {decode_slot('tau', e)} != {decode_slot('tau', a)}")
     else:
         names.append("reserved beat not zero")
     return "; ".join(names)
@@ -50,6 +55,9 @@ def decode_slot(kind, value):
         return "(empty)" if value == 0 else f"(invalid {value:#x})"
     if kind == "jet":
         return f"(et {field(value, 1, 21)} eta {field(value, 26, 5)} phi {field(value, 22, 4)} sat {value >> 31})"
+    if kind == "tau":
+        return (f"(et {field(value, 1, 18)} eta {field(value, 23, 5)} phi {field(value, 19, 4)} "
+                f"iso {field(value, 28, 1)} sat {field(value, 29, 1)})")
     return (f"(et {field(value, 1, 14)} eta {field(value, 19, 5)} phi {field(value, 15, 4)} "
             f"iso {field(value, 24, 1)} hoe {field(value, 25, 1)} sat {field(value, 26, 1)})")
 
@@ -62,6 +70,16 @@ def decode_jets(beats):
             jets.append(fixed.Jet(et=field(slot, 1, 21), eta=field(slot, 26, 5), phi=field(slot, 22, 4),
                                   sat=bool(slot >> 31)))
     return jets
+
+
+def decode_taus(beats):
+    taus = []
+    for index in range(spec.OUT_TAUS):
+        slot = field(beats[7], 32 * index, 32)
+        if slot & 1:
+            taus.append(fixed.Tau(et=field(slot, 1, 18), eta=field(slot, 23, 5), phi=field(slot, 19, 4),
+                                  iso=bool(field(slot, 28, 1)), sat=bool(field(slot, 29, 1))))
+    return taus
 
 
 class Report:
@@ -141,6 +159,11 @@ def check_invariants(report, actual, crossings, instance):
             if not (0 <= jet.phi < 16 and jet.eta < 32 and seeds[jet.eta, jet.phi]):
                 report.add(f"frame {index} crossing {crossing.seq}",
                            f"jet at eta {jet.eta} phi {jet.phi} is not a local maximum under the tie rule")
+        tau_seeds = fixed.tau_seeds(result.et, menu, instance)
+        for tau in decode_taus(frame.beats):
+            if not (0 <= tau.phi < 16 and tau.eta < 32 and tau_seeds[tau.eta, tau.phi]):
+                report.add(f"frame {index} crossing {crossing.seq}",
+                           f"tau at eta {tau.eta} phi {tau.phi} is not a 3 x 3 local maximum under the tie rule")
         if menu.olr_enable and not menu.olr_jet_priority:
             deta = crossing.deta
             qualifying = [eg for eg in result.egs_sorted if fixed.qualifies(eg, menu)]
