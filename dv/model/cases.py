@@ -496,6 +496,8 @@ def check_contrast(case, builder, prediction):
         groups = [(0, 3, entry["fields"]), (28, 31, entry.get("last_group_fields", []))]
         for first, last, fields in groups:
             for name in fields:
+                if not hasattr(old, name):
+                    raise system.CaseError(f"{name} is not a menu field")
                 if getattr(old, name) == getattr(new, name):
                     raise system.CaseError(f"field {name} is equal in menus {entry['from']} and {entry['to']}")
                 for crossing, base, other, fault in ((before, old, new, "the new value early"),

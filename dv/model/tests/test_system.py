@@ -402,3 +402,41 @@ def test_contrast_refuses_a_seed_above_both_thresholds():
 def test_contrast_refuses_a_switch_at_another_crossing():
     with pytest.raises(system.CaseError, match="not the switch"):
         play(contrast_case(20, at=45))
+
+
+def tau_contrast_case(field, value, deposits, pu_thr=100):
+    first = dict(SIMPLE, pu_thr=pu_thr)
+    menus = {"a": first, "b": dict(first, menu_id=0x5002, **{field: value})}
+    traffic = [{"kind": "deposits", "from": 38, "to": 43, "deposits": deposits},
+               {"kind": "random", "mix": LIGHT}]
+    contrast = [{"crossing": 40, "from": "a", "to": "b", "fields": [field]}]
+    return make_case(menus=menus, menu="a", crossings=70, actions=[{"at": 30, "menu": "b"}], traffic=traffic,
+                     menu_contrast=contrast)
+
+
+CONE_DEPOSITS = [[1, 8, 40, 0], [1, 11, 20, 0]]
+PILEUP_DEPOSITS = [[1, 8, 40, 0]] + [[2, col, 2, 0] for col in range(4, 20)]
+
+
+@pytest.mark.parametrize("field, value, deposits", [("tau_cone", 2, CONE_DEPOSITS),
+                                                     ("tau_pu_enable", 1, PILEUP_DEPOSITS)])
+def test_contrast_accepts_a_tau_field_that_shows(field, value, deposits):
+    _, prediction = play(tau_contrast_case(field, value, deposits))
+    assert any(f"rows 0 to 3 show {field}" in note for note in prediction.notes)
+
+
+def test_contrast_refuses_a_cone_change_that_does_not_show():
+    with pytest.raises(system.CaseError, match="tau_cone"):
+        play(tau_contrast_case("tau_cone", 2, [[1, 8, 40, 0], [1, 13, 20, 0]]))
+
+
+def test_contrast_refuses_a_pileup_bit_without_density():
+    with pytest.raises(system.CaseError, match="tau_pu_enable"):
+        play(tau_contrast_case("tau_pu_enable", 1, PILEUP_DEPOSITS, pu_thr=0))
+
+
+def test_contrast_refuses_an_unknown_field():
+    case = tau_contrast_case("tau_cone", 2, CONE_DEPOSITS)
+    case["menu_contrast"][0]["fields"] = ["tau_size"]
+    with pytest.raises(system.CaseError, match="tau_size"):
+        play(case)
