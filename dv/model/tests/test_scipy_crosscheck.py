@@ -80,3 +80,54 @@ def test_jet_seeds_through_the_whole_path():
         reference = (centre > strict[:, CORE]) & (centre >= loose[:, CORE]) & (centre > 0) & (centre >= 64)
         assert np.array_equal(result.jet_seeds, reference)
         assert {(j.eta, j.phi) for j in result.jet_cands} == set(zip(*np.nonzero(reference)))
+
+
+# Tau cone sums and seeds
+@pytest.mark.parametrize("cone_code", [1, 2, 3])
+def test_tau_cone_sums_match_correlate(cone_code):
+    rng = np.random.default_rng(40 + cone_code)
+    cone = spec.window_size(cone_code)
+    kernel = np.ones((cone, cone), dtype=np.int64)
+    for trial in range(20):
+        em = rng.integers(0, 255, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        had = rng.integers(0, 255, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        result = fixed.run(em, had, Menu(tau_cone=cone_code), 2)
+        cones = ndimage.correlate(result.et, kernel, mode="constant", cval=0)[:, CORE]
+        cores = ndimage.correlate(result.et, np.ones((3, 3), dtype=np.int64), mode="constant", cval=0)[:, CORE]
+        assert np.array_equal(result.tau_cone, cones), trial
+        assert np.array_equal(result.tau_et, cores), trial
+    print(f"N_c = {cone}: 20 random crossings match scipy.ndimage.correlate")
+
+
+@pytest.mark.parametrize("instance", [0, 5])
+def test_tau_seeds_are_at_least_the_three_by_three_maximum(instance):
+    rng = np.random.default_rng(60 + instance)
+    seeds = 0
+    for trial in range(30):
+        em = rng.integers(0, 4 if trial % 2 else 40, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        had = rng.integers(0, 3, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        result = fixed.run(em, had, Menu(tau_seed_thr=16), instance)
+        largest = ndimage.maximum_filter(result.et, size=3, mode="constant", cval=0)[:, CORE]
+        centre = result.et[:, CORE]
+        assert (centre[result.tau_seeds] >= largest[result.tau_seeds]).all(), trial
+        assert (centre[result.tau_seeds] >= 16).all()
+        seeds += int(result.tau_seeds.sum())
+    print(f"instance {instance}: {seeds} tau seeds, each at least its 3 x 3 maximum")
+    assert seeds > 0
+
+
+@pytest.mark.parametrize("instance", [0, 3])
+def test_tau_seeds_with_distinct_towers_match_maximum_filter(instance):
+    rng = np.random.default_rng(80 + instance)
+    for trial in range(20):
+        em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
+        for row in range(spec.NUM_ROWS):
+            em[row] = rng.permutation(255)[:spec.NUM_COLS]
+        menu = Menu(em_gain=[1024] * 32, em_offset=[32 * row for row in range(32)], tau_seed_thr=2000)
+        result = fixed.run(em, np.zeros_like(em), menu, instance)
+        assert len(np.unique(result.et)) == result.et.size
+        largest = ndimage.maximum_filter(result.et, size=3, mode="constant", cval=0)[:, CORE]
+        centre = result.et[:, CORE]
+        reference = (centre == largest) & (centre >= 2000)
+        assert np.array_equal(result.tau_seeds, reference), trial
+    print(f"instance {instance}: 20 crossings of distinct towers match maximum_filter")
