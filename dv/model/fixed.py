@@ -94,6 +94,7 @@ class Result:
     tau_iso_sum: np.ndarray = None
     tau_iso: np.ndarray = None
     tau_sat: np.ndarray = None
+    tau_cand_mask: np.ndarray = None
     jet_cands: list = field(default_factory=list)
     eg_cands: list = field(default_factory=list)
     jets_sorted: list = field(default_factory=list)
@@ -102,7 +103,6 @@ class Result:
     egs_kept: list = field(default_factory=list)
     jets_sent: list = field(default_factory=list)
     egs_sent: list = field(default_factory=list)
-    tau_cands: list = field(default_factory=list)
     taus_sorted: list = field(default_factory=list)
     taus_sent: list = field(default_factory=list)
     sums: Sums = None
@@ -121,9 +121,9 @@ def calibrate_part(raw, gain, offset):
 
 
 def tower_mask(menu, bad_links):
-    hot = np.array([[(menu.hot_mask[col] >> row) & 1 for col in range(COLS)] for row in range(ROWS)], dtype=bool)
-    bad = np.array([(bad_links >> col) & 1 for col in range(COLS)], dtype=bool)
-    return hot | bad[None, :]
+    hot = (np.asarray(menu.hot_mask, dtype=np.int64)[None, :] >> np.arange(ROWS)[:, None]) & 1
+    bad = (bad_links >> np.arange(COLS)) & 1
+    return (hot | bad[None, :]).astype(bool)
 
 
 def calibrate(raw_em, raw_had, menu, bad_links=0):
@@ -247,15 +247,21 @@ def ring_pileup(rho, cone):
     return round_shift(numerator, 8)
 
 
-def tau_candidates(result, menu):
-    cands = []
-    wanted = result.tau_seeds & (result.tau_et >= menu.tau_thr)
-    if menu.tau_iso_only:
-        wanted &= result.tau_iso
-    for row, phi in zip(*np.nonzero(wanted)):
-        cands.append(Tau(et=int(result.tau_et[row, phi]), eta=int(row), phi=int(phi),
-                         iso=bool(result.tau_iso[row, phi]), sat=bool(result.tau_sat[row, phi])))
-    return cands
+def make_tau(result, row, phi):
+    return Tau(et=int(result.tau_et[row, phi]), eta=int(row), phi=int(phi),
+               iso=bool(result.tau_iso[row, phi]), sat=bool(result.tau_sat[row, phi]))
+
+
+def tau_candidates(result):
+    return [make_tau(result, row, phi) for row, phi in zip(*np.nonzero(result.tau_cand_mask))]
+
+
+# Sort the keys in NumPy, because a crossing can hold a tau seed at most positions
+def tau_list(result):
+    rows, phis = np.nonzero(result.tau_cand_mask)
+    keys = (result.tau_et[rows, phis] << 9) | (511 - (16 * rows + phis))
+    best = np.argsort(-keys)[:spec.TAU_SORT_K]
+    return [make_tau(result, rows[index], phis[index]) for index in best]
 
 
 def taus(result, et, sat, menu, instance, windows):
@@ -270,7 +276,9 @@ def taus(result, et, sat, menu, instance, windows):
         result.tau_pileup = np.zeros(ROWS, dtype=np.int64)
     result.tau_iso_sum = np.maximum(0, result.tau_cone - result.tau_et - result.tau_pileup[:, None])
     result.tau_iso = (result.tau_iso_sum << menu.tau_iso_shift) <= menu.tau_iso_cut * result.tau_et
-    result.tau_cands = tau_candidates(result, menu)
+    result.tau_cand_mask = result.tau_seeds & (result.tau_et >= menu.tau_thr)
+    if menu.tau_iso_only:
+        result.tau_cand_mask &= result.tau_iso
 
 
 # Overlap removal
@@ -362,7 +370,7 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
     # Sorting and overlap removal
     result.jets_sorted = sorted(result.jet_cands, key=lambda jet: jet.key(), reverse=True)[:spec.JET_SORT_K]
     result.egs_sorted = sorted(result.eg_cands, key=lambda eg: eg.key(), reverse=True)[:spec.EG_SORT_K]
-    result.taus_sorted = sorted(result.tau_cands, key=lambda tau: tau.key(), reverse=True)[:spec.TAU_SORT_K]
+    result.taus_sorted = tau_list(result)
     if deta is None:
         if menu.olr_enable:
             raise ValueError("overlap removal needs the delta-eta table")

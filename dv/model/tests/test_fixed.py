@@ -384,10 +384,10 @@ def test_isolation_on_the_cut_and_one_lsb_either_side(ring_et, isolated):
     result = fixed.run(em, had, menu, 1)
     assert result.tau_et[10, 6] == 1600 and result.tau_cone[10, 6] == 1600 + ring_et
     assert result.tau_iso_sum[10, 6] == ring_et
-    taus = {(tau.eta, tau.phi): tau for tau in result.tau_cands}
+    taus = {(tau.eta, tau.phi): tau for tau in fixed.tau_candidates(result)}
     assert taus[(10, 6)].iso == isolated
     menu.tau_iso_only = 1
-    kept = {(tau.eta, tau.phi) for tau in fixed.run(em, had, menu, 1).tau_cands}
+    kept = {(tau.eta, tau.phi) for tau in fixed.tau_candidates(fixed.run(em, had, menu, 1))}
     assert ((10, 6) in kept) == isolated
 
 
@@ -395,10 +395,10 @@ def test_isolation_cut_of_zero_needs_an_empty_ring():
     em, had, gains = isolation_towers(512)
     em[12, 10] = 0
     result = fixed.run(em, had, Menu(), 1)
-    assert [(tau.eta, tau.phi, tau.iso) for tau in result.tau_cands] == [(10, 6, True)]
+    assert [(tau.eta, tau.phi, tau.iso) for tau in fixed.tau_candidates(result)] == [(10, 6, True)]
     em[12, 10] = 1
     result = fixed.run(em, had, Menu(), 1)
-    assert {(tau.eta, tau.phi): tau.iso for tau in result.tau_cands}[(10, 6)] is False
+    assert {(tau.eta, tau.phi): tau.iso for tau in fixed.tau_candidates(result)}[(10, 6)] is False
 
 
 def test_tau_seed_and_tau_thresholds_are_inclusive():
@@ -407,7 +407,10 @@ def test_tau_seed_and_tau_thresholds_are_inclusive():
     em[5, 9] = 4
     em[30, 15] = 10
     had = np.zeros((32, 24), int)
-    positions = lambda menu: {(tau.eta, tau.phi, tau.et) for tau in fixed.run(em, had, menu, 4).tau_cands}
+
+    def positions(menu):
+        return {(tau.eta, tau.phi, tau.et) for tau in fixed.tau_candidates(fixed.run(em, had, menu, 4))}
+
     assert positions(Menu(tau_seed_thr=320, tau_thr=384)) == {(5, 4, 384)}
     assert positions(Menu(tau_seed_thr=321)) == set()
     assert positions(Menu(tau_seed_thr=160, tau_thr=385)) == set()
@@ -424,7 +427,7 @@ def test_tau_saturation_from_any_tower_of_the_core():
     gains[7] = 2047
     menu = Menu(em_gain=gains, had_gain=gains)
     result = fixed.run(em, had, menu, 3)
-    taus = {(tau.eta, tau.phi): tau for tau in result.tau_cands}
+    taus = {(tau.eta, tau.phi): tau for tau in fixed.tau_candidates(result)}
     assert taus[(7, 8)].et == 16382 + 8191 and taus[(7, 8)].sat
     assert not result.sat[7, 12]
 
@@ -444,6 +447,15 @@ def test_tau_list_keeps_the_four_best_and_the_count_limits_the_frame():
     assert (beats[0] >> 80) & 0xF == 0 and beats[7] == 0
 
 
+def test_tau_list_is_the_best_four_keys_of_every_candidate():
+    rng = np.random.default_rng(12)
+    for trial in range(30):
+        em, had = towers(rng, high=40 if trial % 2 else 4)
+        result = fixed.run(em, had, Menu(tau_thr=int(rng.integers(0, 400))), 3)
+        ordered = sorted(fixed.tau_candidates(result), key=lambda tau: tau.key(), reverse=True)
+        assert result.taus_sorted == ordered[:4], trial
+
+
 def test_tau_slot_layout():
     tau = fixed.Tau(et=0x2ABCD, eta=21, phi=9, iso=True, sat=False)
     assert fixed.tau_slot(tau) == 0x1ACD579B
@@ -459,7 +471,7 @@ def test_saturated_ring_gives_one_tau():
         for instance in range(spec.NUM_INSTANCES):
             em, had = ring.instance(instance)
             result = fixed.run(em, had, menu, instance)
-            taus += [(instance, tau.eta, tau.phi, tau.et, tau.sat) for tau in result.tau_cands]
+            taus += [(instance, tau.eta, tau.phi, tau.et, tau.sat) for tau in fixed.tau_candidates(result)]
         assert taus == [(0, 0, 0, 6 * 16382, True)]
 
 
