@@ -22,6 +22,7 @@ module ery_tau
   localparam int TAPS = WIN_MAX;
   localparam int COEF_W = 4;
   localparam int RING_OPERANDS = TAPS * COEF_W + 1;
+  // The weights add up to at most 72 densities (three core rows of 6, six outer rows of 9)
   localparam int RING_SCALED_W = RHO_W + 7;
   localparam int RING_W = RING_SCALED_W - RHO_FRAC;
   localparam int DIFF_W = WSUM_W + 2;
@@ -300,7 +301,8 @@ module ery_tau
     end
   end
 
-  // Subtract the ring pileup, shift the cut limit down instead of the isolation up
+  // Subtract the ring pileup. The cut limit is shifted down rather than the isolation up, which is
+  // exact for integers (2^s * I <= L exactly when I <= L >> s) and keeps the shift off the compare.
   logic [POSITIONS-1:0]                candidate_found;
   logic [POSITIONS-1:0][   DIFF_W-1:0] isolation;
   logic [POSITIONS-1:0][PRODUCT_W-1:0] iso_limit;
