@@ -3,7 +3,8 @@ Design review
 
 The plan of the block was reviewed before design work by reviewers who had only the
 requirements and the plan, and the plan was then fixed. A second reading of the fixed plan
-added four more cases (rows 12 to 15). Each row gives the failing case, its severity, the fix
+added four more cases (rows 12 to 15). The plan of tau identification was reviewed the same way
+before its design work (rows 16 to 18). Each row gives the failing case, its severity, the fix
 or the reason for none, and the test that covers it. Top-level tests are named by their case
 file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
 
@@ -134,3 +135,32 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        a qualifying object of the other kind is removed, so order and equal distances have no
        effect. Qualification selects the e/gamma that take part.
      - ``olr_policies``, the overlap-removal unit tests and checker
+   * - 16
+     - The sorted tau list leaves its sorter ``TAU_LIST_WAIT`` cycles before the frame builder
+       takes the objects of its crossing, and a new list comes every 10 cycles. One hold register
+       sends the taus of crossing n + 1 in frame n, and a ring of two is overwritten before it is
+       read. Nothing flags it.
+     - Medium
+     - The lists wait in ``TAU_HOLD_DEPTH`` = 4 entries, each tagged with its crossing sequence
+       number, and the frame builder takes the list whose tag is its crossing. The readout
+       checker asserts the tag of every list placed in a frame and that no list is overwritten
+       before it is taken.
+     - Beat 7 of every top-level case against the model, with the readout checker on in every
+       case run with ``dv/tb/sim_chk.f``. ``readout_all_1`` and the other readout unit tests.
+   * - 17
+     - A tau seed that followed the plan's global-phi order would treat instance 5's high halo as
+       before its core phi 15, like instance 0, so two equal towers at global phi 95 and 0 would
+       seed in both instances.
+     - Medium
+     - The tau seed uses the tie rule as built for jets and e/gamma: each instance orders by its
+       own columns, which agree across every boundary, and only a fully equal row is broken at
+       core phi 0 of instance 0.
+     - ``tau_seam_inst0``, ``tau_seam_inst5``, ``tau_boundary_inst2``, ``tau_boundary_inst3``
+   * - 18
+     - The test plan asked for seeds in the halo with clipped cones, which cannot happen. Tau
+       seeds are core towers, and a 9 x 9 cone at core phi 0 or 15 reaches exactly the outer
+       halo column.
+     - Low
+     - The tests place a halo maximum beside a core tower that it stops from seeding, cones that
+       reach columns 0 and 23, and cones clipped by the padding at eta 0 and 31.
+     - ``tau_halo_max``, ``tau_cone_halo``, ``tau_eta_edges``
