@@ -41,8 +41,16 @@ module ery_ro_tau_hold
   logic [INDEX_W-1:0] write_index;
   logic [INDEX_W-1:0] take_index;
 
-  assign write_index = taus.sb.seq[INDEX_W-1:0];
-  assign take_index  = take_seq[INDEX_W-1:0];
+  // Write the lists in turn. From reset the entry equals the low bits of the sequence number,
+  // but a resync restarts the sequence while lists of older crossings still wait, so the
+  // entries are written in arrival order and found by their tags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_index <= '0;
+    end else if (taus.sb.valid) begin
+      write_index <= write_index + 1'b1;
+    end
+  end
 
   // Store the list items with their crossing
   always_ff @(posedge clk) begin
@@ -54,9 +62,7 @@ module ery_ro_tau_hold
     end
   end
 
-  // Clear an entry only when the crossing of its tag takes it. A resync restarts the sequence
-  // numbers, so a list after it can overwrite one still waiting, and the entry then belongs to
-  // the newer crossing.
+  // Mark the entries stored and not yet taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_valid <= '0;
@@ -70,9 +76,18 @@ module ery_ro_tau_hold
     end
   end
 
-  // Give the entry only to the crossing of its tag, so that a crossing whose list was
-  // overwritten sends no taus rather than those of another crossing
+  // Find the waiting entry of the crossing
+  always_comb begin
+    take_index = '0;
+    list_valid = 1'b0;
+    for (int entry = TAU_HOLD_DEPTH - 1; entry >= 0; entry--) begin
+      if (entry_valid[entry] && entry_tag[entry] == take_seq) begin
+        take_index = INDEX_W'(entry);
+        list_valid = 1'b1;
+      end
+    end
+  end
+
   assign list = entry_list[take_index];
-  assign list_valid = entry_valid[take_index] && entry_tag[take_index] == take_seq;
 
 endmodule

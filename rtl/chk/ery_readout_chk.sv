@@ -70,6 +70,7 @@ module ery_readout_chk
     input logic                                 objects_switch,
     input logic [TAU_HOLD_DEPTH-1:0]            hold_valid,
     input logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] hold_tag,
+    input logic [  HOLD_INDEX_W-1:0]            written_index,
     input logic [  HOLD_INDEX_W-1:0]            taken_index,
     input tau_t [      OUT_TAUS-1:0]            taken_list,
     input logic [   OBJ_COUNT_W-1:0]            tau_count
@@ -126,8 +127,9 @@ module ery_readout_chk
   logic [TAU_HOLD_DEPTH-1:0] list_waiting;
   tau_t [TAU_HOLD_DEPTH-1:0][OUT_TAUS-1:0] stored_list;
   logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_tag;
-  logic [HOLD_INDEX_W-1:0] write_index;
-  logic [HOLD_INDEX_W-1:0] take_index;
+  logic [TAU_HOLD_DEPTH-1:0] stored_match;
+  logic list_found;
+  tau_t [OUT_TAUS-1:0] found_list;
   logic [OBJ_COUNT_W-1:0] last_tau_count;
   logic last_marker;
 
@@ -285,26 +287,35 @@ module ery_readout_chk
   end
 
   // Follow the tau lists from the sorter to the frame builder
-  assign write_index = taus_seq[HOLD_INDEX_W-1:0];
-  assign take_index  = objects_seq[HOLD_INDEX_W-1:0];
+  always_comb begin
+    list_found = 1'b0;
+    found_list = '0;
+    for (int entry = 0; entry < TAU_HOLD_DEPTH; entry++) begin
+      stored_match[entry] = list_waiting[entry] && stored_tag[entry] == objects_seq;
+      if (stored_match[entry]) begin
+        list_found = 1'b1;
+        found_list = stored_list[entry];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_waiting <= '0;
     end else begin
-      if (objects_valid && stored_tag[take_index] == objects_seq) begin
-        list_waiting[take_index] <= 1'b0;
+      if (objects_valid) begin
+        list_waiting <= list_waiting & ~stored_match;
       end
       if (taus_valid) begin
-        list_waiting[write_index] <= 1'b1;
+        list_waiting[written_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (taus_valid) begin
-      stored_list[write_index] <= taus_items;
-      stored_tag[write_index]  <= taus_seq;
+      stored_list[written_index] <= taus_items;
+      stored_tag[written_index]  <= taus_seq;
     end
   end
 
@@ -438,14 +449,13 @@ module ery_readout_chk
 
   a_tau_list_items :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   objects_valid && list_waiting[take_index] && stored_tag[take_index] == objects_seq
-                   |-> taken_list == stored_list[take_index])
+                   objects_valid && list_found |-> taken_list == found_list)
   else $error("crossing %0d took tau items not sent for it", objects_seq);
 
   a_tau_list_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   taus_valid && list_waiting[write_index]
-                   |-> objects_valid && stored_tag[write_index] == objects_seq)
+                   taus_valid && list_waiting[written_index]
+                   |-> objects_valid && stored_match[written_index])
   else $error("tau list of crossing %0d written over a list not yet taken", taus_seq);
 
   a_tau_count_at_marker :
@@ -513,6 +523,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .objects_switch(objects.sb.menu_switch),
     .hold_valid(u_tau_hold.entry_valid),
     .hold_tag(u_tau_hold.entry_tag),
+    .written_index(u_tau_hold.write_index),
     .taken_index(u_tau_hold.take_index),
     .taken_list(u_tau_hold.list),
     .tau_count(u_frame.tau_count)
