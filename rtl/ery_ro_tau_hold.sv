@@ -76,13 +76,16 @@ module ery_ro_tau_hold
     end
   end
 
-  // Find the waiting entry of the crossing
+  // Find the waiting entry of the crossing, the oldest first. Two waiting lists can share a
+  // sequence number only when a resync follows a lock of two crossings or less.
   always_comb begin
     take_index = '0;
     list_valid = 1'b0;
-    for (int entry = TAU_HOLD_DEPTH - 1; entry >= 0; entry--) begin
+    for (int age = TAU_HOLD_DEPTH - 1; age >= 0; age--) begin
+      logic [INDEX_W-1:0] entry;
+      entry = write_index + INDEX_W'(age);
       if (entry_valid[entry] && entry_tag[entry] == take_seq) begin
-        take_index = INDEX_W'(entry);
+        take_index = entry;
         list_valid = 1'b1;
       end
     end
