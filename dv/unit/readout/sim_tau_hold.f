@@ -1,0 +1,4 @@
+rtl/ery_pkg.sv
+rtl/ery_sorted_if.sv
+rtl/ery_ro_tau_hold.sv
+dv/unit/readout/tb_ro_tau_hold.sv
