@@ -440,3 +440,19 @@ def test_contrast_refuses_an_unknown_field():
     case["menu_contrast"][0]["fields"] = ["tau_size"]
     with pytest.raises(system.CaseError, match="tau_size"):
         play(case)
+
+
+def test_tau_registers_at_the_port():
+    writes = [["0x0880", "0x0"], ["0x0880", "0x302"], ["0x082C", "0x58C"], ["0x082C", "0x38C"],
+              ["0x088C", "0xFFFFFFFF"]]
+    reads = ["0x0004", "0x0880", "0x082C", "0x088C", "0x0884", "0x0888"]
+    actions = [{"at": 32 + index, "write": write + ["0xf"]} for index, write in enumerate(writes)]
+    actions += [{"at": 25, "read": [reads[0]]}, {"at": 26, "read": [reads[1]]}, {"at": 27, "read": [reads[2]]}]
+    actions += [{"at": 40 + index, "read": [addr]} for index, addr in enumerate(reads[1:])]
+    commands, _ = play(make_case(crossings=50, final_reads=False, actions=actions))
+    results = [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] >= 0x0880]
+    results += [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] == 0x082C]
+    assert results == [(0x0880, 1), (0x0880, 0), (0x088C, 0), (0x082C, 1), (0x082C, 0)]
+    values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
+    assert values == [(0x0004, 0x00010100), (0x0880, 0x1), (0x082C, 0x48C), (0x0880, 0x302), (0x082C, 0x38C),
+                      (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
