@@ -98,7 +98,8 @@ def test_every_cone_size_with_the_pileup_bit(name, pileup):
                 if code != "pileup" and sent(rerun(crossing, case["instance"],
                                                    menu=with_fields(menu, tau_cone=code))) != sent(result):
                     visible[code] += 1
-            if sent(rerun(crossing, case["instance"], menu=with_fields(menu, tau_pu_enable=1 - pileup))) != sent(result):
+            flipped = with_fields(menu, tau_pu_enable=1 - pileup)
+            if sent(rerun(crossing, case["instance"], menu=flipped)) != sent(result):
                 visible["pileup"] += 1
         print(f"{name}: cone {menu.tau_cone_size}: isolation flags {sorted(flags)}, frames that change with "
               f"another cone code or pileup bit {visible}")
@@ -268,7 +269,8 @@ def test_counts_with_more_candidates_than_slots():
             candidates = int(crossing.result.tau_cand_mask.sum())
             assert len(crossing.result.taus_sent) == min(menu.tau_count, candidates)
             crowded += candidates > spec.TAU_SORT_K
-        print(f"{name}: menu {menu_name}: {menu.tau_count} taus sent, {crowded} crossings with more candidates than slots")
+        print(f"{name}: menu {menu_name}: {menu.tau_count} taus sent, "
+              f"{crowded} crossings with more candidates than slots")
         assert crowded >= MIN_CROSSINGS
         counts.add(menu.tau_count)
     assert {0, spec.OUT_TAUS} <= counts
