@@ -23,7 +23,17 @@ top-level case and compares the design's output with them, and its own tests
 * the accuracy target: fixed-point jet ET within 2 % of the float model for jets above
   20 GeV, in at least 99.5 % of jets, at each window size (N = 3, 5, 7 and 9) under heavy
   pileup. Each size has its own generated events, with jet energies set for that size, and
-  every miss is printed.
+  every miss is printed;
+* the tau cone sums against ``scipy.ndimage.correlate`` and the tau seeds against
+  ``scipy.ndimage.maximum_filter`` over 3 x 3, for every cone size;
+* worked examples of the ring pileup at eta 0, eta 31 and inner rows, and of an isolation
+  exactly on the cut and one LSB either side;
+* the float taus: each difference of tau ET, cone sum, ring pileup and isolation between the
+  float and fixed-point models within the bound of the roundings that enter it, and every
+  isolation flag that differs lying within that bound of the cut;
+* the intent of every tau case (``test_tau_cases.py``): each case is run through the model,
+  which must show what the case claims, for example a tau exactly on the cut, a core tower
+  that seeds only without its halo neighbour, or more candidates than slots.
 
 Top-level testbench
 -------------------
@@ -34,8 +44,8 @@ driver and an AXI4-Stream sink with random ready. A scoreboard checks every trig
 its exact cycle and every readout event, measures the latency and checks that no crossing is
 lost, duplicated or reordered. ``dv/model/compare.py`` then writes a structured mismatch
 report (crossing, position, expected, actual, menu) and checks the invariants: every jet is a
-local maximum under the tie rule, and a jet is removed if and only if a qualifying e/gamma
-lies within the cut. Every run has the bound checkers of ``rtl/chk`` and the port assertions
+local maximum under the tie rule, every tau is a local maximum of tower ET over 3 x 3 under
+the same rule, and a jet is removed if and only if a qualifying e/gamma lies within the cut. Every run has the bound checkers of ``rtl/chk`` and the port assertions
 on, and a few runs start the design from a random state.
 
 In every case with accepts or resets, the busy check (``dv/tb/tb_busy_chk.sv``) counts the
@@ -156,8 +166,42 @@ against the model. It cannot follow a resync or a strobe phase step
      - Random events at N = 7 with pileup subtraction on
    * - ``window_n9``
      - Random events at N = 9 with pileup subtraction on
+   * - ``tau_cones_pu_off``
+     - Random events with pileup and narrow deposits, tau cones of 5, 7 and 9 in turn, ring
+       pileup off
+   * - ``tau_cones_pu_on``
+     - As ``tau_cones_pu_off`` with ring pileup on, which is non-zero at every tau sent
+   * - ``tau_iso_cut``
+     - Three taus with ``2^s x I - CUT x T`` of -1, 0 and +1, at N_c = 5 without pileup and at
+       N_c = 7 with ring pileup and isolated taus only
+   * - ``tau_halo_max``
+     - Maxima in halo columns 3 and 20 beside, diagonal to and on the padded edge with core
+       towers at phi 0 and 15, which seed only without them
+   * - ``tau_cone_halo``
+     - Taus at core phi 0 and 15 whose 9 x 9 cones take halo energy from columns 0 and 23, then
+       7 x 7 cones that leave those columns out
+   * - ``tau_eta_edges``
+     - Taus at eta 0, 1, 30 and 31 under pileup, cones and ring pileup clipped by the padding
+   * - ``tau_seam_inst0``, ``tau_seam_inst5``
+     - Two-tower plateaus at global phi 95 and 0 seen by instance 0 and by instance 5, the ring
+       has one tau for each, at instance 5
+   * - ``tau_boundary_inst2``, ``tau_boundary_inst3``
+     - Two-tower plateaus at global phi 47 and 48 seen by instances 2 and 3, one tau for each,
+       at instance 2
+   * - ``tau_saturated_inst0``, ``tau_saturated_inst3``
+     - Every tower saturated at instance 0 and at instance 3 under two tau menus, then random
+       events
+   * - ``tau_counts``
+     - More tau candidates than slots with tau counts of 4, 0 and 4
+   * - ``tau_switch_accepts``
+     - A switch from N_c = 5 without ring pileup to N_c = 9 with it at an orbit boundary under
+       traffic and random accepts. The generator refuses the case unless both fields decide the
+       marked crossing and the one before it. A second run uses another seed of the sink ready
+   * - ``tau_bad_links``
+     - Bad links zero columns inside the 9 x 9 cones of taus whose core columns are good
 
-Every case runs in ``make test``.
+Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
+cases written before taus check beat 7 and the tau count of beat 0 too.
 
 Unit testbenches
 ----------------
@@ -187,7 +231,8 @@ the testbench from the specification.
    * - ``ery_readout``
      - ``dv/unit/readout``
      - Registers and refusals, the menu switch, every frame beat, the readout stream with
-       random ready, the full derandomizer, counters and the spy.
+       random ready, the full derandomizer, counters and the spy. The tau list hold against a
+       record of the crossings sent, over resyncs, short locks and sequence wrap.
 
 Assertions and proofs
 ---------------------
