@@ -28,7 +28,8 @@ UNIT_FILES = {
     "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_olr_table.sv"),
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
     "readout": ("ery_readout.sv", "ery_ro_counter.sv", "ery_ro_counters.sv", "ery_ro_derand.sv",
-                "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv"),
+                "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv",
+                "ery_ro_tau_hold.sv"),
 }
 
 # The test that should catch a fault in each unit. Units with their own testbench use a unit
@@ -41,7 +42,7 @@ UNIT_TEST = {
     "pileup": "pileup_heavy_on",
     "seed": "basic_n3_chk",
     "egamma": "egamma_cuts",
-    "tau": "tau_cone_pileup",
+    "tau": "tau_cones_pu_on",
     "sort": "sort_jet_random",
     "olr": "olr_seed1",
     "sums": "basic_n3_chk",
