@@ -130,6 +130,45 @@ lint`` reads it with the unit builds.
      - ``EG_SORT_K`` x ``EG_W``
      - ``sorted.item``
 
+The tau instance (``K = TAU_SORT_K``, 4, ``ITEM_W = TAU_W``) is laid out the same way as
+``ery_sort_tau`` (``syn/top/ery_sort_tau.sv``), with the ports of ``ery_sort_eg`` and the tau
+widths.
+
+Tau path
+~~~~~~~~
+
+``ery_tau`` reads the neighbourhood of ``ery_line_buf``, the cone sums of a second
+``ery_win_sum`` instance (``u_cone_sum``, parameter ``CONE`` set, so its window size is the
+cone field of the menu) and the per-row density that ``ery_pileup`` publishes on
+``ery_rho_if``. The cone sums of a group arrive two cycles after its neighbourhood, and the
+density of a group one cycle after it. The unit takes ``TAU_DEPTH`` = 5 stages:
+
+1. Tower ET of the six rows around the centre rows.
+2. The compares of the 3 x 3 tie rule, the full-row flags and the exact 3 x 3 tau ET, a
+   carry-save tree and one add.
+3. The seed with the full-row rule of instance 0 and the tau threshold, the cone sum less the
+   tau ET, the product of the cut and the tau ET, and the ring pileup of each centre row, one
+   carry-save tree of the weighted densities and the rounding constant, then one add. The row
+   weights (``N_c - 3`` on the core rows, ``N_c`` on the other cone rows) are decoded from the
+   menu a stage earlier, to keep the decoder off this path.
+4. The isolation, less the ring pileup, and the cut limit shifted right by ``s``. For
+   integers, ``I x 2^s <= L`` holds exactly when ``I <= floor(L / 2^s)``, so the shift leaves
+   the compare.
+5. The isolation compare, the isolated-only bit, and the items and sort keys.
+
+The tau list leaves its sorter ``TAU_LIST_WAIT`` = ``SEED_DEPTH + OLR_DEPTH - TAU_DEPTH`` =
+23 cycles before the frame builder takes the objects of its crossing. A list comes every 10
+cycles, so up to three lists wait. ``rtl/ery_ro_tau_hold.sv`` keeps them in
+``TAU_HOLD_DEPTH`` = 4 entries of the list items, each tagged with its crossing sequence
+number and a valid flag, written in arrival order. The frame builder takes the waiting entry
+whose tag is its crossing, the oldest if two match. From reset the entry is the one that the
+low bits of the sequence number give, but a resync restarts the sequence while lists of older
+crossings still wait, and indexing by the sequence number would then overwrite one of them.
+The readout checker asserts that the list placed in each frame carries the frame's crossing
+and that no list is overwritten before it is taken. The four entries cost about 500
+registers. Two entries would need a wait below 20 cycles, which means four more stages of 64
+candidates in ``ery_tau``, about 15,000 registers.
+
 Constraints
 -----------
 
