@@ -112,6 +112,18 @@ testbench both count them.
    * - ``spy_capture_done``
      - ``ery_ro_spy``
      - A spy capture completed
+   * - ``tau_cone_n5``, ``tau_cone_n7``, ``tau_cone_n9``
+     - ``ery_tau``
+     - A tau candidate with each cone size
+   * - ``tau_isolated``, ``tau_not_isolated``
+     - ``ery_tau``
+     - An isolated and a non-isolated tau candidate
+   * - ``tau_ring_pileup``
+     - ``ery_tau``
+     - A non-zero ring pileup with the tau pileup bit set
+   * - ``tau_list_cut``
+     - ``ery_ro_frame``
+     - A tau list with more valid taus than the tau count lets through
 
 Exclusions
 ----------

@@ -9,11 +9,17 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 31 mutants, one a row, from two draws of
+The table ``dv/mutants/mutants.tsv`` holds 35 mutants, one a row, from three draws of
 ``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
 mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
 fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
-second draw then added M31 to M36.
+second draw then added M31 to M36. The third draw added M37 to M40 from the lines of the tau
+feature alone (``--since`` with the last revision before it), that is ``ery_tau``, the tau
+list hold, the tau lines of the frame builder and register file, the density output of
+``ery_pileup`` and the cone-size select of ``ery_win_sum``. The first draw put 30 rows on
+about 1,650 candidate lines, and the tau feature has 144, which gives fewer than 3 rows at the
+same density. The draw therefore took the least of 4 rows, 2 of each class
+(``--per-class 2``).
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +27,7 @@ second draw then added M31 to M36.
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M36``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M40``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -41,10 +47,12 @@ The draw works as follows:
    conditions outside port lists, declarations, loop headers and reset conditions.
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
-   ``erinys-jet-mutants-2`` for the second), so each draw can be repeated exactly.
+   ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third), so each
+   draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
    two in the second, until the draw has its number of control and datapath lines: 15 of
-   each in the first draw and 3 of each in the second (``--per-class 3``). Lines that carry
+   each in the first draw, 3 of each in the second (``--per-class 3``) and 2 of each in the
+   third. Lines that carry
    a row already are skipped, and new rows are numbered after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
@@ -306,6 +314,11 @@ proved again on the present readout.
      -
      -
      -
+   * - tau
+     - M37, M38
+     -
+     -
+     -
    * - sort
      - M18, M19, M20
      - M17
@@ -322,7 +335,7 @@ proved again on the present readout.
      - M33
      -
    * - readout
-     - M27, M29, M30, M35, M36
+     - M27, M29, M30, M35, M36, M39, M40
      -
      - M28
      -
@@ -335,6 +348,8 @@ they are read. No test can therefore see it, and ``M33.eqy`` proves it equivalen
 of ``ery_sums_xy``, with ``ex`` and ``ey`` compared in every cycle.
 M34 changes one sine value of instance 3. The test that the draw named for the sums unit runs
 instance 0, so the row names ``saturated_inst3``, which runs instance 3 with full column sums.
+M38 moves the tau seed of a fully equal row in instance 0 away from core phi 0. The test that
+the draw named for the tau unit has no such row, so the row names ``tau_saturated_inst0``.
 
 The first run of ``make mutants``, on the first draw, closed with ``24 passed, 4 failed``.
 Its four survivors were M03, M11, M23 and M28, each the reset value of a register that is read
