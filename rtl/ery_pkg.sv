@@ -302,7 +302,7 @@ package ery_pkg;
   localparam int PILEUP_DEPTH = 1;
   localparam int SEED_DEPTH = 12;
   localparam int EGAMMA_DEPTH = 2;
-  localparam int TAU_DEPTH = 5;
+  localparam int TAU_DEPTH = 6;
   // Wait of the sorted e/gamma list for the jet list of its crossing, in ery_olr
   localparam int EG_LIST_WAIT = SEED_DEPTH - EGAMMA_DEPTH;
   localparam int SORT_DEPTH = 16;

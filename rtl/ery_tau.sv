@@ -27,14 +27,18 @@ module ery_tau
   localparam int RING_W = RING_SCALED_W - RHO_FRAC;
   localparam int DIFF_W = WSUM_W + 2;
   localparam int PRODUCT_W = TAU_ET_W + TAU_CUT_W;
+  localparam int QUADS = POSITIONS / 4;
+  localparam int QUAD_COLS = CORE_COLS / 2;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
   // Cycles after the neighbourhood at which each stage is registered
   localparam int STAGE_SEED = 2;
+  localparam int STAGE_QUAD = 3;
   localparam int STAGE_RING = 3;
-  localparam int STAGE_ISO = 4;
-  localparam int STAGE_CAND = 5;
+  localparam int STAGE_CUT = 4;
+  localparam int STAGE_ISO = 5;
+  localparam int STAGE_CAND = 6;
 
   // The cone sums of a group and the density of the group after it arrive together
   localparam int CONE_DELAY = WIN_SUM_DEPTH - LINE_BUF_DEPTH;
@@ -44,9 +48,10 @@ module ery_tau
     $error("TAU_DEPTH (%0d) must equal the stages of the unit (%0d)", TAU_DEPTH, STAGE_CAND);
   end
 
-  if (CONE_DELAY != STAGE_RING - 1 || RHO_DELAY != STAGE_SEED - 1) begin : g_bad_inputs
+  if (CONE_DELAY != STAGE_QUAD - 1 || CONE_DELAY != STAGE_RING - 1 || RHO_DELAY != STAGE_SEED - 1)
+  begin : g_bad_inputs
     $error(
-        "cone sums at %0d and densities at %0d cycles do not fit the ring stage",
+        "cone sums at %0d and densities at %0d cycles do not fit the quad and ring stage",
         CONE_DELAY,
         RHO_DELAY
     );
@@ -54,6 +59,13 @@ module ery_tau
 
   typedef logic [TOWER_ET_W-1:0] et_t;
   typedef logic [CENTRE_ROWS-1:0][RHO_W-1:0] group_rho_t;
+
+  // One candidate of a 2 x 2 quad, which holds at most one seed
+  typedef struct packed {
+    logic                sat;
+    logic [TAU_ET_W-1:0] et;
+    logic [1:0]          corner;
+  } quad_value_t;
 
   // Ring pileup weight of each cone row, N_c - 3 on the core rows and N_c beyond them
   function automatic logic [TAPS-1:0][COEF_W-1:0] ring_weights(input logic [SIZE_CODE_W-1:0] size,
@@ -116,7 +128,7 @@ module ery_tau
         ring_cone   <= menu.shadow.tau_cone;
         ring_enable <= menu.shadow.tau_pu_enable;
       end
-      if (switch_marker[STAGE_RING-2]) begin
+      if (switch_marker[STAGE_CUT-2]) begin
         tau_thr <= menu.shadow.tau_thr;
         iso_cut <= menu.shadow.tau_iso_cut;
       end
@@ -271,86 +283,137 @@ module ery_tau
     assign ring_next[row] = RING_W'(scaled >> RHO_FRAC);
   end
 
-  // Finish the seed, subtract the core from the cone, scale the cut
-  logic [CENTRE_ROWS-1:0][   RING_W-1:0] ring_pileup;
-  logic [  POSITIONS-1:0]                seed_found;
-  logic [  POSITIONS-1:0][   DIFF_W-1:0] outer_et;
-  logic [  POSITIONS-1:0][PRODUCT_W-1:0] cut_product;
-  logic [  POSITIONS-1:0][ TAU_ET_W-1:0] tau_et_ring;
-  logic [  POSITIONS-1:0]                tau_sat_ring;
+  // Register the ring pileup of each row
+  logic [CENTRE_ROWS-1:0][RING_W-1:0] ring_pileup;
 
   always_ff @(posedge clk) begin
-    ring_pileup  <= ring_next;
-    tau_et_ring  <= tau_et_seed;
-    tau_sat_ring <= tau_sat_seed;
-    for (int pos = 0; pos < POSITIONS; pos++) begin
-      automatic int   row = pos / CORE_COLS;
-      automatic int   phi = pos % CORE_COLS;
-      automatic logic seed;
+    ring_pileup <= ring_next;
+  end
 
-      // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
-      if (instance_zero && (&equal_first[row])) begin
-        seed = column_seed[pos] && (phi == 0);
-      end else begin
-        seed = column_seed[pos] && row_pass[pos];
+  // Finish the seeds and keep the one candidate of each quad
+  logic        [QUADS-1:0][       3:0] quad_hits;
+  logic        [QUADS-1:0]             quad_seed_next;
+  quad_value_t [QUADS-1:0]             quad_value_next;
+  logic        [QUADS-1:0][WSUM_W-1:0] quad_cone_next;
+
+  always_comb begin
+    for (int quad = 0; quad < QUADS; quad++) begin
+      quad_seed_next[quad]  = 1'b0;
+      quad_value_next[quad] = '0;
+      quad_cone_next[quad]  = '0;
+      for (int corner = 0; corner < 4; corner++) begin
+        automatic int   row = 2 * (quad / QUAD_COLS) + corner / 2;
+        automatic int   phi = 2 * (quad % QUAD_COLS) + corner % 2;
+        automatic int   pos = row * CORE_COLS + phi;
+        automatic logic seed;
+
+        // A full equal row seeds only at core phi 0 of instance 0, to give one seed per ring
+        if (instance_zero && (&equal_first[row])) begin
+          seed = column_seed[pos] && (phi == 0);
+        end else begin
+          seed = column_seed[pos] && row_pass[pos];
+        end
+        quad_hits[quad][corner] = seed;
+
+        // Select by AND-OR, because the tie rule leaves at most one seed in the quad
+        quad_seed_next[quad] |= quad_hits[quad][corner];
+        quad_value_next[quad] |= quad_hits[quad][corner]
+            ? {tau_sat_seed[pos], tau_et_seed[pos], 2'(corner)} : '0;
+        quad_cone_next[quad] |= quad_hits[quad][corner] ? cone.et[pos] : '0;
       end
+    end
+  end
 
-      seed_found[pos]  <= seed && (tau_et_seed[pos] >= tau_thr);
-      outer_et[pos]    <= DIFF_W'(cone.et[pos]) - DIFF_W'(tau_et_seed[pos]);
-      cut_product[pos] <= PRODUCT_W'(iso_cut) * PRODUCT_W'(tau_et_seed[pos]);
+  logic        [QUADS-1:0]             quad_seed;
+  quad_value_t [QUADS-1:0]             quad_value;
+  logic        [QUADS-1:0][WSUM_W-1:0] quad_cone;
+
+  always_ff @(posedge clk) begin
+    quad_seed  <= quad_seed_next;
+    quad_value <= quad_value_next;
+    quad_cone  <= quad_cone_next;
+  end
+
+  // Apply the tau threshold, subtract the core from the cone, scale the cut
+  logic        [QUADS-1:0]                seed_found;
+  logic        [QUADS-1:0][   DIFF_W-1:0] outer_et;
+  logic        [QUADS-1:0][PRODUCT_W-1:0] cut_product;
+  logic        [QUADS-1:0][   RING_W-1:0] quad_ring;
+  quad_value_t [QUADS-1:0]                value_cut;
+
+  always_ff @(posedge clk) begin
+    value_cut <= quad_value;
+    for (int quad = 0; quad < QUADS; quad++) begin
+      seed_found[quad]  <= quad_seed[quad] && (quad_value[quad].et >= tau_thr);
+      outer_et[quad]    <= DIFF_W'(quad_cone[quad]) - DIFF_W'(quad_value[quad].et);
+      cut_product[quad] <= PRODUCT_W'(iso_cut) * PRODUCT_W'(quad_value[quad].et);
+      quad_ring[quad]   <= ring_pileup[2*(quad/QUAD_COLS)+int'(quad_value[quad].corner[1])];
     end
   end
 
   // Subtract the ring pileup. The cut limit is shifted down rather than the isolation up, which is
   // exact for integers (2^s * I <= L exactly when I <= L >> s) and keeps the shift off the compare.
-  logic [POSITIONS-1:0]                candidate_found;
-  logic [POSITIONS-1:0][   DIFF_W-1:0] isolation;
-  logic [POSITIONS-1:0][PRODUCT_W-1:0] iso_limit;
-  logic [POSITIONS-1:0][ TAU_ET_W-1:0] tau_et_iso;
-  logic [POSITIONS-1:0]                tau_sat_iso;
+  logic        [QUADS-1:0]                candidate_found;
+  logic        [QUADS-1:0][   DIFF_W-1:0] isolation;
+  logic        [QUADS-1:0][PRODUCT_W-1:0] iso_limit;
+  quad_value_t [QUADS-1:0]                value_iso;
 
   always_ff @(posedge clk) begin
     candidate_found <= seed_found;
-    tau_et_iso      <= tau_et_ring;
-    tau_sat_iso     <= tau_sat_ring;
-    for (int pos = 0; pos < POSITIONS; pos++) begin
-      isolation[pos] <= outer_et[pos] - DIFF_W'(ring_pileup[pos/CORE_COLS]);
-      iso_limit[pos] <= cut_product[pos] >> iso_shift;
+    value_iso       <= value_cut;
+    for (int quad = 0; quad < QUADS; quad++) begin
+      isolation[quad] <= outer_et[quad] - DIFF_W'(quad_ring[quad]);
+      iso_limit[quad] <= cut_product[quad] >> iso_shift;
     end
   end
 
-  // Apply the isolation cut, format items and sort keys
-  logic [GROUP_W-1:0] out_group;
+  // Apply the isolation cut
+  logic        [QUADS-1:0] isolated;
+  logic        [QUADS-1:0] out_valid;
+  logic        [QUADS-1:0] out_iso;
+  quad_value_t [QUADS-1:0] out_value;
 
-  assign out_group = sideband[STAGE_CAND-1].group;
+  // A negative isolation counts as zero, which every limit passes
+  for (genvar quad = 0; quad < QUADS; quad++) begin : g_isolated
+    assign isolated[quad] = isolation[quad][DIFF_W-1]
+                         || (PRODUCT_W'(isolation[quad][DIFF_W-2:0]) <= iso_limit[quad]);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand.item <= '0;
-      cand.key  <= '0;
+      out_valid <= '0;
     end else begin
-      for (int pos = 0; pos < POSITIONS; pos++) begin
-        automatic logic [POS_W-1:0] index = {out_group, LOCAL_POS_W'(pos)};
-        automatic logic isolated;
-        automatic tau_t item = '0;
+      out_valid <= {QUADS{sideband[STAGE_CAND-1].valid}} & candidate_found
+                 & (isolated | {QUADS{!iso_only}});
+    end
+  end
 
-        // A negative isolation counts as zero, which every limit passes
-        isolated = isolation[pos][DIFF_W-1]
-                || (PRODUCT_W'(isolation[pos][DIFF_W-2:0]) <= iso_limit[pos]);
+  always_ff @(posedge clk) begin
+    out_iso   <= isolated;
+    out_value <= value_iso;
+  end
 
-        if (sideband[STAGE_CAND-1].valid && candidate_found[pos] && (isolated || !iso_only)) begin
-          item.valid = 1'b1;
-          item.et = tau_et_iso[pos];
-          item.phi = index[PHI_W-1:0];
-          item.eta = index[POS_W-1:PHI_W];
-          item.iso = isolated;
-          item.sat = tau_sat_iso[pos];
-          cand.key[pos] <= {WSUM_W'(item.et), ~index};
-        end else begin
-          cand.key[pos] <= '0;
-        end
-        cand.item[pos] <= item;
+  // Spread each quad back to its positions, with items and sort keys
+  always_comb begin
+    for (int pos = 0; pos < POSITIONS; pos++) begin
+      automatic int quad = (pos / CORE_COLS / 2) * QUAD_COLS + (pos % CORE_COLS) / 2;
+      automatic logic [1:0] corner = 2'(2 * ((pos / CORE_COLS) % 2) + pos % 2);
+      automatic logic [POS_W-1:0] index = {sideband[TAU_DEPTH].group, LOCAL_POS_W'(pos)};
+      automatic quad_value_t value = out_value[quad];
+      automatic tau_t item = '0;
+
+      if (out_valid[quad] && value.corner == corner) begin
+        item.valid = 1'b1;
+        item.et = value.et;
+        item.phi = index[PHI_W-1:0];
+        item.eta = index[POS_W-1:PHI_W];
+        item.iso = out_iso[quad];
+        item.sat = value.sat;
+        cand.key[pos] = {WSUM_W'(item.et), ~index};
+      end else begin
+        cand.key[pos] = '0;
       end
+      cand.item[pos] = item;
     end
   end
 

@@ -117,7 +117,7 @@ module ery_tau_cov
     input logic [     POSITIONS-1:0][ TAU_W-1:0] items
 );
 
-  localparam int CONE_TO_CAND = 4;
+  localparam int CONE_TO_CAND = TAU_DEPTH - 1;
 
   logic found;
   logic found_iso;

@@ -24,7 +24,8 @@ module ery_tau_chk
     input logic                                          ring_enable,
     input logic       [   TAU_SHIFT_W-1:0]               iso_shift,
     input logic                                          iso_only,
-    input logic       [ROWS_PER_GROUP-1:0][  WSUM_W-1:0] ring_pileup
+    input logic       [ROWS_PER_GROUP-1:0][  WSUM_W-1:0] ring_pileup,
+    input logic       [   POSITIONS/4-1:0][         3:0] quad_hits
 );
 
   localparam int LOCAL_POS_W = $clog2(POSITIONS);
@@ -33,9 +34,9 @@ module ery_tau_chk
   localparam int COPY_ROW_FIRST = HOOD_ROW_CENTRE - 1;
   localparam int COPY_ROWS = ROWS_PER_GROUP + 2;
   localparam int USE_SEED = 1;
-  localparam int USE_RING = 2;
-  localparam int USE_SHIFT = 3;
-  localparam int USE_ISO_ONLY = 4;
+  localparam int USE_CUT = 3;
+  localparam int USE_SHIFT = 4;
+  localparam int USE_ISO_ONLY = 5;
   localparam int RING_READY = 3;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
@@ -254,11 +255,11 @@ module ery_tau_chk
   ))
   else $error("tau seed threshold or cone is not the menu of its beat");
 
-  a_menu_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) warm > USE_RING |-> tau_thr == $past(
-      menu_now.thr, USE_RING
+  a_menu_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) warm > USE_CUT |-> tau_thr == $past(
+      menu_now.thr, USE_CUT
   ) && iso_cut == $past(
-      menu_now.iso_cut, USE_RING
+      menu_now.iso_cut, USE_CUT
   ))
   else $error("tau threshold or cut is not the menu of its beat");
 
@@ -273,6 +274,12 @@ module ery_tau_chk
       menu_now.iso_only, USE_ISO_ONLY
   ))
   else $error("tau isolated-only bit is not the menu of its beat");
+
+  // A 2 x 2 quad carries one candidate, which the tie rule guarantees
+  for (genvar quad = 0; quad < POSITIONS / 4; quad++) begin : g_quad
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(quad_hits[quad]))
+    else $error("quad %0d holds more than one seed", quad);
+  end
 
   for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_position
     tau_t             item;
@@ -333,5 +340,6 @@ bind ery_tau ery_tau_chk u_tau_chk (
     .ring_enable(ring_enable),
     .iso_shift(iso_shift),
     .iso_only(iso_only),
-    .ring_pileup(ring_pileup)
+    .ring_pileup(ring_pileup),
+    .quad_hits(quad_hits)
 );
