@@ -141,23 +141,31 @@ Tau path
 ``ery_win_sum`` instance (``u_cone_sum``, parameter ``CONE`` set, so its window size is the
 cone field of the menu) and the per-row density that ``ery_pileup`` publishes on
 ``ery_rho_if``. The cone sums of a group arrive two cycles after its neighbourhood, and the
-density of a group one cycle after it. The unit takes ``TAU_DEPTH`` = 5 stages:
+density of a group one cycle after it. The unit takes ``TAU_DEPTH`` = 6 stages:
 
 1. Tower ET of the six rows around the centre rows.
 2. The compares of the 3 x 3 tie rule, the full-row flags and the exact 3 x 3 tau ET, a
    carry-save tree and one add.
-3. The seed with the full-row rule of instance 0 and the tau threshold, the cone sum less the
-   tau ET, the product of the cut and the tau ET, and the ring pileup of each centre row, one
+3. The seed with the full-row rule of instance 0, and the ring pileup of each centre row, one
    carry-save tree of the weighted densities and the rounding constant, then one add. The row
    weights (``N_c - 3`` on the core rows, ``N_c`` on the other cone rows) are decoded from the
-   menu a stage earlier, to keep the decoder off this path.
-4. The isolation, less the ring pileup, and the cut limit shifted right by ``s``. For
+   menu a stage earlier, to keep the decoder off this path. The tie rule allows at most one
+   seed in each 2 x 2 quad of positions (rows ``2q`` and ``2q + 1`` of the group, core phi
+   ``2p`` and ``2p + 1``), so this stage also selects one candidate per quad. From here on the
+   unit carries 16 quads, each with the corner of its seed, the seed flag, the tau ET, the
+   saturation and the cone sum of that position. The bound checker asserts that no quad holds
+   more than one seed.
+4. The tau threshold, the cone sum less the tau ET, the product of the cut and the tau ET (16
+   multiplies, one per quad), and the ring pileup of the row of the candidate.
+5. The isolation, less the ring pileup, and the cut limit shifted right by ``s``. For
    integers, ``I x 2^s <= L`` holds exactly when ``I <= floor(L / 2^s)``, so the shift leaves
    the compare.
-5. The isolation compare, the isolated-only bit, and the items and sort keys.
+6. The isolation compare and the isolated-only bit, registered per quad. The items and sort
+   keys are spread from these registers to the 64 position slots of ``cand`` without a further
+   register, as in ``ery_seed``.
 
 The tau list leaves its sorter ``TAU_LIST_WAIT`` = ``SEED_DEPTH + OLR_DEPTH - TAU_DEPTH`` =
-23 cycles before the frame builder takes the objects of its crossing. A list comes every 10
+22 cycles before the frame builder takes the objects of its crossing. A list comes every 10
 cycles, so up to three lists wait. ``rtl/ery_ro_tau_hold.sv`` keeps them in
 ``TAU_HOLD_DEPTH`` = 4 entries of the list items, each tagged with its crossing sequence
 number and a valid flag, written in arrival order. The frame builder takes the waiting entry
@@ -166,8 +174,9 @@ low bits of the sequence number give, but a resync restarts the sequence while l
 crossings still wait, and indexing by the sequence number would then overwrite one of them.
 The readout checker asserts that the list placed in each frame carries the frame's crossing
 and that no list is overwritten before it is taken. The four entries cost about 500
-registers. Two entries would need a wait below 20 cycles, which means four more stages of 64
-candidates in ``ery_tau``, about 15,000 registers.
+registers. Two entries would need a wait below 20 cycles, which means three more stages in
+``ery_tau``. Added at the output, the three would hold 23 bits for each of the 16 quad
+candidates, about 1,100 registers.
 
 Constraints
 -----------
