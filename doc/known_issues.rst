@@ -91,6 +91,13 @@ Verification limits
        reset, points before the first crossing of the new lock, while the latency buffer still
        holds frames from before the resync. The specification does not define that event, and
        the model refuses such scripts.
+   * - Tau list hold under a resync
+     - The frame builder finds each tau list by its crossing sequence number, which a resync
+       restarts. The resync cases (``phase_step``, ``counter_clear`` and the readout unit test
+       ``readout_tau_hold``) keep every list with its crossing. No test cuts a crossing short
+       between the tau sorter and the frame builder. The design sends the objects of every
+       crossing whose tau list it sorts, and the readout checker would flag a list left behind
+       when its entry is written again.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
