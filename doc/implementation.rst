@@ -3,8 +3,9 @@ Implementation
 
 ``ery_l1calo`` is synthesized whole at the slow corner and laid out unit by unit. Each unit
 of ``rtl/ery_l1calo.sv`` is its own top in layout, with the one constraint file
-``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The e/gamma instance
-of ``ery_sort`` is laid out through a wrapper (see Sorter instances). The tools behind each
+``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The e/gamma and tau
+instances of ``ery_sort`` and the cone instance of ``ery_win_sum`` are laid out through
+wrappers (see Sorter instances). The tools behind each
 step, and their versions, are listed in ``tools/README.rst``.
 
 Targets
@@ -25,10 +26,12 @@ Targets
    * - ``make pnr-<unit>``
      - Synthesizes one unit, runs it from an empty folder through the stock OpenROAD flow to
        a routed, filled layout, times it at both corners and proves the routed netlist equal
-       to the RTL of the unit. ``make pnr-ery_sort_eg`` does the same for the e/gamma sorter.
+       to the RTL of the unit. ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
+       pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
+       sums.
    * - ``make pnr``
-     - Runs ``gate-sim`` and ``pnr-<unit>`` for every unit and for ``ery_sort_eg``, three at
-       a time, then prints the summary table. It fails if any of them fails.
+     - Runs ``gate-sim`` and ``pnr-<unit>`` for every unit and for the three wrappers, three
+       at a time, then prints the summary table. It fails if any of them fails.
    * - ``make gate-sim``
      - Synthesizes the block as ``make synth`` does, simulates the netlist from an unknown
        state through reset and runs the top-level case ``basic_n3`` on it.
@@ -245,32 +248,49 @@ Synthesis
 
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
 from registers. The first column is the block before the pipeline registers were narrowed,
-the second the block as it is now, both measured by ``make synth``.
+the second the first release after it, and the third the block with the tau path, all three
+measured by ``make synth`` (the third by the synthesis step of ``make gate-sim``, which runs
+``make synth``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure (``make synth``)
      - Before
+     - Without taus
      - Now
    * - Cells
      - 751,762
      - 581,007
+     - 697,937
    * - Registers
      - 163,680
      - 85,107
+     - 101,943
    * - Area
      - 132,389 um2
      - 103,962 um2
+     - 120,852 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+     - The same
      - The same
    * - Worst setup slack, layout estimate
      - 3 ps
      - 20 ps
+     - 10 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
+     - -149 ps (total -5,701 ps)
+
+The tau path adds 16,836 registers to the block. ``u_tau`` has 7,435, ``u_tau_sort`` 4,958,
+``u_cone_sum`` 4,819, and ``u_readout`` 693 more for the tau list hold and the tau registers.
+``u_seed`` and ``u_egamma`` count 1,168 fewer, because synthesis merges their tower ET
+registers with those of ``u_tau`` (see the table below). ``ery_tau``
+carries every one of its 64 positions only up to the seed stage and one candidate per 2 x 2
+quad after it. With 64 positions in every stage it had 14,267 registers in the block and its
+64 multiplies of the cut held the latest path of the estimate with 4 ps to spare.
 
 ``make synth`` also counts the registers of the flat netlist (``syn/unit_registers.py``).
 A register is an instance of a library cell with a flip-flop or latch group, and it belongs
@@ -278,56 +298,82 @@ to the unit whose instance in ``ery_l1calo`` begins its name. The RAM macros are
 counted. The total is checked against the register count of synthesis. The counts are
 those of the block netlist and differ from the unit syntheses of ``make pnr-<unit>``
 (``ery_line_buf`` has 7,748 registers here and 8,164 when synthesized alone). Synthesis
-merges registers that hold the same value in two units. The tower ET registers of
-``ery_egamma`` and ``ery_seed`` are such a pair, and the block counts them in ``u_egamma``.
+merges registers that hold the same value in two or more units. The tower ET registers of
+``ery_egamma``, ``ery_seed`` and ``ery_tau`` are such a group.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance (``make synth``)
      - Registers before
-     - Registers now
+     - Without taus
+     - Now
    * - ``u_seed``
      - 55,325
      - 7,776
+     - 7,124
    * - ``u_egamma``
      - 28,256
      - 4,427
+     - 3,911
    * - ``u_tower_cal``
      - 12,656
+     - 12,832
      - 12,832
    * - ``u_jet_sort``
      - 11,858
      - 11,233
+     - 11,330
    * - ``u_win_sum``
      - 9,774
      - 5,557
+     - 5,557
    * - ``u_link_rx``
+     - 8,851
      - 8,851
      - 8,851
    * - ``u_readout``
      - 8,019
      - 8,017
+     - 8,710
    * - ``u_line_buf``
      - 7,748
      - 7,748
+     - 7,750
    * - ``u_eg_sort``
      - 6,750
+     - 6,521
      - 6,521
    * - ``u_sums``
      - 5,873
      - 6,474
+     - 6,474
    * - ``u_pileup``
      - 5,040
+     - 1,925
      - 1,925
    * - ``u_olr``
      - 3,530
      - 3,746
+     - 3,746
+   * - ``u_tau``
+     -
+     -
+     - 7,435
+   * - ``u_tau_sort``
+     -
+     -
+     - 4,958
+   * - ``u_cone_sum``
+     -
+     -
+     - 4,819
    * - Total
      - 163,680
      - 85,107
+     - 101,943
 
-The block has 48 % fewer registers. Three changes give most of it:
+Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
 * ``ery_seed`` forms the tower ET in one stage and takes every compare of the window, with the
   tie rule and the full-row rule of instance 0, in the next. The window size chooses among
@@ -345,9 +391,9 @@ The block has 48 % fewer registers. Three changes give most of it:
   apart and the wait is at most one crossing, so one hold register is enough.
 
 Compare levels were folded only as far as the routed slack allows. The margin kept is at
-least 250 ps of setup slack at the slow corner in every unit that was changed: ``ery_seed``
-275 ps, ``ery_egamma`` 430 ps, ``ery_win_sum`` 516 ps and ``ery_pileup`` 292 ps (see
-Layout).
+least 250 ps of setup slack at the slow corner in every unit that was changed. In the
+present layout (see Layout) it is ``ery_seed`` 304 ps, ``ery_egamma`` 448 ps, ``ery_win_sum``
+485 ps and ``ery_pileup`` 268 ps.
 
 ``SEED_DEPTH`` stays 12 and the latency is unchanged. The candidates of ``ery_seed`` are
 ready at 4 cycles after the neighbourhood, so the depth could fall to 7, the smallest that
@@ -356,8 +402,8 @@ the sums schedule of ``ery_sums`` takes.
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
 tree and the buffering of large fan-outs. Its latest path runs from the merged tower ET
 registers to ``u_seed.seed``, the one-stage compare of the seed finder, and meets the clock
-with 20 ps to spare. The routed ``ery_seed`` meets it by 275 ps at the slow corner (see
-Layout).
+with 10 ps to spare (20 ps without taus). The routed ``ery_seed`` meets it by 304 ps at the
+slow corner (see Layout).
 
 The gain stage of ``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a
 row in the cycle of its multiply. Because the groups of a crossing arrive in order, the group
@@ -370,7 +416,10 @@ spare before, are no longer among the latest paths of ``make synth``. The routed
 ``ery_tower_cal`` meets the clock by 297 ps at the slow corner.
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
-from its fan-out alone, before any buffering. Its worst path is now the density multiply of
+from its fan-out alone, before any buffering. Its worst path is now the ring pileup of
+``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -149 ps, whose row weights
+fan out to the carry-save trees of the four centre rows. The routed ``ery_tau`` meets the
+clock by 299 ps at the slow corner. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
 lane in one stage. The multiply now takes two stages. The first reduces the partial products
@@ -387,8 +436,12 @@ Layout
 ~~~~~~
 
 Every row was measured by one run of ``make pnr IMPL_CORES=6`` from an empty build folder,
-which laid out the twelve tops three at a time on 2 cores each and ran the netlist tests. It
-passed in 37 minutes of wall time. WNS and TNS are in ps, taken from the routed and extracted
+which laid out the fifteen tops three at a time on 2 cores each and ran the netlist tests, in
+41 minutes of wall time. Two tops were then laid out again. ``ery_line_buf`` had stopped at
+its last stage when the disk filled up, and it passed with ``make pnr-ery_line_buf``.
+``ery_tau`` changed after the run (one candidate per quad after the seed stage), and its row
+is that of ``make pnr-ery_tau`` on the present RTL. ``make gate-sim`` then ran the netlist
+tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
 layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
 the synthesis of each top, and the routed cells those of the routed netlist without fill,
 decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
@@ -412,17 +465,17 @@ layouts of its round running beside it.
      - Layout check
      - Equivalence
    * - ery_seed
-     - 103246
-     - 12901
+     - 102404
+     - 12822
      - 8397
-     - 141478
-     - 275.4 / 0.0
-     - 37.7 / 0.0
-     - 1306.5 / 0.0
-     - 11.9 / 0.0
+     - 137533
+     - 304.5 / 0.0
+     - 31.3 / 0.0
+     - 1314.9 / 0.0
+     - 10.9 / 0.0
      - 0
      - 0
-     - 954
+     - 758
      - pass
      - equivalent
    * - ery_sort
@@ -436,63 +489,91 @@ layouts of its round running beside it.
      - 13.5 / 0.0
      - 0
      - 0
-     - 1204
+     - 1048
      - pass
      - equivalent
    * - ery_egamma
-     - 82127
-     - 11601
+     - 82544
+     - 11632
      - 5995
-     - 109261
-     - 429.9 / 0.0
-     - 32.3 / 0.0
-     - 1210.5 / 0.0
-     - 14.1 / 0.0
+     - 111000
+     - 448.3 / 0.0
+     - 30.5 / 0.0
+     - 1216.5 / 0.0
+     - 13.8 / 0.0
      - 0
      - 0
-     - 703
+     - 598
+     - pass
+     - equivalent
+   * - ery_tau
+     - 52480
+     - 7481
+     - 7658
+     - 67481
+     - 299.0 / 0.0
+     - 18.9 / 0.0
+     - 1153.7 / 0.0
+     - 12.5 / 0.0
+     - 0
+     - 0
+     - 391
      - pass
      - equivalent
    * - ery_tower_cal
-     - 87011
-     - 11836
+     - 87010
+     - 11833
      - 13120
-     - 100611
-     - 297.4 / 0.0
-     - 37.2 / 0.0
-     - 1129.1 / 0.0
-     - 13.1 / 0.0
+     - 101553
+     - 322.9 / 0.0
+     - 36.4 / 0.0
+     - 1140.2 / 0.0
+     - 12.6 / 0.0
      - 0
      - 0
-     - 416
+     - 408
      - pass
      - equivalent
    * - ery_win_sum
-     - 59562
-     - 8082
+     - 59557
+     - 8084
      - 6724
-     - 67882
-     - 515.7 / 0.0
-     - 28.0 / 0.0
-     - 1514.3 / 0.0
-     - 12.7 / 0.0
+     - 68286
+     - 485.2 / 0.0
+     - 21.7 / 0.0
+     - 1501.0 / 0.0
+     - 12.5 / 0.0
      - 0
      - 0
-     - 269
+     - 211
+     - pass
+     - equivalent
+   * - ery_win_sum_cone
+     - 59581
+     - 8084
+     - 6724
+     - 67992
+     - 512.8 / 0.0
+     - 20.7 / 0.0
+     - 1503.6 / 0.0
+     - 12.3 / 0.0
+     - 0
+     - 0
+     - 228
      - pass
      - equivalent
    * - ery_readout
-     - 38158
-     - 19895
-     - 8022
-     - 48889
-     - 612.4 / 0.0
-     - 28.8 / 0.0
-     - 1128.0 / 0.0
-     - 14.9 / 0.0
+     - 40371
+     - 20216
+     - 8715
+     - 51353
+     - 738.7 / 0.0
+     - 29.8 / 0.0
+     - 1109.6 / 0.0
+     - 14.3 / 0.0
      - 0
      - 0
-     - 292
+     - 257
      - pass
      - equivalent
    * - ery_link_rx
@@ -506,7 +587,7 @@ layouts of its round running beside it.
      - 13.6 / 0.0
      - 0
      - 0
-     - 208
+     - 170
      - pass
      - equivalent
    * - ery_sort_eg
@@ -520,49 +601,63 @@ layouts of its round running beside it.
      - 13.2 / 0.0
      - 0
      - 0
-     - 522
+     - 430
      - pass
      - equivalent
-   * - ery_sums
-     - 30697
-     - 4712
-     - 6930
-     - 35854
-     - 287.2 / 0.0
-     - 16.6 / 0.0
-     - 1308.2 / 0.0
-     - 13.7 / 0.0
-     - 0
-     - 0
-     - 215
-     - pass
-     - equivalent
-   * - ery_pileup
-     - 21248
-     - 2885
-     - 1985
-     - 27162
-     - 292.1 / 0.0
-     - 21.1 / 0.0
-     - 1160.6 / 0.0
+   * - ery_sort_tau
+     - 44501
+     - 6624
+     - 8579
+     - 51823
+     - 447.2 / 0.0
+     - 18.7 / 0.0
+     - 1206.9 / 0.0
      - 14.8 / 0.0
      - 0
      - 0
-     - 186
+     - 254
+     - pass
+     - equivalent
+   * - ery_sums
+     - 30691
+     - 4712
+     - 6930
+     - 36529
+     - 270.2 / 0.0
+     - 13.7 / 0.0
+     - 1257.3 / 0.0
+     - 12.3 / 0.0
+     - 0
+     - 0
+     - 185
+     - pass
+     - equivalent
+   * - ery_pileup
+     - 21539
+     - 2923
+     - 2126
+     - 29652
+     - 267.6 / 0.0
+     - 22.9 / 0.0
+     - 1143.2 / 0.0
+     - 18.1 / 0.0
+     - 0
+     - 0
+     - 163
      - pass
      - equivalent
    * - ery_olr
      - 17333
      - 4095
      - 3755
-     - 20365
-     - 1499.8 / 0.0
-     - 34.1 / 0.0
-     - 1714.9 / 0.0
-     - 14.1 / 0.0
+     - 20549
+     - 1493.0 / 0.0
+     - 37.2 / 0.0
+     - 1714.8 / 0.0
+     - 12.9 / 0.0
      - 0
      - 0
-     - 202
+     - 146
      - pass
      - equivalent
    * - ery_line_buf
@@ -576,25 +671,24 @@ layouts of its round running beside it.
      - 11.4 / 0.0
      - 0
      - 0
-     - 214
+     - 200
      - pass
      - equivalent
 
-After that run, the partial products of ``ery_sums_xy`` were reduced with the block's
-carry-save tree (``ery_wsum_csa``) instead of a copy of it. ``make pnr-ery_sums`` and ``make
-synth`` then gave the same netlists and the same figures, and ``make gate-sim`` passed again.
-
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
-laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``), and
-``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``). Alone,
-each sorter keeps more registers than its instance in the block, where synthesis removes
-the bits that the candidates leave constant, so these two layouts are conservative.
+laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``),
+``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``) and
+``ery_sort_tau`` with those of the tau instance (``K`` 4, ``ITEM_W`` ``TAU_W``). Alone, each
+sorter keeps more registers than its instance in the block, where synthesis removes the bits
+that the candidates leave constant, so these layouts are conservative. ``ery_win_sum`` is laid
+out with the jet window size and ``ery_win_sum_cone`` (``syn/top/ery_win_sum_cone.sv``) with
+the cone size of the tau path. The two differ only in the menu field that sets the size.
 
 Every top passes: every net is routed, the router reports no violation, setup and hold slack
 are positive at both corners, and the routed netlist is proved equal to the RTL of the top
-(``syn/top/ery_sort_eg.f`` for the e/gamma sorter). The least setup slack at the slow corner
-is that of ``ery_seed``, 275 ps, whose one-stage window compare holds its latest path. The
-least hold slack is 11.4 ps, in ``ery_line_buf`` at the fast corner.
+(the file list in ``syn/top`` for the three wrappers). The least setup slack at the slow
+corner is that of ``ery_pileup``, 268 ps, and the least hold slack is 10.9 ps, in
+``ery_seed`` at the fast corner.
 
 Hold repair after the clock tree and after global routing aims at 15 ps of slack
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the flow does not repair timing after
@@ -603,15 +697,14 @@ detailed routing, and detailed routing can take a few ps of it on short output p
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of the block synthesis was simulated by ``gate-sim`` within the ``make pnr`` run
-above, with the ASAP7 cell models and the RAM macro models in ``syn/sim``
+The netlist of the block synthesis was simulated by ``make gate-sim`` on the present RTL, with the ASAP7 cell models and the RAM macro models in ``syn/sim``
 (written to the behaviour that the RAM wrappers expect), without timing. Every register
 starts unknown.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test (``make pnr``, ``gate-sim``)
+   * - Test (``make gate-sim``)
      - Result
    * - ``syn/sim/ery_reset_x_tb.sv``: reset held 16 cycles, reset values checked in reset,
        then ``trig_valid``, ``trig_sof``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
@@ -631,7 +724,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 581,007 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 697,937 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 20 ps.
+       estimate by 10 ps.
