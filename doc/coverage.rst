@@ -175,7 +175,7 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-112 tests of the lists named above, every one of them passing.
+129 tests of the lists named above, every one of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +198,7 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 0 / 0
    * - Window sums
      - 53 / 53 (100.0%)
-     - 16 / 16 (100.0%)
+     - 18 / 18 (100.0%)
      - 14 / 0
    * - Pileup
      - 85 / 85 (100.0%)
@@ -211,6 +211,10 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
    * - E/gamma
      - 144 / 144 (100.0%)
      - 18 / 18 (100.0%)
+     - 0 / 0
+   * - Taus
+     - 134 / 134 (100.0%)
+     - 24 / 24 (100.0%)
      - 0 / 0
    * - Sorter
      - 110 / 110 (100.0%)
@@ -225,19 +229,19 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 82 / 82 (100.0%)
      - 0 / 0
    * - Readout
-     - 595 / 595 (100.0%)
-     - 175 / 176 (99.4%)
+     - 661 / 661 (100.0%)
+     - 193 / 194 (99.5%)
      - 0 / 0
    * - RAM models
      - 12 / 12 (100.0%)
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2268 / 2271 (99.9%)
-     - 577 / 578 (99.8%)
+     - 2468 / 2471 (99.9%)
+     - 621 / 622 (99.8%)
      - 34 / 2
 
-All 23 cover points were hit.
+All 30 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.

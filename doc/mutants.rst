@@ -266,10 +266,10 @@ Results
 -------
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
-``make mutants`` on the present RTL. That run closed with ``26 passed, 0 failed``: 26 killed,
+``make mutants`` on the present RTL. That run closed with ``30 passed, 0 failed``: 30 killed,
 M03, M28 and M33 proved equivalent, and M17 and M25 waived. M33 was proved equivalent by
 ``dv/mutants/proofs/run.sh M33`` after an earlier run had listed it as a survivor, and M28 was
-proved again on the present readout.
+proved again on the readout with the tau list hold.
 
 .. list-table::
    :header-rows: 1

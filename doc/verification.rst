@@ -266,5 +266,5 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator and checks the
-cover points (``doc/coverage.rst``). ``make mutants`` runs 31 deliberate one-line faults
+cover points (``doc/coverage.rst``). ``make mutants`` runs 35 deliberate one-line faults
 against the tests that must catch them (``doc/mutants.rst``).
