@@ -72,19 +72,15 @@ module ery_egamma
   sideband_t [EGAMMA_DEPTH:0] sideband;
   logic      [EGAMMA_DEPTH:0] switch_marker;
 
-  assign sideband[0] = hood.sb;
-
-  for (genvar stage = 0; stage <= EGAMMA_DEPTH; stage++) begin : g_marker
-    assign switch_marker[stage] = sideband[stage].valid && sideband[stage].menu_switch;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sideband[EGAMMA_DEPTH:1] <= '0;
-    end else begin
-      sideband[EGAMMA_DEPTH:1] <= sideband[EGAMMA_DEPTH-1:0];
-    end
-  end
+  ery_sb_delay #(
+      .DEPTH(EGAMMA_DEPTH)
+  ) u_sb_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sb(hood.sb),
+      .sideband(sideband),
+      .switch_marker(switch_marker)
+  );
 
   // Load each active menu copy the cycle before the marker reaches the stage that uses it
   logic [CAL_ET_W-1:0] seed_thr;

@@ -24,6 +24,7 @@ rtl/ery_line_buf.sv
 rtl/ery_wsum_csa.sv
 rtl/ery_win_sum.sv
 rtl/ery_pileup.sv
+rtl/ery_sb_delay.sv
 rtl/ery_seed.sv
 rtl/ery_egamma.sv
 rtl/ery_tau.sv

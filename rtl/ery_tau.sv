@@ -90,19 +90,15 @@ module ery_tau
   sideband_t [TAU_DEPTH:0] sideband;
   logic      [TAU_DEPTH:0] switch_marker;
 
-  assign sideband[0] = hood.sb;
-
-  for (genvar stage = 0; stage <= TAU_DEPTH; stage++) begin : g_marker
-    assign switch_marker[stage] = sideband[stage].valid && sideband[stage].menu_switch;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sideband[TAU_DEPTH:1] <= '0;
-    end else begin
-      sideband[TAU_DEPTH:1] <= sideband[TAU_DEPTH-1:0];
-    end
-  end
+  ery_sb_delay #(
+      .DEPTH(TAU_DEPTH)
+  ) u_sb_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sb(hood.sb),
+      .sideband(sideband),
+      .switch_marker(switch_marker)
+  );
 
   // Load each active menu copy the cycle before the marker reaches the stage that uses it
   et_t                    seed_thr;
