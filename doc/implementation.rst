@@ -675,6 +675,11 @@ layouts of its round running beside it.
      - pass
      - equivalent
 
+After that, the sideband delay lines of ``ery_seed``, ``ery_egamma`` and ``ery_tau`` became one
+module, ``rtl/ery_sb_delay.sv``, which each of them instantiates. The equivalence step of
+``make pnr-<unit>`` (``tools/eq_unit.sh``) then proved the routed netlists of the three units
+above equal to the new RTL. The three layouts and ``make synth`` were not run again.
+
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
 laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``),
 ``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``) and
