@@ -205,16 +205,20 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 22 / 22 (100.0%)
      - 6 / 0
    * - Seed finder
-     - 114 / 114 (100.0%)
-     - 24 / 24 (100.0%)
+     - 109 / 109 (100.0%)
+     - 22 / 22 (100.0%)
      - 4 / 0
    * - E/gamma
-     - 144 / 144 (100.0%)
-     - 18 / 18 (100.0%)
+     - 139 / 139 (100.0%)
+     - 16 / 16 (100.0%)
      - 0 / 0
    * - Taus
-     - 134 / 134 (100.0%)
-     - 24 / 24 (100.0%)
+     - 129 / 129 (100.0%)
+     - 22 / 22 (100.0%)
+     - 0 / 0
+   * - Sideband delay line of the three finders
+     - 5 / 5 (100.0%)
+     - 2 / 2 (100.0%)
      - 0 / 0
    * - Sorter
      - 110 / 110 (100.0%)
@@ -237,8 +241,8 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2468 / 2471 (99.9%)
-     - 621 / 622 (99.8%)
+     - 2458 / 2461 (99.9%)
+     - 617 / 618 (99.8%)
      - 34 / 2
 
 All 30 cover points were hit.
