@@ -71,6 +71,7 @@ module ery_l1calo
       .ITEM_W(TAU_W)
   ) tau_sorted ();
   ery_olr_if objects ();
+  ery_lrjet_if lrjets ();
   ery_sums_if energy_sums ();
 
   // Input path
@@ -202,6 +203,15 @@ module ery_l1calo
       .objects(objects.src)
   );
 
+  // Large-radius jets
+  ery_lrjet u_lrjet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .menu(menu.unit),
+      .objects(objects.dst),
+      .lrjets(lrjets.src)
+  );
+
   // Energy sums
   ery_sums u_sums (
       .clk(clk),
@@ -224,6 +234,7 @@ module ery_l1calo
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(tau_sorted.dst),
+      .lrjets(lrjets.dst),
       .sums(energy_sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),

@@ -149,9 +149,26 @@ package ery_pkg;
     logic                valid;
   } tau_t;
 
+  // Large-radius jets
+  localparam int LRJ_SUM_W = 25;
+  localparam int LRJ_ET_W = 17;
+  localparam int LRJ_ET_SHIFT = 2;
+  localparam int LRJ_SUBJETS_W = 4;
+  localparam int LRJ_DETA_ENTRIES = NUM_ROWS;
+
+  typedef struct packed {
+    logic                     sat;
+    logic [LRJ_SUBJETS_W-1:0] subjets;
+    logic [ETA_W-1:0]         eta;
+    logic [PHI_W-1:0]         phi;
+    logic [LRJ_ET_W-1:0]      et;
+    logic                     valid;
+  } lrjet_t;
+
   localparam int JET_W = $bits(jet_t);
   localparam int EG_W = $bits(eg_t);
   localparam int TAU_W = $bits(tau_t);
+  localparam int LRJET_W = $bits(lrjet_t);
 
   // Overlap removal
   localparam int DR2_W = 9;
@@ -160,9 +177,12 @@ package ery_pkg;
   localparam int DETA_RAM_WORDS = 2 * NUM_ROWS;
   localparam int DETA_RAM_W = NUM_ROWS * DETA2_W;
   localparam int DETA_RAM_ADDR_W = 6;
+
+  typedef logic [LRJ_DETA_ENTRIES-1:0][DETA2_W-1:0] lrj_deta2_t;
   localparam int OUT_JETS = 12;
   localparam int OUT_EGS = 8;
   localparam int OUT_TAUS = 4;
+  localparam int OUT_LRJETS = 4;
   localparam int OBJ_COUNT_W = 4;
 
   // Energy sums
@@ -234,10 +254,17 @@ package ery_pkg;
     logic [DR2_W-1:0]                  olr_cut;
     logic                              olr_bank;
     logic [CORE_COLS-1:0][DPHI2_W-1:0] dphi2;
+    // large-radius jets
+    logic [WSUM_W-1:0]                 lrj_subjet_thr;
+    logic [WSUM_W-1:0]                 lrj_seed_thr;
+    logic [WSUM_W-1:0]                 lrj_thr;
+    logic [DR2_W-1:0]                  lrj_cut;
+    lrj_deta2_t                        lrj_deta2;
     // frame
     logic [OBJ_COUNT_W-1:0]            jet_count;
     logic [OBJ_COUNT_W-1:0]            eg_count;
     logic [OBJ_COUNT_W-1:0]            tau_count;
+    logic [OBJ_COUNT_W-1:0]            lrj_count;
     // sums
     logic [TOWER_ET_W-1:0]             sum_tower_thr;
     logic [WSUM_W-1:0]                 ht_thr;
@@ -255,6 +282,7 @@ package ery_pkg;
     menu.jet_count = OBJ_COUNT_W'(OUT_JETS);
     menu.eg_count = OBJ_COUNT_W'(OUT_EGS);
     menu.tau_count = OBJ_COUNT_W'(OUT_TAUS);
+    menu.lrj_count = OBJ_COUNT_W'(OUT_LRJETS);
     menu.tau_cone = TAU_CONE_MIN;
     for (int row = 0; row < NUM_ROWS; row++) begin
       menu.cal[row].em_gain  = GAIN_ONE;
@@ -275,6 +303,7 @@ package ery_pkg;
   localparam int BEAT_EGS = 4;
   localparam int BEAT_SUMS = 6;
   localparam int BEAT_TAUS = 7;
+  localparam int BEAT_LRJETS = 8;
 
   // Readout
   localparam int AXIS_W = 64;
@@ -311,6 +340,9 @@ package ery_pkg;
   // Wait of the sorted tau list for the objects of its crossing, and the lists it holds
   localparam int TAU_LIST_WAIT = SEED_DEPTH + OLR_DEPTH - TAU_DEPTH;
   localparam int TAU_HOLD_DEPTH = 4;
+  // Large-radius list after the objects of its crossing; the frame builder selects beat 8 in
+  // the cycle after the list arrives, so LRJET_DEPTH may be at most BEAT_LRJETS
+  localparam int LRJET_DEPTH = 8;
   localparam int SUMS_DEPTH = LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH;
   localparam int FRAME_OFFSET = LINK_RX_READ_DEPTH + TOWER_CAL_DEPTH + LINE_BUF_DEPTH
                               + SEED_DEPTH + (NUM_GROUPS - 1) + SORT_DEPTH + OLR_DEPTH

@@ -14,6 +14,7 @@ module ery_readout
     ery_raw_if.dst    raw,
     ery_olr_if.dst    objects,
     ery_sorted_if.dst taus,
+    ery_lrjet_if.dst  lrjets,
     ery_sums_if.dst   sums,
 
     // Trigger output
@@ -236,10 +237,12 @@ module ery_readout
       .sums(sums),
       .taus(tau_list),
       .taus_valid(tau_list_valid),
+      .lrjets(lrjets),
       .shadow_menu_id(shadow.menu_id),
       .shadow_jet_count(shadow.jet_count),
       .shadow_eg_count(shadow.eg_count),
       .shadow_tau_count(shadow.tau_count),
+      .shadow_lrj_count(shadow.lrj_count),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),

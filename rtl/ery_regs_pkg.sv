@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;
@@ -68,6 +68,11 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_TAU_SEED_THR = 16'h0884;
   localparam logic [15:0] REG_TAU_THR = 16'h0888;
   localparam logic [15:0] REG_TAU_ISO = 16'h088C;
+  localparam logic [15:0] REG_LRJ_SUBJET_THR = 16'h0890;
+  localparam logic [15:0] REG_LRJ_SEED_THR = 16'h0894;
+  localparam logic [15:0] REG_LRJ_THR = 16'h0898;
+  localparam logic [15:0] REG_LRJ_CUT = 16'h089C;
+  localparam logic [15:0] REG_LRJ_DETA_BASE = 16'h08A0;
   localparam logic [15:0] REG_CAL_BASE = 16'h0900;
   localparam logic [15:0] REG_HOT_MASK_BASE = 16'h0A00;
 
@@ -91,6 +96,7 @@ package ery_regs_pkg;
   localparam int OBJ_COUNTS_JETS_LSB = 0;
   localparam int OBJ_COUNTS_EGS_LSB = 4;
   localparam int OBJ_COUNTS_TAUS_LSB = 8;
+  localparam int OBJ_COUNTS_LRJETS_LSB = 12;
 
   // TAU_CFG fields
   localparam int TAU_CFG_CONE_LSB = 0;

@@ -1,0 +1,5 @@
+rtl/ery_pkg.sv
+rtl/ery_menu_if.sv
+rtl/ery_olr_if.sv
+rtl/ery_lrjet_if.sv
+rtl/ery_lrjet.sv
