@@ -58,6 +58,11 @@ Boundary table
      - 30 bits, ET then inverted position
      - none
      - none
+   * - Large-radius jets
+     - 12 jets per crossing, 66 pairs
+     - 25-bit sum, 4-bit subjet count, 17-bit ET at 1/8 GeV
+     - exact sum of up to 12 jet ETs, rounded once and clipped
+     - none
    * - Energy sums
      - 512 core towers per crossing
      - 23-bit ET, 30-bit HT, 24-bit signed Ex and Ey
@@ -223,6 +228,44 @@ the order in which pairs are evaluated, and ties of distance have no effect. The
 each list keep their order. The first ``min(12, OBJ_COUNTS.jets)`` surviving jets and the first
 ``min(8, OBJ_COUNTS.egs)`` surviving e/gamma are sent.
 
+Large-radius jets
+-----------------
+
+A large-radius jet gathers the jets of a crossing that lie within a radius of a seed jet. Its
+input is the list of jets that overlap removal sends (the first ``min(12, OBJ_COUNTS.jets)``
+survivors), so a jet removed by the matrix, or beyond the jet count, is never a subjet. Jet
+``j`` is the ``j``-th entry of that list (``j`` = 0 is the best), and ``j`` is its rank.
+
+For two jets ``i`` and ``j`` the distance is
+
+``DR2(i, j) = LRJ_DETA2[|eta(i) - eta(j)|] + DPHI2[|phi(i) - phi(j)|]``, 9 bits,
+
+with ``DPHI2`` the table of overlap removal. Two jets are *within R* when ``DR2 <= LRJ_CUT``.
+The cut is inclusive. The rule is:
+
+* Jet ``j`` is a *subjet* when ``ET(j) >= LRJ_SUBJET_THR``, and a *seed candidate* when it is a
+  subjet and ``ET(j) >= LRJ_SEED_THR``.
+* Seeds are chosen in rank order. Candidate ``j`` is a seed unless a seed of lower rank index
+  ``i < j`` is within R of it.
+* Every subjet joins the seed of lowest rank index that is within R of it. A seed joins
+  itself, because no seed of lower index is within R of it. A subjet with no seed within R joins
+  none.
+* For seed ``s``, ``SUM(s)`` is the exact sum of the ET of its members (25 bits), and
+  ``SUBJETS(s)`` the number of members (1 to 12). The large-radius jet is saturated when a member
+  is saturated.
+* Seed ``s`` gives a large-radius candidate when ``SUM(s) >= LRJ_THR``.
+
+The candidates are ordered by ``SUM`` descending, and candidates of equal ``SUM`` by seed rank,
+the lower index first. The first four form the list of the crossing, and the first
+``min(4, OBJ_COUNTS.lrjets)`` of it are sent. The large-radius ET of the slot is
+``min(2^17 - 1, round(SUM / 2^2))``, 17 bits at 1/8 GeV, rounded half up once. When the
+rounded value exceeds ``2^17 - 1`` it is clipped and the saturated bit is set as well. The slot
+carries the seed's eta and core phi.
+
+Only this instance's jets are seen, so a large-radius jet near phi 0 or 15 of the instance is
+cut at the instance's edge. Its members in the neighbouring sector are not counted, and the
+neighbour may report an overlapping large-radius jet of its own.
+
 Energy sums
 -----------
 
@@ -249,6 +292,11 @@ window pileup is ``N`` times the sum of densities, with no rounding. Seeds are t
 fixed-point model, so both models report the same jets. The accuracy target compares their
 ``JET_ET`` at every jet candidate whose float ET is above 20 GeV (640 LSB): at least 99.5 % of
 them must be within 2 %.
+
+For large-radius jets the float model takes the seeds and members of the fixed-point model,
+and the float ET is the sum of the members' float ``JET_ET``. The accuracy target of jets applies
+to every large-radius jet that is not clipped and whose float ET is above 20 GeV: at least
+99.5 % of them must have the 17-bit ET, in GeV, within 2 % of the float ET.
 
 For taus the float model takes the same seeds from the fixed-point model and computes ``T``
 and ``C`` from the exact calibrated parts, and ``P`` from the exact densities ``S / count``

@@ -485,9 +485,15 @@ and slots without an object, are zero.
    * - 7
      - 32s+31:32s
      - Tau ``s``, in the tau slot format.
-   * - 8 to 9
+   * - 8
+     - 32s+31:32s
+     - Large-radius jet ``s``, in the large-radius slot format.
+   * - 9
      - all
      - Zero.
+
+Beat 0 carries no count of large-radius jets, because it leaves before their list is formed.
+The valid bits of beat 8 give the number sent.
 
 .. list-table:: Jet slot (``jet_t``)
    :header-rows: 1
@@ -546,6 +552,24 @@ and slots without an object, are zero.
      - Saturated.
    * - 31:30
      - Zero.
+
+.. list-table:: Large-radius slot (``lrjet_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Valid.
+   * - 17:1
+     - Large-radius ET, 1/8 GeV, clipped at full scale.
+   * - 21:18
+     - Core phi of the seed jet.
+   * - 26:22
+     - Eta of the seed jet.
+   * - 30:27
+     - Number of subjets, 1 to 12.
+   * - 31
+     - Saturated: a subjet is saturated or the ET is clipped.
 
 Level-1 accept and readout
 --------------------------
@@ -652,7 +676,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
      - Register map version.
    * - 0x0008
      - ``CTRL``
@@ -806,9 +830,9 @@ Register map
    * - 0x082C
      - ``OBJ_COUNTS``
      - RW menu
-     - 0x48C
+     - 0x448C
      - Bits 3:0 jets sent, legal 0 to 12. Bits 7:4 e/gamma sent, legal 0 to 8. Bits 11:8 taus
-       sent, legal 0 to 4.
+       sent, legal 0 to 4. Bits 15:12 large-radius jets sent, legal 0 to 4.
    * - 0x0830
      - ``SUM_TOWER_THR``
      - RW menu
@@ -845,6 +869,31 @@ Register map
      - RW menu
      - 0
      - Bits 7:0 isolation cut, bits 10:8 shift ``s``.
+   * - 0x0890
+     - ``LRJ_SUBJET_THR``
+     - RW menu
+     - 0
+     - Bits 20:0, jet ET.
+   * - 0x0894
+     - ``LRJ_SEED_THR``
+     - RW menu
+     - 0
+     - Bits 20:0, jet ET.
+   * - 0x0898
+     - ``LRJ_THR``
+     - RW menu
+     - 0
+     - Bits 20:0, large-radius sum at 1/32 GeV.
+   * - 0x089C
+     - ``LRJ_CUT``
+     - RW menu
+     - 0
+     - Bits 8:0, large-radius delta-R squared cut.
+   * - 0x08A0 + 4 w
+     - ``LRJ_DETA2[w]``
+     - RW menu
+     - 0
+     - ``w`` = 0 to 7. Byte ``j`` is delta-eta squared for an eta difference of ``4w + j``.
    * - 0x0900 + 8 r
      - ``CAL_EM[r]``
      - RW menu
