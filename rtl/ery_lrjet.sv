@@ -1,0 +1,334 @@
+// Large-radius jet finder
+
+module ery_lrjet
+  import ery_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          ery_menu_if.unit menu,
+          ery_olr_if.dst   objects,
+          ery_lrjet_if.src lrjets
+);
+
+  localparam int JETS = OUT_JETS;
+  localparam int PAIRS = JETS * (JETS - 1) / 2;
+  localparam int RANK_W = $clog2(JETS);
+  localparam int ROUNDED_W = LRJ_SUM_W - LRJ_ET_SHIFT + 1;
+  localparam logic [LRJ_SUM_W-1:0] ROUND_HALF = LRJ_SUM_W'(1) << (LRJ_ET_SHIFT - 1);
+
+  // Cycles after the objects at which each stage is registered
+  localparam int STAGE_TABLE = 2;
+  localparam int STAGE_NEAR = 3;
+  localparam int STAGE_ORDER = 7;
+  localparam int STAGE_LIST = 8;
+
+  if (LRJET_DEPTH != STAGE_LIST) begin : g_bad_depth
+    $error("LRJET_DEPTH (%0d) must equal the stages of the unit (%0d)", LRJET_DEPTH, STAGE_LIST);
+  end
+
+  typedef logic [JETS-1:0][JETS-1:0] matrix_t;
+
+  // Position of the pair (first, second), first < second, in the list of pairs
+  function automatic int pair_index(input int first, input int second);
+    return first * (2 * JETS - first - 1) / 2 + second - first - 1;
+  endfunction
+
+  function automatic matrix_t pair_matrix(input logic [PAIRS-1:0] pairs);
+    matrix_t matrix;
+    matrix = '0;
+    for (int first = 0; first < JETS; first++) begin
+      for (int second = first + 1; second < JETS; second++) begin
+        matrix[first][second] = pairs[pair_index(first, second)];
+        matrix[second][first] = pairs[pair_index(first, second)];
+      end
+    end
+    return matrix;
+  endfunction
+
+  // Delay the sideband
+  sideband_t [LRJET_DEPTH:0] sideband;
+  logic      [LRJET_DEPTH:0] switch_marker;
+
+  ery_sb_delay #(
+      .DEPTH(LRJET_DEPTH)
+  ) u_sb_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sb(objects.sb),
+      .sideband(sideband),
+      .switch_marker(switch_marker)
+  );
+
+  // Load each active menu copy the cycle before the marker reaches the stage that uses it
+  logic       [   WSUM_W-1:0]              subjet_thr;
+  logic       [   WSUM_W-1:0]              seed_thr;
+  lrj_deta2_t                              deta2_table;
+  logic       [CORE_COLS-1:0][DPHI2_W-1:0] dphi2_table;
+  logic       [    DR2_W-1:0]              cut;
+  logic       [   WSUM_W-1:0]              lrj_thr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      subjet_thr  <= MENU_RESET.lrj_subjet_thr;
+      seed_thr    <= MENU_RESET.lrj_seed_thr;
+      deta2_table <= MENU_RESET.lrj_deta2;
+      dphi2_table <= MENU_RESET.dphi2;
+      cut         <= MENU_RESET.lrj_cut;
+      lrj_thr     <= MENU_RESET.lrj_thr;
+    end else begin
+      if (switch_marker[STAGE_TABLE-2]) begin
+        subjet_thr  <= menu.shadow.lrj_subjet_thr;
+        seed_thr    <= menu.shadow.lrj_seed_thr;
+        deta2_table <= menu.shadow.lrj_deta2;
+        dphi2_table <= menu.shadow.dphi2;
+      end
+      if (switch_marker[STAGE_NEAR-2]) begin
+        cut <= menu.shadow.lrj_cut;
+      end
+      if (switch_marker[STAGE_ORDER-2]) begin
+        lrj_thr <= menu.shadow.lrj_thr;
+      end
+    end
+  end
+
+  // Capture the jets and the distances of every pair
+  jet_t [ JETS-1:0]            jet_capture;
+  logic [PAIRS-1:0][ETA_W-1:0] eta_distance;
+  logic [PAIRS-1:0][PHI_W-1:0] phi_distance;
+
+  always_ff @(posedge clk) begin
+    jet_capture <= objects.jets;
+    for (int first = 0; first < JETS; first++) begin
+      for (int second = first + 1; second < JETS; second++) begin
+        automatic logic [ETA_W-1:0] eta_one = objects.jets[first].eta;
+        automatic logic [ETA_W-1:0] eta_other = objects.jets[second].eta;
+        automatic logic [PHI_W-1:0] phi_one = objects.jets[first].phi;
+        automatic logic [PHI_W-1:0] phi_other = objects.jets[second].phi;
+        eta_distance[pair_index(
+            first, second
+        )] <= eta_one >= eta_other ? eta_one - eta_other : eta_other - eta_one;
+        phi_distance[pair_index(
+            first, second
+        )] <= phi_one >= phi_other ? phi_one - phi_other : phi_other - phi_one;
+      end
+    end
+  end
+
+  // Read the tables and apply the subjet and seed thresholds
+  jet_t [ JETS-1:0]              jet_table;
+  logic [ JETS-1:0]              subjet_table;
+  logic [ JETS-1:0]              candidate_table;
+  logic [PAIRS-1:0][DETA2_W-1:0] pair_deta2;
+  logic [PAIRS-1:0][DPHI2_W-1:0] pair_dphi2;
+
+  always_ff @(posedge clk) begin
+    jet_table <= jet_capture;
+    for (int jet = 0; jet < JETS; jet++) begin
+      automatic logic subjet = jet_capture[jet].valid && jet_capture[jet].et >= subjet_thr;
+      subjet_table[jet]    <= subjet;
+      candidate_table[jet] <= subjet && jet_capture[jet].et >= seed_thr;
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_deta2[pair] <= deta2_table[eta_distance[pair]];
+      pair_dphi2[pair] <= dphi2_table[phi_distance[pair]];
+    end
+  end
+
+  // Add the table entries and compare with the cut
+  logic [PAIRS-1:0][DR2_W-1:0] pair_distance;
+  logic [PAIRS-1:0]            pair_near;
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_distance
+    assign pair_distance[pair] = DR2_W'(pair_deta2[pair]) + DR2_W'(pair_dphi2[pair]);
+    assign pair_near[pair] = pair_distance[pair] <= cut;
+  end
+
+  jet_t [ JETS-1:0] jet_near;
+  logic [ JETS-1:0] subjet_near;
+  logic [ JETS-1:0] candidate_near;
+  logic [PAIRS-1:0] near;
+
+  always_ff @(posedge clk) begin
+    jet_near       <= jet_table;
+    subjet_near    <= subjet_table;
+    candidate_near <= candidate_table;
+    near           <= pair_near;
+  end
+
+  // Run the greedy chain in rank order
+  matrix_t            near_matrix;
+  logic    [JETS-1:0] seed_next;
+
+  assign near_matrix = pair_matrix(near);
+
+  always_comb begin
+    automatic logic [JETS-1:0] chosen = '0;
+    for (int jet = 0; jet < JETS; jet++) begin
+      automatic logic blocked = 1'b0;
+      for (int higher = 0; higher < jet; higher++) begin
+        blocked |= chosen[higher] && near_matrix[higher][jet];
+      end
+      chosen[jet] = candidate_near[jet] && !blocked;
+    end
+    seed_next = chosen;
+  end
+
+  jet_t    [JETS-1:0] jet_chain;
+  logic    [JETS-1:0] subjet_chain;
+  logic    [JETS-1:0] seed;
+  matrix_t            near_chain;
+
+  always_ff @(posedge clk) begin
+    jet_chain    <= jet_near;
+    subjet_chain <= subjet_near;
+    seed         <= seed_next;
+    near_chain   <= near_matrix;
+  end
+
+  // Join each subjet to its lowest near seed
+  matrix_t reach;
+  matrix_t member_next;
+
+  always_comb begin
+    for (int owner = 0; owner < JETS; owner++) begin
+      for (int jet = 0; jet < JETS; jet++) begin
+        reach[owner][jet] = seed[owner] && (owner == jet || near_chain[owner][jet]);
+      end
+    end
+    for (int jet = 0; jet < JETS; jet++) begin
+      automatic logic taken = 1'b0;
+      for (int owner = 0; owner < JETS; owner++) begin
+        member_next[owner][jet] = subjet_chain[jet] && reach[owner][jet] && !taken;
+        taken |= reach[owner][jet];
+      end
+    end
+  end
+
+  // Reduce the ET of the members of each seed to a sum and a carry
+  logic [JETS-1:0][LRJ_SUM_W-1:0] partial_sum_next;
+  logic [JETS-1:0][LRJ_SUM_W-1:0] partial_carry_next;
+
+  for (genvar owner = 0; owner < JETS; owner++) begin : g_csa
+    logic [JETS-1:0][LRJ_SUM_W-1:0] operands;
+
+    for (genvar jet = 0; jet < JETS; jet++) begin : g_operand
+      assign operands[jet] = member_next[owner][jet] ? LRJ_SUM_W'(jet_chain[jet].et) : '0;
+    end
+
+    ery_wsum_csa #(
+        .OPERANDS(JETS),
+        .WIDTH(LRJ_SUM_W)
+    ) u_csa (
+        .operands(operands),
+        .sum(partial_sum_next[owner]),
+        .carry(partial_carry_next[owner])
+    );
+  end
+
+  logic    [JETS-1:0]                seed_member;
+  matrix_t                           member;
+  logic    [JETS-1:0]                sat_member;
+  logic    [JETS-1:0][    ETA_W-1:0] eta_member;
+  logic    [JETS-1:0][    PHI_W-1:0] phi_member;
+  logic    [JETS-1:0][LRJ_SUM_W-1:0] partial_sum;
+  logic    [JETS-1:0][LRJ_SUM_W-1:0] partial_carry;
+
+  always_ff @(posedge clk) begin
+    seed_member   <= seed;
+    member        <= member_next;
+    partial_sum   <= partial_sum_next;
+    partial_carry <= partial_carry_next;
+    for (int jet = 0; jet < JETS; jet++) begin
+      sat_member[jet] <= jet_chain[jet].sat;
+      eta_member[jet] <= jet_chain[jet].eta;
+      phi_member[jet] <= jet_chain[jet].phi;
+    end
+  end
+
+  // Finish the sums, count the members and fold their saturation
+  logic [JETS-1:0]                    seed_sum;
+  logic [JETS-1:0][    LRJ_SUM_W-1:0] sum;
+  logic [JETS-1:0][LRJ_SUBJETS_W-1:0] subjets;
+  logic [JETS-1:0]                    sat_sum;
+  logic [JETS-1:0][        ETA_W-1:0] eta_sum;
+  logic [JETS-1:0][        PHI_W-1:0] phi_sum;
+
+  always_ff @(posedge clk) begin
+    seed_sum <= seed_member;
+    eta_sum  <= eta_member;
+    phi_sum  <= phi_member;
+    for (int owner = 0; owner < JETS; owner++) begin
+      automatic logic [LRJ_SUBJETS_W-1:0] count = '0;
+      for (int jet = 0; jet < JETS; jet++) begin
+        count = count + LRJ_SUBJETS_W'(member[owner][jet]);
+      end
+      sum[owner]     <= partial_sum[owner] + partial_carry[owner];
+      subjets[owner] <= count;
+      sat_sum[owner] <= |(member[owner] & sat_member);
+    end
+  end
+
+  // Apply the threshold, compare the sums of every pair, round and clip
+  logic   [ JETS-1:0] candidate;
+  logic   [PAIRS-1:0] ahead;
+  lrjet_t [ JETS-1:0] entry;
+
+  always_ff @(posedge clk) begin
+    for (int owner = 0; owner < JETS; owner++) begin
+      automatic
+      logic [ROUNDED_W-1:0]
+      rounded = ROUNDED_W'((sum[owner] + ROUND_HALF) >> LRJ_ET_SHIFT);
+      automatic logic clipped = rounded[ROUNDED_W-1:LRJ_ET_W] != '0;
+      candidate[owner] <= seed_sum[owner] && sum[owner] >= LRJ_SUM_W'(lrj_thr);
+      entry[owner] <= '{
+          sat: sat_sum[owner] || clipped,
+          subjets: subjets[owner],
+          eta: eta_sum[owner],
+          phi: phi_sum[owner],
+          et: clipped ? '1 : rounded[LRJ_ET_W-1:0],
+          valid: 1'b1
+      };
+    end
+    for (int first = 0; first < JETS; first++) begin
+      for (int second = first + 1; second < JETS; second++) begin
+        ahead[pair_index(first, second)] <= sum[first] >= sum[second];
+      end
+    end
+  end
+
+  // Rank every candidate and place the best four
+  logic [JETS-1:0][RANK_W-1:0] rank;
+  lrjet_t [OUT_LRJETS-1:0] list_next;
+
+  always_comb begin
+    for (int owner = 0; owner < JETS; owner++) begin
+      rank[owner] = '0;
+      for (int other = 0; other < JETS; other++) begin
+        automatic logic outranks;
+        if (other < owner) begin
+          outranks = ahead[pair_index(other, owner)];
+        end else if (other > owner) begin
+          outranks = !ahead[pair_index(owner, other)];
+        end else begin
+          outranks = 1'b0;
+        end
+        rank[owner] = rank[owner] + RANK_W'(candidate[other] && outranks);
+      end
+    end
+    for (int slot = 0; slot < OUT_LRJETS; slot++) begin
+      list_next[slot] = '0;
+      for (int owner = 0; owner < JETS; owner++) begin
+        if (candidate[owner] && rank[owner] == RANK_W'(slot)) begin
+          list_next[slot] |= entry[owner];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lrjets.jets <= sideband[STAGE_LIST-1].valid ? list_next : '0;
+  end
+
+  assign lrjets.sb = sideband[STAGE_LIST];
+
+endmodule
