@@ -11,3 +11,4 @@ rtl/chk/ery_sums_chk.sv
 rtl/chk/ery_tower_cal_chk.sv
 rtl/chk/ery_win_sum_chk.sv
 rtl/chk/ery_tau_chk.sv
+rtl/chk/ery_lrjet_chk.sv
