@@ -352,3 +352,170 @@ bind ery_ro_frame ery_ro_frame_tau_cov u_ro_frame_tau_cov (
     .taus_valid(taus_valid),
     .tau_count (use_tau_count)
 );
+
+// Large-radius jet shapes
+module ery_lrjet_cov
+  import ery_pkg::*;
+(
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       table_valid,
+    input jet_t      [               OUT_JETS-1:0]                    table_jets,
+    input logic      [               OUT_JETS-1:0]                    table_subjet,
+    input logic      [               OUT_JETS-1:0]                    table_candidate,
+    input logic      [OUT_JETS*(OUT_JETS-1)/2-1:0][        DR2_W-1:0] pair_distance,
+    input logic      [                  DR2_W-1:0]                    cut,
+    input logic                                                       near_valid,
+    input logic      [               OUT_JETS-1:0]                    near_candidate,
+    input logic      [               OUT_JETS-1:0][     OUT_JETS-1:0] near_matrix,
+    input logic      [               OUT_JETS-1:0]                    seed_next,
+    input logic                                                       sum_valid,
+    input logic      [               OUT_JETS-1:0]                    seed_sum,
+    input logic      [               OUT_JETS-1:0][    LRJ_SUM_W-1:0] sum,
+    input logic      [               OUT_JETS-1:0][LRJ_SUBJETS_W-1:0] subjets,
+    input logic      [                 WSUM_W-1:0]                    lrj_thr,
+    input sideband_t                                                  out_sb,
+    input lrjet_t    [             OUT_LRJETS-1:0]                    out_jets
+);
+
+  localparam int JETS = OUT_JETS;
+  localparam logic [LRJ_SUM_W-1:0] CLIP_SUM = LRJ_SUM_W'(((1 << LRJ_ET_W) << LRJ_ET_SHIFT) - 2);
+
+  logic on_cut;
+  logic beyond_cut;
+  logic below_subjet;
+  logic subjet_not_candidate;
+  logic suppressed;
+  logic chain;
+  logic twelve;
+  logic clipped;
+  logic rounds_up;
+  logic equal_sum;
+  logic list_cut;
+  logic [JETS-1:0] listed;
+  logic [4:0] seed_edges;
+
+  // Fold the pairs and jets of the table stage
+  always_comb begin
+    automatic int pair = 0;
+    on_cut = 1'b0;
+    beyond_cut = 1'b0;
+    below_subjet = 1'b0;
+    subjet_not_candidate = 1'b0;
+    for (int first = 0; first < JETS; first++) begin
+      below_subjet |= table_jets[first].valid && !table_subjet[first];
+      subjet_not_candidate |= table_subjet[first] && !table_candidate[first];
+      for (int second = first + 1; second < JETS; second++) begin
+        automatic logic both = table_subjet[first] && table_subjet[second];
+        on_cut |= both && pair_distance[pair] == cut;
+        beyond_cut |= both && {1'b0, pair_distance[pair]} == {1'b0, cut} + 1'b1;
+        pair++;
+      end
+    end
+  end
+
+  // Fold the seeds of the chain stage
+  always_comb begin
+    suppressed = 1'b0;
+    chain = 1'b0;
+    for (int middle = 0; middle < JETS; middle++) begin
+      suppressed |= near_candidate[middle] && !seed_next[middle];
+      for (int first = 0; first < middle; first++) begin
+        for (int last = middle + 1; last < JETS; last++) begin
+          chain |= seed_next[first] && near_candidate[middle] && !seed_next[middle]
+                 && near_matrix[first][middle] && near_matrix[middle][last] && seed_next[last];
+        end
+      end
+    end
+  end
+
+  // Fold the sums of the candidates
+  always_comb begin
+    automatic int count = 0;
+    twelve = 1'b0;
+    clipped = 1'b0;
+    rounds_up = 1'b0;
+    equal_sum = 1'b0;
+    for (int owner = 0; owner < JETS; owner++) begin
+      listed[owner] = seed_sum[owner] && sum[owner] >= LRJ_SUM_W'(lrj_thr);
+      count += int'(listed[owner]);
+      twelve |= listed[owner] && subjets[owner] == LRJ_SUBJETS_W'(JETS);
+      clipped |= listed[owner] && sum[owner] >= CLIP_SUM;
+      rounds_up |= listed[owner] && sum[owner][1];
+      for (int other = owner + 1; other < JETS; other++) begin
+        equal_sum |= listed[owner] && listed[other] && sum[owner] == sum[other];
+      end
+    end
+    list_cut = count > OUT_LRJETS;
+  end
+
+  // Fold the seeds and saturation of the list
+  always_comb begin
+    seed_edges = '0;
+    for (int slot = 0; slot < OUT_LRJETS; slot++) begin
+      seed_edges[0] |= out_jets[slot].valid && out_jets[slot].eta == '0;
+      seed_edges[1] |= out_jets[slot].valid && out_jets[slot].eta == ETA_W'(NUM_ROWS - 1);
+      seed_edges[2] |= out_jets[slot].valid && out_jets[slot].phi == '0;
+      seed_edges[3] |= out_jets[slot].valid && out_jets[slot].phi == PHI_W'(CORE_COLS - 1);
+      seed_edges[4] |= out_jets[slot].valid && out_jets[slot].sat;
+    end
+  end
+
+  lrj_pair_on_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && on_cut);
+  lrj_pair_beyond_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && beyond_cut);
+  lrj_below_subjet :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && below_subjet);
+  lrj_subjet_not_cand :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && subjet_not_candidate);
+  lrj_cand_suppressed :
+  cover property (@(posedge clk) disable iff (!rst_n) near_valid && suppressed);
+  lrj_chain_abc :
+  cover property (@(posedge clk) disable iff (!rst_n) near_valid && chain);
+  lrj_twelve_subjets :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && twelve);
+  lrj_et_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && clipped);
+  lrj_rounds_up :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && rounds_up);
+  lrj_equal_et :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && equal_sum);
+  lrj_list_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && list_cut);
+  lrj_seed_eta0 :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_edges[0]);
+  lrj_seed_eta31 :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_edges[1]);
+  lrj_seed_phi0 :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_edges[2]);
+  lrj_seed_phi15 :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_edges[3]);
+  lrj_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_edges[4]);
+  lrj_menu_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) out_sb.valid && out_sb.menu_switch);
+
+endmodule
+
+bind ery_lrjet ery_lrjet_cov u_lrjet_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .table_valid    (sideband[STAGE_TABLE].valid),
+    .table_jets     (jet_table),
+    .table_subjet   (subjet_table),
+    .table_candidate(candidate_table),
+    .pair_distance  (pair_distance),
+    .cut            (cut),
+    .near_valid     (sideband[STAGE_NEAR].valid),
+    .near_candidate (candidate_near),
+    .near_matrix    (near_matrix),
+    .seed_next      (seed_next),
+    .sum_valid      (sideband[STAGE_ORDER-1].valid),
+    .seed_sum       (seed_sum),
+    .sum            (sum),
+    .subjets        (subjets),
+    .lrj_thr        (lrj_thr),
+    .out_sb         (lrjets.sb),
+    .out_jets       (lrjets.jets)
+);
