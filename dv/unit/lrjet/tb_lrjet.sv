@@ -251,8 +251,7 @@ module tb_lrjet;
     return jets;
   endfunction
 
-  // Menu of the directed cases: squared steps of 4 in both tables, so diagonal neighbours meet
-  // the cut of 8 exactly
+  // Give both tables 4 times the squared step, so that diagonal neighbours sit on the cut of 8
   function automatic menu_t directed_menu();
     menu_t m;
     m = MENU_RESET;
