@@ -20,11 +20,15 @@ module ery_ro_frame
     input tau_t [OUT_TAUS-1:0] taus,
     input logic                taus_valid,
 
+    // Large-radius list, LRJET_DEPTH cycles after the objects of its crossing
+    ery_lrjet_if.dst lrjets,
+
     // Shadow menu fields used here
     input logic [           15:0] shadow_menu_id,
     input logic [OBJ_COUNT_W-1:0] shadow_jet_count,
     input logic [OBJ_COUNT_W-1:0] shadow_eg_count,
     input logic [OBJ_COUNT_W-1:0] shadow_tau_count,
+    input logic [OBJ_COUNT_W-1:0] shadow_lrj_count,
 
     // Trigger output
     output logic              trig_valid,
@@ -57,15 +61,26 @@ module ery_ro_frame
   localparam int SUM_XY_EXT_W = OBJ_SLOT_W - 1;
   localparam int MENU_ID_W = 16;
 
+  // The list is held in the cycle it arrives and shown from the next one
+  if (LRJET_DEPTH > BEAT_LRJETS) begin : g_late_lrjets
+    $error(
+        "LRJET_DEPTH (%0d) is past beat %0d, so the large-radius list would miss its frame",
+        LRJET_DEPTH,
+        BEAT_LRJETS
+    );
+  end
+
   // Active copies of the menu fields
   logic [MENU_ID_W-1:0] frame_menu_id;
   logic [OBJ_COUNT_W-1:0] jet_count;
   logic [OBJ_COUNT_W-1:0] eg_count;
   logic [OBJ_COUNT_W-1:0] tau_count;
+  logic [OBJ_COUNT_W-1:0] lrj_count;
   logic [MENU_ID_W-1:0] use_menu_id;
   logic [OBJ_COUNT_W-1:0] use_jet_count;
   logic [OBJ_COUNT_W-1:0] use_eg_count;
   logic [OBJ_COUNT_W-1:0] use_tau_count;
+  logic [OBJ_COUNT_W-1:0] use_lrj_count;
 
   // Crossing held for its beats
   jet_t [OUT_JETS-1:0] hold_jets;
@@ -79,6 +94,14 @@ module ery_ro_frame
   logic hold_bcid_locked;
   logic hold_switch;
   logic [MENU_ID_W-1:0] hold_menu_id;
+
+  // Large-radius list of the crossing, with its count and tag
+  lrjet_t [OUT_LRJETS-1:0] hold_lrjets;
+  logic [OBJ_COUNT_W-1:0] hold_lrj_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag is read only by the bound checker
+  logic [SEQ_W-1:0] hold_lrj_tag;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Beat sequencing
   logic building;
@@ -95,6 +118,7 @@ module ery_ro_frame
   assign use_jet_count = objects.sb.menu_switch ? shadow_jet_count : jet_count;
   assign use_eg_count  = objects.sb.menu_switch ? shadow_eg_count : eg_count;
   assign use_tau_count = objects.sb.menu_switch ? shadow_tau_count : tau_count;
+  assign use_lrj_count = objects.sb.menu_switch ? shadow_lrj_count : lrj_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,11 +126,13 @@ module ery_ro_frame
       jet_count     <= MENU_RESET.jet_count;
       eg_count      <= MENU_RESET.eg_count;
       tau_count     <= MENU_RESET.tau_count;
+      lrj_count     <= MENU_RESET.lrj_count;
     end else if (objects.sb.valid) begin
       frame_menu_id <= use_menu_id;
       jet_count     <= use_jet_count;
       eg_count      <= use_eg_count;
       tau_count     <= use_tau_count;
+      lrj_count     <= use_lrj_count;
     end
   end
 
@@ -149,6 +175,25 @@ module ery_ro_frame
       hold_bcid_locked <= objects.sb.bcid_locked;
       hold_switch      <= objects.sb.menu_switch;
       hold_menu_id     <= use_menu_id;
+    end
+  end
+
+  // Hold the large-radius list, slots past the crossing's count cleared
+  // The objects of a new crossing clear the list before their own arrives. A list in the same
+  // cycle as those objects is of an earlier crossing, so it is not held.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_lrjets    <= '0;
+      hold_lrj_count <= '0;
+      hold_lrj_tag   <= '0;
+    end else if (objects.sb.valid) begin
+      hold_lrjets    <= '0;
+      hold_lrj_count <= use_lrj_count;
+    end else if (lrjets.sb.valid) begin
+      for (int slot = 0; slot < OUT_LRJETS; slot++) begin
+        hold_lrjets[slot] <= slot < hold_lrj_count ? lrjets.jets[slot] : '0;
+      end
+      hold_lrj_tag <= lrjets.sb.seq;
     end
   end
 
@@ -214,6 +259,11 @@ module ery_ro_frame
         for (int slot = 0; slot < OUT_TAUS; slot++) begin
           if (beat_index == BEAT_W'(BEAT_TAUS)) begin
             beat[OBJ_SLOT_W*slot+:OBJ_SLOT_W] = OBJ_SLOT_W'(hold_taus[slot]);
+          end
+        end
+        for (int slot = 0; slot < OUT_LRJETS; slot++) begin
+          if (beat_index == BEAT_W'(BEAT_LRJETS)) begin
+            beat[OBJ_SLOT_W*slot+:OBJ_SLOT_W] = OBJ_SLOT_W'(hold_lrjets[slot]);
           end
         end
       end

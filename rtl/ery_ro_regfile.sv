@@ -88,6 +88,8 @@ module ery_ro_regfile
   localparam int CAL_SPAN_LSB = $clog2(NUM_ROWS * CAL_STRIDE);
   localparam int DPHI_WORDS = CORE_COLS / 4;
   localparam int DPHI_SPAN_LSB = $clog2(DPHI_WORDS * 4);
+  localparam int LRJ_DETA_WORDS = LRJ_DETA_ENTRIES / 4;
+  localparam int LRJ_DETA_SPAN_LSB = $clog2(LRJ_DETA_WORDS * 4);
   localparam int HOT_SPAN_LSB = $clog2(NUM_COLS * 4);
   localparam int LINK_ERR_KIND_LSB = $clog2(REG_LINK_ERR_KIND_STRIDE);
   localparam int DETA_SPAN_LSB = $clog2(2 * REG_DETA_BANK_STRIDE);
@@ -110,6 +112,7 @@ module ery_ro_regfile
   logic legal;
   logic menu_hit;
   logic dphi_hit;
+  logic lrj_deta_hit;
   logic cal_hit;
   logic hot_hit;
   logic link_err_hit;
@@ -122,6 +125,7 @@ module ery_ro_regfile
   logic [LINK_ERR_KIND_LSB-1:0] link_err_link_field;
   logic [APB_ADDR_W-LINK_ERR_KIND_LSB-1:0] link_err_kind_field;
   logic [DPHI_SPAN_LSB-WORD_LSB-1:0] dphi_word;
+  logic [LRJ_DETA_SPAN_LSB-WORD_LSB-1:0] lrj_deta_word;
   logic [ETA_W-1:0] cal_row;
   logic cal_had;
   logic [HOT_SPAN_LSB-WORD_LSB-1:0] hot_col;
@@ -142,6 +146,9 @@ module ery_ro_regfile
   // Decode the windows
   assign dphi_hit = addr[APB_ADDR_W-1:DPHI_SPAN_LSB] == REG_DPHI_BASE[APB_ADDR_W-1:DPHI_SPAN_LSB];
   assign dphi_word = addr[DPHI_SPAN_LSB-1:WORD_LSB];
+  assign lrj_deta_hit = addr[APB_ADDR_W-1:LRJ_DETA_SPAN_LSB]
+                     == REG_LRJ_DETA_BASE[APB_ADDR_W-1:LRJ_DETA_SPAN_LSB];
+  assign lrj_deta_word = addr[LRJ_DETA_SPAN_LSB-1:WORD_LSB];
   assign cal_hit = addr[APB_ADDR_W-1:CAL_SPAN_LSB] == REG_CAL_BASE[APB_ADDR_W-1:CAL_SPAN_LSB];
   assign cal_row = addr[CAL_SPAN_LSB-1:CAL_ROW_LSB];
   assign cal_had = addr[CAL_HAD_BIT];
@@ -280,10 +287,12 @@ module ery_ro_regfile
         menu_hit = 1'b1;
         legal = pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_JETS)
              && pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_EGS)
-             && pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_TAUS);
+             && pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_TAUS)
+             && pwdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_LRJETS);
         read_value[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] = shadow.jet_count;
         read_value[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] = shadow.eg_count;
         read_value[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] = shadow.tau_count;
+        read_value[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W] = shadow.lrj_count;
       end
       REG_SUM_TOWER_THR: begin
         menu_hit   = 1'b1;
@@ -313,6 +322,22 @@ module ery_ro_regfile
         read_value[TAU_ISO_CUT_LSB+:TAU_CUT_W] = shadow.tau_iso_cut;
         read_value[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W] = shadow.tau_iso_shift;
       end
+      REG_LRJ_SUBJET_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.lrj_subjet_thr);
+      end
+      REG_LRJ_SEED_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.lrj_seed_thr);
+      end
+      REG_LRJ_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.lrj_thr);
+      end
+      REG_LRJ_CUT: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.lrj_cut);
+      end
       default: begin
         mapped = 1'b0;
         if (dphi_hit) begin
@@ -320,6 +345,13 @@ module ery_ro_regfile
           menu_hit = 1'b1;
           for (int lane = 0; lane < 4; lane++) begin
             read_value[DPHI2_W*lane+:DPHI2_W] = shadow.dphi2[4*dphi_word+lane];
+          end
+        end
+        if (lrj_deta_hit) begin
+          mapped   = 1'b1;
+          menu_hit = 1'b1;
+          for (int lane = 0; lane < 4; lane++) begin
+            read_value[DETA2_W*lane+:DETA2_W] = shadow.lrj_deta2[4*lrj_deta_word+lane];
           end
         end
         if (cal_hit) begin
@@ -490,16 +522,16 @@ module ery_ro_regfile
       shadow <= MENU_RESET;
     end else if (write_now) begin
       case (addr)
-        REG_MENU_ID:       shadow.menu_id <= pwdata[15:0];
+        REG_MENU_ID:        shadow.menu_id <= pwdata[15:0];
         REG_JET_CFG: begin
           shadow.jet_size  <= pwdata[JET_CFG_SIZE_LSB+:SIZE_CODE_W];
           shadow.pu_enable <= pwdata[JET_CFG_PU_ENABLE];
         end
-        REG_JET_SEED_THR:  shadow.jet_seed_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_JET_THR:       shadow.jet_thr <= pwdata[WSUM_W-1:0];
-        REG_PU_THR:        shadow.pu_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_EG_SEED_THR:   shadow.eg_seed_thr <= pwdata[CAL_ET_W-1:0];
-        REG_EG_THR:        shadow.eg_thr <= pwdata[EG_ET_W-1:0];
+        REG_JET_SEED_THR:   shadow.jet_seed_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_JET_THR:        shadow.jet_thr <= pwdata[WSUM_W-1:0];
+        REG_PU_THR:         shadow.pu_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_EG_SEED_THR:    shadow.eg_seed_thr <= pwdata[CAL_ET_W-1:0];
+        REG_EG_THR:         shadow.eg_thr <= pwdata[EG_ET_W-1:0];
         REG_EG_CUTS: begin
           shadow.eg_hoe_cut <= pwdata[EG_CUTS_HOE_LSB+:EG_CUT_W];
           shadow.eg_iso_cut <= pwdata[EG_CUTS_ISO_LSB+:EG_CUT_W];
@@ -512,30 +544,40 @@ module ery_ro_regfile
           shadow.olr_qual_hoe     <= pwdata[OLR_CFG_QUAL_HOE];
           shadow.olr_bank         <= pwdata[OLR_CFG_BANK];
         end
-        REG_OLR_CUT:       shadow.olr_cut <= pwdata[DR2_W-1:0];
-        REG_OLR_EG_MIN_ET: shadow.olr_eg_min_et <= pwdata[EG_ET_W-1:0];
+        REG_OLR_CUT:        shadow.olr_cut <= pwdata[DR2_W-1:0];
+        REG_OLR_EG_MIN_ET:  shadow.olr_eg_min_et <= pwdata[EG_ET_W-1:0];
         REG_OBJ_COUNTS: begin
           shadow.jet_count <= pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W];
           shadow.eg_count  <= pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W];
           shadow.tau_count <= pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W];
+          shadow.lrj_count <= pwdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W];
         end
-        REG_SUM_TOWER_THR: shadow.sum_tower_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_HT_THR:        shadow.ht_thr <= pwdata[WSUM_W-1:0];
+        REG_SUM_TOWER_THR:  shadow.sum_tower_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_HT_THR:         shadow.ht_thr <= pwdata[WSUM_W-1:0];
         REG_TAU_CFG: begin
           shadow.tau_cone      <= pwdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W];
           shadow.tau_pu_enable <= pwdata[TAU_CFG_PU_ENABLE];
           shadow.tau_iso_only  <= pwdata[TAU_CFG_ISO_ONLY];
         end
-        REG_TAU_SEED_THR:  shadow.tau_seed_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_TAU_THR:       shadow.tau_thr <= pwdata[TAU_ET_W-1:0];
+        REG_TAU_SEED_THR:   shadow.tau_seed_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_TAU_THR:        shadow.tau_thr <= pwdata[TAU_ET_W-1:0];
         REG_TAU_ISO: begin
           shadow.tau_iso_cut   <= pwdata[TAU_ISO_CUT_LSB+:TAU_CUT_W];
           shadow.tau_iso_shift <= pwdata[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W];
         end
+        REG_LRJ_SUBJET_THR: shadow.lrj_subjet_thr <= pwdata[WSUM_W-1:0];
+        REG_LRJ_SEED_THR:   shadow.lrj_seed_thr <= pwdata[WSUM_W-1:0];
+        REG_LRJ_THR:        shadow.lrj_thr <= pwdata[WSUM_W-1:0];
+        REG_LRJ_CUT:        shadow.lrj_cut <= pwdata[DR2_W-1:0];
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
               shadow.dphi2[4*dphi_word+lane] <= pwdata[DPHI2_W*lane+:DPHI2_W];
+            end
+          end
+          if (lrj_deta_hit) begin
+            for (int lane = 0; lane < 4; lane++) begin
+              shadow.lrj_deta2[4*lrj_deta_word+lane] <= pwdata[DETA2_W*lane+:DETA2_W];
             end
           end
           if (cal_hit) begin
