@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00010100u
+#define ERY_VERSION_VALUE               0x00010200u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u
@@ -111,6 +111,13 @@
 #define ERY_REG_TAU_SEED_THR            0x0884u
 #define ERY_REG_TAU_THR                 0x0888u
 #define ERY_REG_TAU_ISO                 0x088Cu
+#define ERY_REG_LRJ_SUBJET_THR          0x0890u
+#define ERY_REG_LRJ_SEED_THR            0x0894u
+#define ERY_REG_LRJ_THR                 0x0898u
+#define ERY_REG_LRJ_CUT                 0x089Cu
+#define ERY_REG_LRJ_DETA_BASE           0x08A0u
+#define ERY_REG_LRJ_DETA2(w)            (ERY_REG_LRJ_DETA_BASE + 4u * (w))
+#define ERY_LRJ_DETA_WORDS              8u
 #define ERY_REG_CAL_BASE                0x0900u
 #define ERY_REG_CAL_EM(row)             (ERY_REG_CAL_BASE + 8u * (row))
 #define ERY_REG_CAL_HAD(row)            (ERY_REG_CAL_BASE + 8u * (row) + 4u)
@@ -150,6 +157,9 @@
 #define ERY_OBJ_COUNTS_TAUS_SHIFT       8u
 #define ERY_OBJ_COUNTS_TAUS_MASK        (0xFu << ERY_OBJ_COUNTS_TAUS_SHIFT)
 #define ERY_OBJ_COUNTS_TAUS_MAX         4u
+#define ERY_OBJ_COUNTS_LRJETS_SHIFT     12u
+#define ERY_OBJ_COUNTS_LRJETS_MASK      (0xFu << ERY_OBJ_COUNTS_LRJETS_SHIFT)
+#define ERY_OBJ_COUNTS_LRJETS_MAX       4u
 #define ERY_SUM_TOWER_THR_MASK          0x3FFFu
 #define ERY_HT_THR_MASK                 0x1FFFFFu
 #define ERY_TAU_CFG_CONE_SHIFT          0u
@@ -164,6 +174,10 @@
 #define ERY_TAU_ISO_CUT_MASK            (0xFFu << ERY_TAU_ISO_CUT_SHIFT)
 #define ERY_TAU_ISO_SHIFT_SHIFT         8u
 #define ERY_TAU_ISO_SHIFT_MASK          (0x7u << ERY_TAU_ISO_SHIFT_SHIFT)
+#define ERY_LRJ_SUBJET_THR_MASK         0x1FFFFFu
+#define ERY_LRJ_SEED_THR_MASK           0x1FFFFFu
+#define ERY_LRJ_THR_MASK                0x1FFFFFu
+#define ERY_LRJ_CUT_MASK                0x1FFu
 #define ERY_CAL_GAIN_SHIFT              0u
 #define ERY_CAL_GAIN_MASK               (0x7FFu << ERY_CAL_GAIN_SHIFT)
 #define ERY_CAL_OFFSET_SHIFT            16u
@@ -171,7 +185,7 @@
 
 /* Shadow menu reset values */
 #define ERY_MENU_ID_RESET               0x00000000u
-#define ERY_OBJ_COUNTS_RESET            0x0000048Cu
+#define ERY_OBJ_COUNTS_RESET            0x0000448Cu
 #define ERY_TAU_CFG_RESET               0x00000001u
 #define ERY_CAL_RESET                   0x00000200u
 #define ERY_MENU_OTHER_RESET            0x00000000u
