@@ -73,7 +73,15 @@ module ery_readout_chk
     input logic [  HOLD_INDEX_W-1:0]            written_index,
     input logic [  HOLD_INDEX_W-1:0]            taken_index,
     input tau_t [      OUT_TAUS-1:0]            taken_list,
-    input logic [   OBJ_COUNT_W-1:0]            tau_count
+    input logic [   OBJ_COUNT_W-1:0]            tau_count,
+
+    // Large-radius lists and beat 8
+    input logic                     lrj_valid,
+    input logic   [      SEQ_W-1:0] lrj_seq,
+    input lrjet_t [ OUT_LRJETS-1:0] lrj_items,
+    input logic   [OBJ_COUNT_W-1:0] shadow_lrj_count,
+    input logic                     lrj_beat_selected,
+    input logic   [      SEQ_W-1:0] lrj_tag
 );
 
   localparam int LAST_LINE = FRAME_BEATS / 2 - 1;
@@ -81,6 +89,8 @@ module ery_readout_chk
   localparam int EVENT_W = $clog2(DERAND_EVENTS);
   localparam int STALL_LIMIT = 2 * XING_CYCLES;
   localparam int FRAME_SEQ_LSB = 72;
+  localparam int FRAME_HEADER_USED = 84;
+  localparam int OWED_W = 4;
   localparam int REGISTER_WAITS = 0;
   localparam int TABLE_WAITS = 24;
   localparam int SPY_WAITS = 4;
@@ -132,6 +142,18 @@ module ery_readout_chk
   tau_t [OUT_TAUS-1:0] found_list;
   logic [OBJ_COUNT_W-1:0] last_tau_count;
   logic last_marker;
+
+  // Large-radius lists owed to crossings and the list of the frame in progress
+  logic [OWED_W-1:0] lists_owed;
+  logic [OWED_W-1:0] lists_ahead;
+  logic [OWED_W-1:0] lists_for_frame;
+  logic [SEQ_W-1:0] lrj_frame_seq;
+  logic [OBJ_COUNT_W-1:0] lrj_active_count;
+  logic [OBJ_COUNT_W-1:0] lrj_frame_count;
+  lrjet_t [OUT_LRJETS-1:0] lrj_frame_list;
+  logic lrj_shown;
+  logic [OBJ_COUNT_W-1:0] lrj_shown_count;
+  lrjet_t [OUT_LRJETS-1:0] lrj_shown_list;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -324,6 +346,47 @@ module ery_readout_chk
     last_marker    <= objects_valid && objects_switch;
   end
 
+  // Follow the large-radius lists in order, each one owed to the oldest crossing without one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lists_owed       <= '0;
+      lists_ahead      <= '0;
+      lists_for_frame  <= '0;
+      lrj_active_count <= MENU_RESET.lrj_count;
+      lrj_frame_count  <= MENU_RESET.lrj_count;
+      lrj_frame_seq    <= '0;
+      lrj_frame_list   <= '0;
+    end else begin
+      lists_owed <= lists_owed + OWED_W'(objects_valid) - OWED_W'(lrj_valid);
+      if (objects_valid) begin
+        lists_ahead     <= lists_owed - OWED_W'(lrj_valid);
+        lists_for_frame <= '0;
+        lrj_frame_seq   <= objects_seq;
+        lrj_frame_list  <= '0;
+        if (objects_switch) begin
+          lrj_active_count <= shadow_lrj_count;
+          lrj_frame_count  <= shadow_lrj_count;
+        end else begin
+          lrj_frame_count <= lrj_active_count;
+        end
+      end else if (lrj_valid && lists_ahead != '0) begin
+        lists_ahead <= lists_ahead - 1'b1;
+      end else if (lrj_valid) begin
+        lists_for_frame <= lists_for_frame + 1'b1;
+        lrj_frame_list  <= lrj_items;
+      end
+    end
+  end
+
+  // Keep the frame's list and count for beat 8 on the output
+  always_ff @(posedge clk) begin
+    lrj_shown <= rst_n && lrj_beat_selected;
+    if (lrj_beat_selected) begin
+      lrj_shown_count <= lrj_frame_count;
+      lrj_shown_list  <= lrj_frame_list;
+    end
+  end
+
   // APB4
   a_reset_outputs :
   assert property (@(posedge clk) started && $past(!rst_n) |-> !pready && !pslverr && prdata == '0)
@@ -399,7 +462,8 @@ module ery_readout_chk
   a_accept_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
                    l1a_received |-> l1a_dropped == (full || second))
-  else $error("accept in crossing %0d dropped=%b, expected %b", xing_seq, l1a_dropped, full || second);
+  else
+    $error("accept in crossing %0d dropped=%b, expected %b", xing_seq, l1a_dropped, full || second);
 
   // Events
   a_event_taken :
@@ -421,7 +485,8 @@ module ery_readout_chk
   a_event_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_tvalid && m_axis_tready |-> m_axis_tdata == expected_word)
-  else $error("event %0d word %0d is %h, expected %h", events_sent, word, m_axis_tdata, expected_word);
+  else
+    $error("event %0d word %0d is %h, expected %h", events_sent, word, m_axis_tdata, expected_word);
 
   a_event_stall :
   assert property (@(posedge clk) disable iff (!rst_n) stall < STALL_LIMIT)
@@ -462,6 +527,59 @@ module ery_readout_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    counts_valid && tau_count != last_tau_count |-> last_marker)
   else $error("active tau count changed off the marker");
+
+  // Large-radius lists and beat 8
+  a_lrj_list_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> lists_owed != '0)
+  else $error("large-radius list of crossing %0d with no objects before it", lrj_seq);
+
+  a_lrj_list_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lrj_beat_selected |-> lists_ahead == '0 && lists_for_frame == OWED_W'(1))
+  else
+    $error(
+        "beat 8 of crossing %0d after %0d lists of its own and %0d of earlier crossings still owed",
+        lrj_frame_seq,
+        lists_for_frame,
+        lists_ahead
+    );
+
+  a_lrj_list_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lrj_beat_selected && lists_for_frame != '0 |-> lrj_tag == lrj_frame_seq)
+  else $error("beat 8 of crossing %0d holds the list of crossing %0d", lrj_frame_seq, lrj_tag);
+
+  a_lrj_beat_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lrj_shown |-> trig_valid && !trig_sof && beat_index == BEAT_LRJETS)
+  else $error("large-radius list not on beat %0d", BEAT_LRJETS);
+
+  a_header_spare_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_sof |-> trig_data[TRIG_W-1:FRAME_HEADER_USED] == '0)
+  else
+    $error(
+        "beat 0 bits %0d and up are %h", FRAME_HEADER_USED, trig_data[TRIG_W-1:FRAME_HEADER_USED]
+    );
+
+  a_last_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_valid && !trig_sof && beat_index == FRAME_BEATS - 1 |-> trig_data == '0)
+  else $error("beat %0d is %h", FRAME_BEATS - 1, trig_data);
+
+  for (genvar lane = 0; lane < OUT_LRJETS; lane++) begin : g_lrj_lane
+    a_lrj_lane_cut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lrj_shown && OBJ_COUNT_W'(lane) >= lrj_shown_count
+                     |-> trig_data[OBJ_SLOT_W*lane+:OBJ_SLOT_W] == '0)
+    else $error("beat 8 lane %0d not zero with a count of %0d", lane, lrj_shown_count);
+
+    a_lrj_lane_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lrj_shown && OBJ_COUNT_W'(lane) < lrj_shown_count
+                     |-> trig_data[OBJ_SLOT_W*lane+:OBJ_SLOT_W] == OBJ_SLOT_W'(lrj_shown_list[lane]))
+    else $error("beat 8 lane %0d is not slot %0d of the crossing's list", lane, lane);
+  end
 
   // Counters step by one, saturate, and clear
   for (genvar index = 0; index < 6; index++) begin : g_counter
@@ -526,5 +644,11 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .written_index(u_tau_hold.write_index),
     .taken_index(u_tau_hold.take_index),
     .taken_list(u_tau_hold.list),
-    .tau_count(u_frame.tau_count)
+    .tau_count(u_frame.tau_count),
+    .lrj_valid(lrjets.sb.valid),
+    .lrj_seq(lrjets.sb.seq),
+    .lrj_items(lrjets.jets),
+    .shadow_lrj_count(shadow.lrj_count),
+    .lrj_beat_selected(u_frame.building && u_frame.beat_index == 4'(BEAT_LRJETS)),
+    .lrj_tag(u_frame.hold_lrj_tag)
 );
