@@ -352,3 +352,44 @@ bind ery_ro_frame ery_ro_frame_tau_cov u_ro_frame_tau_cov (
     .taus_valid(taus_valid),
     .tau_count (use_tau_count)
 );
+
+// Large-radius counts against the lists
+module ery_ro_frame_lrj_cov
+  import ery_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     take,
+    input lrjet_t [ OUT_LRJETS-1:0] lrjets,
+    input logic   [OBJ_COUNT_W-1:0] lrj_count
+);
+
+  logic [OBJ_COUNT_W-1:0] listed;
+
+  // Count the valid entries of the list
+  always_comb begin
+    listed = '0;
+    for (int slot = 0; slot < OUT_LRJETS; slot++) begin
+      listed = listed + OBJ_COUNT_W'(lrjets[slot].valid);
+    end
+  end
+
+  lrj_count_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) take && lrj_count == '0 && listed != '0);
+  lrj_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  take && lrj_count == OBJ_COUNT_W'(OUT_LRJETS) && listed == OBJ_COUNT_W'(OUT_LRJETS));
+  lrj_count_cut :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  take && (lrj_count == OBJ_COUNT_W'(1) || lrj_count == OBJ_COUNT_W'(2))
+                  && listed > lrj_count);
+
+endmodule
+
+bind ery_ro_frame ery_ro_frame_lrj_cov u_ro_frame_lrj_cov (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .take     (lrjets.sb.valid && !objects.sb.valid),
+    .lrjets   (lrjets.jets),
+    .lrj_count(hold_lrj_count)
+);
