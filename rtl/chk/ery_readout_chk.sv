@@ -7,7 +7,8 @@ module ery_readout_chk
     localparam int LAT_ADDR_W = $clog2(LATBUF_XINGS * FRAME_BEATS / 2),
     localparam int LINE_INDEX_W = $clog2(FRAME_BEATS / 2),
     localparam int OCC_W = $clog2(DERAND_EVENTS + 1),
-    localparam int HOLD_INDEX_W = $clog2(TAU_HOLD_DEPTH)
+    localparam int HOLD_INDEX_W = $clog2(TAU_HOLD_DEPTH),
+    localparam int BEAT_W = $clog2(FRAME_BEATS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,7 +81,8 @@ module ery_readout_chk
     input logic   [      SEQ_W-1:0] lrj_seq,
     input lrjet_t [ OUT_LRJETS-1:0] lrj_items,
     input logic   [OBJ_COUNT_W-1:0] shadow_lrj_count,
-    input logic                     lrj_beat_selected,
+    input logic                     frame_building,
+    input logic   [     BEAT_W-1:0] frame_beat_index,
     input logic   [      SEQ_W-1:0] lrj_tag
 );
 
@@ -154,6 +156,7 @@ module ery_readout_chk
   logic lrj_shown;
   logic [OBJ_COUNT_W-1:0] lrj_shown_count;
   lrjet_t [OUT_LRJETS-1:0] lrj_shown_list;
+  logic lrj_beat_selected;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -379,6 +382,8 @@ module ery_readout_chk
   end
 
   // Keep the frame's list and count for beat 8 on the output
+  assign lrj_beat_selected = frame_building && frame_beat_index == BEAT_W'(BEAT_LRJETS);
+
   always_ff @(posedge clk) begin
     lrj_shown <= rst_n && lrj_beat_selected;
     if (lrj_beat_selected) begin
@@ -649,6 +654,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .lrj_seq(lrjets.sb.seq),
     .lrj_items(lrjets.jets),
     .shadow_lrj_count(shadow.lrj_count),
-    .lrj_beat_selected(u_frame.building && u_frame.beat_index == 4'(BEAT_LRJETS)),
+    .frame_building(u_frame.building),
+    .frame_beat_index(u_frame.beat_index),
     .lrj_tag(u_frame.hold_lrj_tag)
 );
