@@ -8,6 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ery_regs_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_ctrl_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_raw_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_olr_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_lrjet_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_sorted_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_sums_if.sv"
 

@@ -41,6 +41,8 @@ module readout_lint
     input sideband_t taus_sb,
     input logic [TAU_SORT_K-1:0][KEY_W-1:0] taus_key,
     input logic [TAU_SORT_K-1:0][TAU_W-1:0] taus_item,
+    input sideband_t lrj_sb,
+    input lrjet_t [OUT_LRJETS-1:0] lrj_jets,
     input sideband_t sums_sb,
     input sums_t sums_in,
     output logic trig_valid,
@@ -68,6 +70,7 @@ module readout_lint
   ery_table_if table_access ();
   ery_raw_if raw ();
   ery_olr_if objects ();
+  ery_lrjet_if lrjets ();
   ery_sums_if sums ();
   ery_sorted_if #(
       .K(TAU_SORT_K),
@@ -109,6 +112,8 @@ module readout_lint
   assign taus.sb = taus_sb;
   assign taus.key = taus_key;
   assign taus.item = taus_item;
+  assign lrjets.sb = lrj_sb;
+  assign lrjets.jets = lrj_jets;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_in;
 
@@ -122,6 +127,7 @@ module readout_lint
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(taus.dst),
+      .lrjets(lrjets.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),

@@ -5,6 +5,7 @@ rtl/ery_menu_if.sv
 rtl/ery_table_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv
+rtl/ery_lrjet_if.sv
 rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
 rtl/ery_ram_1p_model.sv

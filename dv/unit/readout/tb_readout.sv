@@ -20,6 +20,7 @@ module tb_readout;
   ery_table_if table_access ();
   ery_raw_if raw ();
   ery_olr_if objects ();
+  ery_lrjet_if lrjets ();
   ery_sums_if sums ();
   ery_sorted_if #(
       .K(TAU_SORT_K),
@@ -55,6 +56,7 @@ module tb_readout;
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(taus.dst),
+      .lrjets(lrjets.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
@@ -144,10 +146,12 @@ module tb_readout;
   int model_jet_count = OUT_JETS;
   int model_eg_count = OUT_EGS;
   int model_tau_count = OUT_TAUS;
+  int model_lrj_count = OUT_LRJETS;
   logic [15:0] shadow_menu_id = 16'd0;
   int shadow_jet_count = OUT_JETS;
   int shadow_eg_count = OUT_EGS;
   int shadow_tau_count = OUT_TAUS;
+  int shadow_lrj_count = OUT_LRJETS;
   int switch_xing = -1;
   logic marker_pending = 1'b0;
 
@@ -175,6 +179,16 @@ module tb_readout;
     return 32'(tau);
   endfunction
 
+  function automatic logic [31:0] random_lrjet(input int slot, input int filled);
+    lrjet_t lrjet;
+    lrjet = lrjet_t'($urandom);
+    lrjet.valid = slot < filled;
+    if (!lrjet.valid) begin
+      lrjet = '0;
+    end
+    return 32'(lrjet);
+  endfunction
+
   function automatic logic [31:0] random_eg(input int slot, input int filled);
     eg_t eg;
     eg = eg_t'($urandom);
@@ -190,7 +204,8 @@ module tb_readout;
       input int frame_xing, input jet_t [OUT_JETS-1:0] jets, input eg_t [OUT_EGS-1:0] egs,
       input sums_t s, input logic [NUM_LINKS-1:0] bad, input logic switch_bit,
       input logic [15:0] menu_id, input int jet_count, input int eg_count,
-      input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count);
+      input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count,
+      input lrjet_t [OUT_LRJETS-1:0] lrj_list, input int lrj_count);
     frame_t frame;
     int jets_sent;
     int egs_sent;
@@ -221,6 +236,12 @@ module tb_readout;
         if (tau_list[i].valid) begin
           taus_sent++;
         end
+      end
+    end
+    // Beat 8: the large-radius list up to the count, and no count in the header
+    for (int i = 0; i < OUT_LRJETS; i++) begin
+      if (i < lrj_count) begin
+        frame[8][32*i+:32] = 32'(lrj_list[i]);
       end
     end
     frame[0][11:0] = 12'(frame_xing % ORBIT_LENGTH_RESET);
@@ -274,6 +295,26 @@ module tb_readout;
     end
   end
 
+  // Drive the large-radius list of each crossing LRJET_DEPTH cycles after its objects
+  typedef struct {
+    longint due;
+    sideband_t sb;
+    lrjet_t [OUT_LRJETS-1:0] list;
+  } lrj_send_t;
+  lrj_send_t lrj_queue[$];
+  int lrj_fill_max = OUT_LRJETS;
+  int lrj_lists_sent = 0;
+
+  always @(posedge clk) begin
+    lrjets.sb <= '0;
+    if (lrj_queue.size() != 0 && lrj_queue[0].due == cycle) begin
+      lrjets.sb   <= lrj_queue[0].sb;
+      lrjets.jets <= lrj_queue[0].list;
+      lrj_lists_sent++;
+      void'(lrj_queue.pop_front());
+    end
+  end
+
   // Drive the objects of crossing xing - OBJ_DELAY_XINGS
   always @(posedge clk) begin
     objects.sb <= '0;
@@ -286,6 +327,8 @@ module tb_readout;
       logic [NUM_LINKS-1:0] bad;
       sideband_t sb;
       logic switch_bit;
+      lrj_send_t lrj_send;
+      int lrj_fill;
       frame_xing = xing - OBJ_DELAY_XINGS;
       for (int i = 0; i < OUT_JETS; i++) begin
         jets[i] = jet_t'(random_jet(i, jet_fill));
@@ -301,6 +344,7 @@ module tb_readout;
         model_jet_count = shadow_jet_count;
         model_eg_count  = shadow_eg_count;
         model_tau_count = shadow_tau_count;
+        model_lrj_count = shadow_lrj_count;
       end
       if (!tau_lists.exists(frame_xing)) begin
         fail($sformatf("no tau list sent for crossing %0d", frame_xing));
@@ -317,6 +361,13 @@ module tb_readout;
       objects.egs <= egs;
       sums.sb <= sb;
       sums.sums <= s;
+      lrj_fill = $urandom_range(0, lrj_fill_max);
+      for (int i = 0; i < OUT_LRJETS; i++) begin
+        lrj_send.list[i] = lrjet_t'(random_lrjet(i, lrj_fill));
+      end
+      lrj_send.sb  = sb;
+      lrj_send.due = cycle + LRJET_DEPTH;
+      lrj_queue.push_back(lrj_send);
       expected_frame[frame_xing] = model_frame(
         frame_xing,
         jets,
@@ -328,7 +379,9 @@ module tb_readout;
         model_jet_count,
         model_eg_count,
         tau_lists[frame_xing],
-        model_tau_count
+        model_tau_count,
+        lrj_send.list,
+        model_lrj_count
       );
       tau_lists.delete(frame_xing);
     end
@@ -700,17 +753,77 @@ module tb_readout;
     reg_check(REG_BUSY_THRESHOLD, 32'd2);
     reg_check(REG_SPY_BCID, 32'd0);
     reg_check(REG_ACTIVE_MENU_ID, 32'd0);
-    reg_check(REG_OBJ_COUNTS, 32'h48C);
+    reg_check(REG_OBJ_COUNTS, 32'h448C);
     reg_check(REG_TAU_CFG, 32'h1);
     reg_check(REG_TAU_SEED_THR, 32'h0);
     reg_check(REG_TAU_THR, 32'h0);
     reg_check(REG_TAU_ISO, 32'h0);
+    reg_check(REG_LRJ_SUBJET_THR, 32'h0);
+    reg_check(REG_LRJ_SEED_THR, 32'h0);
+    reg_check(REG_LRJ_THR, 32'h0);
+    reg_check(REG_LRJ_CUT, 32'h0);
+    for (int w = 0; w < 8; w++) begin
+      reg_check(REG_LRJ_DETA_BASE + 16'(4 * w), 32'h0);
+    end
     reg_check(REG_CAL_BASE, 32'h200);
     reg_check(REG_CAL_BASE + 16'h4, 32'h200);
     reg_check(REG_CAL_BASE + 16'hFC, 32'h200);
     reg_check(REG_HOT_MASK_BASE + 16'h5C, 32'h0);
     for (int k = 0; k < LINK_ERR_KINDS; k++) begin
       reg_check(REG_LINK_ERR_BASE + 16'(k * 128), 32'h0);
+    end
+  endtask
+
+  task automatic test_lrj_registers();
+    logic [31:0] data;
+    logic err;
+    logic [31:0] words[8];
+    $display("[%0t] large-radius registers", $time);
+    reg_write(REG_LRJ_SUBJET_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_LRJ_SUBJET_THR, 32'h1F_FFFF);
+    reg_write(REG_LRJ_SEED_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_LRJ_SEED_THR, 32'h1F_FFFF);
+    reg_write(REG_LRJ_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_LRJ_THR, 32'h1F_FFFF);
+    reg_write(REG_LRJ_CUT, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_LRJ_CUT, 32'h1FF);
+    reg_write(REG_LRJ_SUBJET_THR, 32'h0012_3456, 1'b0);
+    reg_write(REG_LRJ_SEED_THR, 32'h0001_2345, 1'b0);
+    reg_write(REG_LRJ_THR, 32'h0010_0001, 1'b0);
+    reg_write(REG_LRJ_CUT, 32'h0000_0155, 1'b0);
+    reg_check(REG_LRJ_SUBJET_THR, 32'h12_3456);
+    reg_check(REG_LRJ_SEED_THR, 32'h1_2345);
+    reg_check(REG_LRJ_THR, 32'h10_0001);
+    reg_check(REG_LRJ_CUT, 32'h155);
+    expect_equal("shadow subjet threshold", menu.shadow.lrj_subjet_thr, 21'h12_3456);
+    expect_equal("shadow seed threshold", menu.shadow.lrj_seed_thr, 21'h1_2345);
+    expect_equal("shadow large-radius threshold", menu.shadow.lrj_thr, 21'h10_0001);
+    expect_equal("shadow large-radius cut", menu.shadow.lrj_cut, 9'h155);
+    for (int w = 0; w < 8; w++) begin
+      words[w] = $urandom;
+      reg_write(REG_LRJ_DETA_BASE + 16'(4 * w), words[w], 1'b0);
+    end
+    for (int w = 0; w < 8; w++) begin
+      reg_check(REG_LRJ_DETA_BASE + 16'(4 * w), words[w]);
+      for (int j = 0; j < 4; j++) begin
+        expect_equal($sformatf("shadow delta-eta entry %0d", 4 * w + j),
+                     menu.shadow.lrj_deta2[4*w+j], words[w][8*j+:8]);
+      end
+    end
+    apb(1'b1, REG_LRJ_THR, 32'h7, 4'b0011, data, err);
+    expect_equal("partial strobe write of LRJ_THR", err, 1'b1);
+    apb(1'b1, REG_LRJ_DETA_BASE + 16'h8, 32'h7, 4'b1110, data, err);
+    expect_equal("partial strobe write of LRJ_DETA2", err, 1'b1);
+    reg_check(REG_LRJ_THR, 32'h10_0001);
+    reg_check(REG_LRJ_DETA_BASE + 16'h8, words[2]);
+    apb(1'b0, REG_LRJ_DETA_BASE + 16'h20, '0, 4'h0, data, err);
+    expect_equal("read past the large-radius delta-eta table", {err, data}, {1'b1, 32'h0});
+    reg_write(REG_LRJ_SUBJET_THR, 32'h0, 1'b0);
+    reg_write(REG_LRJ_SEED_THR, 32'h0, 1'b0);
+    reg_write(REG_LRJ_THR, 32'h0, 1'b0);
+    reg_write(REG_LRJ_CUT, 32'h0, 1'b0);
+    for (int w = 0; w < 8; w++) begin
+      reg_write(REG_LRJ_DETA_BASE + 16'(4 * w), 32'h0, 1'b0);
     end
   endtask
 
@@ -757,15 +870,25 @@ module tb_readout;
     apb(1'b1, REG_SPY_BCID, 32'd7, 4'b0111, data, err);
     expect_equal("partial strobe write", err, 1'b1);
     reg_check(REG_SPY_BCID, 32'd0);
-    reg_write(REG_OBJ_COUNTS, 32'h40D, 1'b1);
-    reg_write(REG_OBJ_COUNTS, 32'h49C, 1'b1);
-    reg_write(REG_OBJ_COUNTS, 32'h58C, 1'b1);
-    reg_write(REG_OBJ_COUNTS, 32'hF8C, 1'b1);
-    reg_check(REG_OBJ_COUNTS, 32'h48C);
-    reg_write(REG_OBJ_COUNTS, 32'hFFFF_F08C, 1'b0);
-    reg_check(REG_OBJ_COUNTS, 32'h08C);
+    reg_write(REG_OBJ_COUNTS, 32'h440D, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h449C, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h458C, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h4F8C, 1'b1);
+    for (int count = OUT_LRJETS + 1; count < 16; count++) begin
+      reg_write(REG_OBJ_COUNTS, 32'h048C | (32'(count) << 12), 1'b1);
+    end
+    reg_check(REG_OBJ_COUNTS, 32'h448C);
+    reg_write(REG_OBJ_COUNTS, 32'hFFFF_008C, 1'b0);
+    reg_check(REG_OBJ_COUNTS, 32'h008C);
     expect_equal("shadow tau count", menu.shadow.tau_count, 4'd0);
-    reg_write(REG_OBJ_COUNTS, 32'h48C, 1'b0);
+    expect_equal("shadow large-radius count", menu.shadow.lrj_count, 4'd0);
+    for (int count = 1; count <= OUT_LRJETS; count++) begin
+      reg_write(REG_OBJ_COUNTS, 32'h048C | (32'(count) << 12), 1'b0);
+      reg_check(REG_OBJ_COUNTS, 32'h048C | (32'(count) << 12));
+      expect_equal("shadow large-radius count", menu.shadow.lrj_count, 4'(count));
+    end
+    reg_write(REG_OBJ_COUNTS, 32'h448C, 1'b0);
+    test_lrj_registers();
     reg_write(REG_TAU_CFG, 32'h0, 1'b1);
     reg_write(REG_TAU_CFG, 32'hFFFF_FFFC, 1'b1);
     reg_check(REG_TAU_CFG, 32'h1);
@@ -851,12 +974,13 @@ module tb_readout;
     int flight_seen;
     $display("[%0t] menu switch", $time);
     reg_write(REG_MENU_ID, 32'h0000_BEEF, 1'b0);
-    reg_write(REG_OBJ_COUNTS, 32'h235, 1'b0);
+    reg_write(REG_OBJ_COUNTS, 32'h2235, 1'b0);
     reg_write(REG_OLR_CFG, 32'h100, 1'b0);
     shadow_menu_id   = 16'hBEEF;
     shadow_jet_count = 5;
     shadow_eg_count  = 3;
     shadow_tau_count = 2;
+    shadow_lrj_count = 2;
     marker_pending   = 1'b1;
     reg_write(REG_CTRL, 32'h4, 1'b0);
     reg_check(REG_STATUS, 32'h7);
@@ -864,6 +988,12 @@ module tb_readout;
     reg_write(REG_TAU_CFG, 32'h2, 1'b1);
     reg_write(REG_TAU_ISO, 32'h1, 1'b1);
     reg_write(REG_OBJ_COUNTS, 32'h135, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h3235, 1'b1);
+    reg_write(REG_LRJ_SUBJET_THR, 32'h1, 1'b1);
+    reg_write(REG_LRJ_SEED_THR, 32'h1, 1'b1);
+    reg_write(REG_LRJ_THR, 32'h1, 1'b1);
+    reg_write(REG_LRJ_CUT, 32'h1, 1'b1);
+    reg_write(REG_LRJ_DETA_BASE + 16'h1C, 32'h1, 1'b1);
     reg_write(REG_CTRL, 32'h4, 1'b1);
     apb(1'b1, REG_DETA_BASE + REG_DETA_BANK_STRIDE, 32'h1, 4'hF, data, err);
     expect_equal("write to the bank the shadow selects", err, 1'b1);
@@ -877,14 +1007,55 @@ module tb_readout;
     reg_check(REG_ACTIVE_MENU_ID, 32'h0);
     reg_write(REG_MENU_ID, 32'h1, 1'b1);
     reg_write(REG_TAU_THR, 32'h1, 1'b1);
+    reg_write(REG_LRJ_THR, 32'h1, 1'b1);
+    reg_write(REG_OBJ_COUNTS, 32'h0235, 1'b1);
     wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
     wait_cycles(2);
     reg_check(REG_STATUS, 32'h3);
     reg_check(REG_ACTIVE_MENU_ID, 32'hBEEF);
     reg_check(REG_TAU_CFG, 32'h1);
     reg_check(REG_TAU_THR, 32'h0);
-    reg_check(REG_OBJ_COUNTS, 32'h235);
+    reg_check(REG_OBJ_COUNTS, 32'h2235);
+    reg_check(REG_LRJ_SUBJET_THR, 32'h0);
+    reg_check(REG_LRJ_SEED_THR, 32'h0);
+    reg_check(REG_LRJ_THR, 32'h0);
+    reg_check(REG_LRJ_CUT, 32'h0);
+    reg_check(REG_LRJ_DETA_BASE + 16'h1C, 32'h0);
     reg_write(REG_OLR_CFG, 32'h0, 1'b0);
+  endtask
+
+  // Switch to a new large-radius count and check the frames of each count
+  int lrj_walk[5] = '{0, 1, 3, 2, 4};
+
+  task automatic switch_lrj_count(input int count, input int crossings);
+    logic [31:0] counts;
+    counts = 32'h048C | (32'(count) << 12);
+    $display("[%0t] large-radius count %0d by a menu switch", $time, count);
+    wait (!marker_pending && (switch_xing < 0 || out_xing > switch_xing));
+    reg_write(REG_MENU_ID, 32'(16'hA000 + count), 1'b0);
+    reg_write(REG_OBJ_COUNTS, counts, 1'b0);
+    shadow_menu_id   = 16'hA000 + 16'(count);
+    shadow_jet_count = OUT_JETS;
+    shadow_eg_count  = OUT_EGS;
+    shadow_tau_count = OUT_TAUS;
+    shadow_lrj_count = count;
+    marker_pending   = 1'b1;
+    reg_write(REG_CTRL, 32'h4, 1'b0);
+    wait (!marker_pending);
+    wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
+    wait_cycles(2);
+    reg_check(REG_ACTIVE_MENU_ID, 32'(16'hA000 + count));
+    wait_xings(crossings);
+  endtask
+
+  task automatic test_lrjets();
+    int start_frames;
+    start_frames = frames_checked;
+    foreach (lrj_walk[step]) begin
+      switch_lrj_count(lrj_walk[step], 20);
+    end
+    expect_equal("frames during the large-radius walk", frames_checked - start_frames >= 20 * 5,
+                 1'b1);
   endtask
 
   task automatic test_counters();
@@ -1024,6 +1195,7 @@ module tb_readout;
     ctrl.strobe_err = 1'b0;
     ctrl.bc0_err = 1'b0;
     objects.sb = '0;
+    lrjets.sb = '0;
     sums.sb = '0;
     raw.sb = '0;
     table_access.ack = 1'b0;
@@ -1064,11 +1236,15 @@ module tb_readout;
     if (test_name == "all" || test_name == "spy") begin
       test_spy();
     end
+    if (test_name == "all" || test_name == "lrjets") begin
+      test_lrjets();
+    end
     reg_check(REG_L1A_COUNT, 32'(accepts_received));
     reg_check(REG_EVENT_COUNT, 32'(accepts_taken));
     reg_check(REG_L1A_DROPPED, 32'(accepts_dropped));
-    $display("checks %0d, frames %0d, events %0d, accepts %0d, dropped %0d", check_count,
-             frames_checked, events_checked, accepts_received, accepts_dropped);
+    $display("checks %0d, frames %0d, events %0d, accepts %0d, dropped %0d, large-radius lists %0d",
+             check_count, frames_checked, events_checked, accepts_received, accepts_dropped,
+             lrj_lists_sent);
     if (frames_checked == 0) fail("no frame checked");
     if (errors == 0) begin
       $display("TEST PASSED");
