@@ -41,6 +41,8 @@ module ery_readout_ports
     input  sideband_t                                           taus_sb,
     input  logic       [    TAU_SORT_K-1:0][         KEY_W-1:0] taus_key,
     input  logic       [    TAU_SORT_K-1:0][         TAU_W-1:0] taus_item,
+    input  sideband_t                                           lrjets_sb,
+    input  lrjet_t     [    OUT_LRJETS-1:0]                     lrjets_jets,
     input  sideband_t                                           sums_sb,
     input  sums_t                                               sums_sums,
     output logic                                                trig_valid,
@@ -69,6 +71,7 @@ module ery_readout_ports
   ery_table_if table_access ();
   ery_raw_if raw ();
   ery_olr_if objects ();
+  ery_lrjet_if lrjets ();
   ery_sums_if sums ();
   ery_sorted_if #(
       .K(TAU_SORT_K),
@@ -96,6 +99,8 @@ module ery_readout_ports
   assign taus.sb = taus_sb;
   assign taus.key = taus_key;
   assign taus.item = taus_item;
+  assign lrjets.sb = lrjets_sb;
+  assign lrjets.jets = lrjets_jets;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_sums;
 
@@ -109,6 +114,7 @@ module ery_readout_ports
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(taus.dst),
+      .lrjets(lrjets.dst),
       .sums(sums.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
