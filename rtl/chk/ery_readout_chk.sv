@@ -139,6 +139,8 @@ module ery_readout_chk
   logic [TAU_HOLD_DEPTH-1:0] list_waiting;
   tau_t [TAU_HOLD_DEPTH-1:0][OUT_TAUS-1:0] stored_list;
   logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_tag;
+  logic [TAU_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_number;
+  logic [SEQ_W-1:0] list_number;
   logic [TAU_HOLD_DEPTH-1:0] stored_match;
   logic list_found;
   tau_t [OUT_TAUS-1:0] found_list;
@@ -311,16 +313,34 @@ module ery_readout_chk
     counts_valid <= rst_n;
   end
 
-  // Follow the tau lists from the sorter to the frame builder
+  // Follow the tau lists from the sorter to the frame builder. Crossings take their lists in the
+  // order they were sorted, so when two waiting lists share a sequence number after a resync,
+  // the one sent first is owed to the crossing that comes first.
   always_comb begin
-    list_found = 1'b0;
-    found_list = '0;
+    logic [SEQ_W-1:0] oldest_age;
+    list_found   = 1'b0;
+    found_list   = '0;
+    stored_match = '0;
+    oldest_age   = '0;
     for (int entry = 0; entry < TAU_HOLD_DEPTH; entry++) begin
-      stored_match[entry] = list_waiting[entry] && stored_tag[entry] == objects_seq;
-      if (stored_match[entry]) begin
+      logic [SEQ_W-1:0] age;
+      age = list_number - stored_number[entry];
+      if (list_waiting[entry] && stored_tag[entry] == objects_seq
+          && (!list_found || age > oldest_age)) begin
         list_found = 1'b1;
         found_list = stored_list[entry];
+        stored_match = '0;
+        stored_match[entry] = 1'b1;
+        oldest_age = age;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_number <= '0;
+    end else if (taus_valid) begin
+      list_number <= list_number + 1'b1;
     end
   end
 
@@ -340,7 +360,8 @@ module ery_readout_chk
   always_ff @(posedge clk) begin
     if (taus_valid) begin
       stored_list[written_index] <= taus_items;
-      stored_tag[written_index]  <= taus_seq;
+      stored_tag[written_index] <= taus_seq;
+      stored_number[written_index] <= list_number;
     end
   end
 
