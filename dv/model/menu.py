@@ -23,6 +23,12 @@ REG_TAU_CFG = 0x0880
 REG_TAU_SEED_THR = 0x0884
 REG_TAU_THR = 0x0888
 REG_TAU_ISO = 0x088C
+REG_LRJ_SUBJET_THR = 0x0890
+REG_LRJ_SEED_THR = 0x0894
+REG_LRJ_THR = 0x0898
+REG_LRJ_CUT = 0x089C
+REG_LRJ_DETA_BASE = 0x08A0
+LRJ_DETA_WORDS = spec.LRJ_DETA_ENTRIES // 4
 REG_CAL_BASE = 0x0900
 REG_HOT_MASK_BASE = 0x0A00
 SHADOW_FIRST = 0x0800
@@ -41,6 +47,10 @@ THRESHOLDS = {
     REG_HT_THR: ("ht_thr", 21),
     REG_TAU_SEED_THR: ("tau_seed_thr", 14),
     REG_TAU_THR: ("tau_thr", spec.TAU_ET_BITS),
+    REG_LRJ_SUBJET_THR: ("lrj_subjet_thr", spec.WSUM_BITS),
+    REG_LRJ_SEED_THR: ("lrj_seed_thr", spec.WSUM_BITS),
+    REG_LRJ_THR: ("lrj_thr", spec.WSUM_BITS),
+    REG_LRJ_CUT: ("lrj_cut", spec.DR2_BITS),
 }
 
 OLR_BITS = {"olr_enable": 0, "olr_jet_priority": 1, "olr_qual_et": 2, "olr_qual_iso": 3,
@@ -51,7 +61,8 @@ SCALARS = ("menu_id", "jet_size", "pu_enable", "jet_seed_thr", "jet_thr", "pu_th
            "olr_jet_priority", "olr_qual_et", "olr_qual_iso", "olr_qual_hoe",
            "olr_eg_min_et", "olr_cut", "olr_bank", "jet_count", "eg_count",
            "sum_tower_thr", "ht_thr", "tau_seed_thr", "tau_thr", "tau_cone", "tau_pu_enable",
-           "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count")
+           "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count", "lrj_subjet_thr",
+           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count")
 
 
 class Menu:
@@ -87,6 +98,12 @@ class Menu:
         self.tau_iso_cut = 0
         self.tau_iso_shift = 0
         self.tau_count = spec.OUT_TAUS
+        self.lrj_subjet_thr = 0
+        self.lrj_seed_thr = 0
+        self.lrj_thr = 0
+        self.lrj_cut = 0
+        self.lrj_deta2 = [0] * spec.LRJ_DETA_ENTRIES
+        self.lrj_count = spec.OUT_LRJETS
         self.em_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
         self.em_offset = [0] * spec.NUM_ROWS
         self.had_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
@@ -125,7 +142,7 @@ class Menu:
             if not 0 <= value < (1 << width):
                 raise ValueError(f"menu field {name} = {value} out of range")
         if not 0 <= self.jet_count <= spec.OUT_JETS or not 0 <= self.eg_count <= spec.OUT_EGS \
-                or not 0 <= self.tau_count <= spec.OUT_TAUS:
+                or not 0 <= self.tau_count <= spec.OUT_TAUS or not 0 <= self.lrj_count <= spec.OUT_LRJETS:
             raise ValueError("object counts out of range")
         if self.tau_cone < spec.TAU_CONE_MIN:
             raise ValueError(f"menu field tau_cone = {self.tau_cone} out of range")
@@ -136,6 +153,8 @@ class Menu:
                     raise ValueError(f"calibration of row {row} out of range")
         if any(not 0 <= value < 256 for value in self.dphi2):
             raise ValueError("delta-phi table out of range")
+        if len(self.lrj_deta2) != spec.LRJ_DETA_ENTRIES or any(not 0 <= value < 256 for value in self.lrj_deta2):
+            raise ValueError("large-radius delta-eta table out of range")
         if any(not 0 <= mask < (1 << 32) for mask in self.hot_mask):
             raise ValueError("hot mask out of range")
 
@@ -146,7 +165,8 @@ class Menu:
             REG_JET_CFG: self.jet_size | (self.pu_enable << 8),
             REG_EG_CUTS: self.eg_hoe_cut | (self.eg_iso_cut << 8),
             REG_OLR_CFG: sum(getattr(self, name) << bit for name, bit in OLR_BITS.items()),
-            REG_OBJ_COUNTS: self.jet_count | (self.eg_count << 4) | (self.tau_count << 8),
+            REG_OBJ_COUNTS: (self.jet_count | (self.eg_count << 4) | (self.tau_count << 8)
+                             | (self.lrj_count << 12)),
             REG_TAU_CFG: self.tau_cone | (self.tau_pu_enable << 8) | (self.tau_iso_only << 9),
             REG_TAU_ISO: self.tau_iso_cut | (self.tau_iso_shift << 8),
         }
@@ -154,6 +174,8 @@ class Menu:
             regs[addr] = getattr(self, name)
         for word in range(4):
             regs[REG_DPHI_BASE + 4 * word] = sum(self.dphi2[4 * word + j] << (8 * j) for j in range(4))
+        for word in range(LRJ_DETA_WORDS):
+            regs[REG_LRJ_DETA_BASE + 4 * word] = sum(self.lrj_deta2[4 * word + j] << (8 * j) for j in range(4))
         for row in range(spec.NUM_ROWS):
             regs[REG_CAL_BASE + 8 * row] = cal_word(self.em_gain[row], self.em_offset[row])
             regs[REG_CAL_BASE + 8 * row + 4] = cal_word(self.had_gain[row], self.had_offset[row])
@@ -186,11 +208,13 @@ class Menu:
             jets = data & 0xF
             egs = (data >> 4) & 0xF
             taus = (data >> 8) & 0xF
-            if jets > spec.OUT_JETS or egs > spec.OUT_EGS or taus > spec.OUT_TAUS:
+            lrjets = (data >> 12) & 0xF
+            if jets > spec.OUT_JETS or egs > spec.OUT_EGS or taus > spec.OUT_TAUS or lrjets > spec.OUT_LRJETS:
                 return False
             self.jet_count = jets
             self.eg_count = egs
             self.tau_count = taus
+            self.lrj_count = lrjets
         elif addr == REG_TAU_CFG:
             if data & 3 < spec.TAU_CONE_MIN:
                 return False
@@ -204,6 +228,10 @@ class Menu:
             word = (addr - REG_DPHI_BASE) // 4
             for j in range(4):
                 self.dphi2[4 * word + j] = (data >> (8 * j)) & 0xFF
+        elif REG_LRJ_DETA_BASE <= addr < REG_LRJ_DETA_BASE + 4 * LRJ_DETA_WORDS:
+            word = (addr - REG_LRJ_DETA_BASE) // 4
+            for j in range(4):
+                self.lrj_deta2[4 * word + j] = (data >> (8 * j)) & 0xFF
         elif REG_CAL_BASE <= addr < REG_CAL_BASE + 8 * spec.NUM_ROWS:
             row = (addr - REG_CAL_BASE) // 8
             gain = data & 0x7FF
