@@ -64,6 +64,18 @@ class Tau:
 
 
 @dataclass
+class LargeJet:
+    et: int
+    eta: int
+    phi: int
+    subjets: int
+    sat: bool
+    total: int = 0
+    seed: int = 0
+    members: tuple = ()
+
+
+@dataclass
 class Sums:
     et: int = 0
     et_sat: bool = False
@@ -105,6 +117,9 @@ class Result:
     egs_sent: list = field(default_factory=list)
     taus_sorted: list = field(default_factory=list)
     taus_sent: list = field(default_factory=list)
+    lrjets_all: list = field(default_factory=list)
+    lrjets_sorted: list = field(default_factory=list)
+    lrjets_sent: list = field(default_factory=list)
     sums: Sums = None
 
 
@@ -312,6 +327,71 @@ def overlap_removal(jets, egs, menu, deta):
     return [jet for index, jet in enumerate(jets) if index not in removed], list(egs)
 
 
+# Large-radius jets
+def lrjet_near(jets, menu):
+    """dR2 <= LRJ_CUT between every pair of ranked jets, the diagonal left False."""
+    eta = np.array([jet.eta for jet in jets], dtype=np.int64)
+    phi = np.array([jet.phi for jet in jets], dtype=np.int64)
+    deta2 = np.asarray(menu.lrj_deta2, dtype=np.int64)[np.abs(eta[:, None] - eta[None, :])]
+    dphi2 = np.asarray(menu.dphi2, dtype=np.int64)[np.abs(phi[:, None] - phi[None, :])]
+    near = deta2 + dphi2 <= menu.lrj_cut
+    np.fill_diagonal(near, False)
+    return near
+
+
+def lrjet_seeds(jets, menu):
+    """Return the subjet, seed and near flags of the ranked jets."""
+    count = len(jets)
+    et = np.array([jet.et for jet in jets], dtype=np.int64)
+    subjet = et >= menu.lrj_subjet_thr
+    cand = subjet & (et >= menu.lrj_seed_thr)
+    near = lrjet_near(jets, menu)
+    earlier = np.triu(np.ones((count, count), dtype=bool), 1)
+
+    # Settle the greedy chain one rank per pass, because seed j depends only on the seeds above it
+    seed = cand.copy()
+    for _ in range(count):
+        blocked = (seed[:, None] & near & earlier).any(axis=0)
+        seed = cand & ~blocked
+    return subjet, seed, near
+
+
+def lrjet_members(jets, menu):
+    """Return the seed flags and the seed x jet membership matrix."""
+    count = len(jets)
+    subjet, seed, near = lrjet_seeds(jets, menu)
+    joins = seed[:, None] & (near | np.eye(count, dtype=bool)) & subjet[None, :]
+    owner = np.argmax(joins, axis=0)
+    owned = joins.any(axis=0)
+    members = owned[None, :] & (owner[None, :] == np.arange(count)[:, None])
+    return seed, members
+
+
+def lrjet_slot_et(total):
+    rounded = (total + (1 << (spec.LRJ_ET_SHIFT - 1))) >> spec.LRJ_ET_SHIFT
+    return min(spec.LRJ_ET_MAX, rounded), rounded > spec.LRJ_ET_MAX
+
+
+def large_jets(jets, menu):
+    """Return every large-radius candidate and the list of the best four."""
+    if not jets:
+        return [], []
+    seed, members = lrjet_members(jets, menu)
+    et = np.array([jet.et for jet in jets], dtype=np.int64)
+    sat = np.array([jet.sat for jet in jets], dtype=bool)
+    totals = members @ et
+    counts = members.sum(axis=1)
+    sats = (members & sat[None, :]).any(axis=1)
+    found = []
+    for index in np.nonzero(seed & (totals >= menu.lrj_thr))[0]:
+        slot_et, clipped = lrjet_slot_et(int(totals[index]))
+        found.append(LargeJet(et=slot_et, eta=jets[index].eta, phi=jets[index].phi, subjets=int(counts[index]),
+                              sat=bool(sats[index]) or clipped, total=int(totals[index]), seed=int(index),
+                              members=tuple(int(j) for j in np.nonzero(members[index])[0])))
+    ordered = sorted(found, key=lambda lrjet: (-lrjet.total, lrjet.seed))
+    return found, ordered[:spec.OUT_LRJETS]
+
+
 # Energy sums
 def energy_sums(et, sat, jet_cands, menu, instance):
     core_et = et[:, CORE].astype(np.int64)
@@ -379,6 +459,8 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
     result.jets_sent = result.jets_kept[:min(spec.OUT_JETS, menu.jet_count)]
     result.egs_sent = result.egs_kept[:min(spec.OUT_EGS, menu.eg_count)]
     result.taus_sent = result.taus_sorted[:min(spec.OUT_TAUS, menu.tau_count)]
+    result.lrjets_all, result.lrjets_sorted = large_jets(result.jets_sent, menu)
+    result.lrjets_sent = result.lrjets_sorted[:min(spec.OUT_LRJETS, menu.lrj_count)]
 
     result.sums = energy_sums(et, sat, result.jet_cands, menu, instance)
     return result
@@ -398,6 +480,11 @@ def tau_slot(tau):
     return 1 | (tau.et << 1) | (tau.phi << 19) | (tau.eta << 23) | (int(tau.iso) << 28) | (int(tau.sat) << 29)
 
 
+def lrjet_slot(lrjet):
+    return (1 | (lrjet.et << 1) | (lrjet.phi << 18) | (lrjet.eta << 22) | (lrjet.subjets << 27)
+            | (int(lrjet.sat) << 31))
+
+
 def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_switch, seq):
     beats = [0] * spec.FRAME_BEATS
     beats[0] = (bcid | (instance << 12) | (menu_id << 16) | (bad_links << 32) | (int(bcid_locked) << 56)
@@ -409,6 +496,8 @@ def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_sw
         beats[4 + index // 4] |= eg_slot(eg) << (32 * (index % 4))
     for index, tau in enumerate(result.taus_sent):
         beats[7] |= tau_slot(tau) << (32 * index)
+    for index, lrjet in enumerate(result.lrjets_sent):
+        beats[8] |= lrjet_slot(lrjet) << (32 * index)
     sums = result.sums
     beats[6] = (sums.et | (int(sums.et_sat) << 31)
                 | ((sums.ht | (int(sums.ht_sat) << 31)) << 32)

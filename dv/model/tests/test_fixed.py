@@ -296,7 +296,8 @@ def test_object_counts_limit_the_frame():
         assert (beats[1 + index // 4] >> (32 * (index % 4))) & 0xFFFFFFFF == 0
     assert (beats[0] >> 80) & 0xF == 2 and beats[0] >> 84 == 0
     assert beats[7] >> 64 == 0 and beats[7] & 1 and (beats[7] >> 32) & 1
-    assert all(beat == 0 for beat in beats[8:])
+    assert result.lrjets_sent[0].subjets == len(result.jets_sent)
+    assert beats[8] == fixed.lrjet_slot(result.lrjets_sent[0]) and beats[9] == 0
 
 
 # Energy sums
@@ -478,7 +479,7 @@ def test_saturated_ring_gives_one_tau():
 def test_tau_registers():
     menu = Menu()
     regs = menu.registers()
-    assert regs[0x0880] == 0x1 and regs[0x082C] == 0x48C
+    assert regs[0x0880] == 0x1 and regs[0x082C] == 0x448C
     assert regs[0x0884] == regs[0x0888] == regs[0x088C] == 0
     assert not menu.write(0x0880, 0x300) and menu.tau_cone == 1
     assert not menu.write(0x082C, 0x58C) and menu.tau_count == 4

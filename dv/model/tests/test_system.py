@@ -454,5 +454,5 @@ def test_tau_registers_at_the_port():
     results += [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] == 0x082C]
     assert results == [(0x0880, 1), (0x0880, 0), (0x088C, 0), (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x0004, 0x00010100), (0x0880, 0x1), (0x082C, 0x48C), (0x0880, 0x302), (0x082C, 0x38C),
+    assert values == [(0x0004, 0x00010200), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
                       (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
