@@ -1,4 +1,4 @@
-# Fixed-point against float jet ET
+# Fixed-point against float jet and large-radius jet ET
 
 import argparse
 import sys
@@ -60,19 +60,73 @@ def measure(size_code, crossings, seed, log=print):
     return checked, misses
 
 
+def lrjet_menu(rng, size_code):
+    menu = heavy_menu(rng, size_code)
+    menu.lrj_subjet_thr = int(rng.integers(64, 160))
+    menu.lrj_seed_thr = int(rng.integers(160, 480))
+    menu.lrj_cut = int(rng.integers(16, 101))
+    menu.lrj_deta2 = [min(255, d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
+    menu.dphi2 = [min(255, d * d) for d in range(spec.CORE_COLS)]
+    return menu
+
+
+# Five times the jets of the jet mix, so that most crossings fill the 12 jet slots of the core
+LRJET_MIX = {size_code: dict(mix, jets=5 * mix["jets"]) for size_code, mix in HEAVY_MIX.items()}
+
+
+def measure_lrjets(size_code, crossings, seed, log=print):
+    rng = np.random.default_rng(seed)
+    checked = 0
+    clipped = 0
+    worst = 0.0
+    misses = []
+    for crossing in range(crossings):
+        menu = lrjet_menu(rng, size_code)
+        instance = int(rng.integers(spec.NUM_INSTANCES))
+        ring = events.random_ring(rng, LRJET_MIX[size_code])
+        em, had = ring.instance(instance)
+        result = fixed.run(em, had, menu, instance)
+        reference = float_model.lrjet_et(result.jets_sent, result.lrjets_all,
+                                         float_model.jet_et(em, had, menu))
+        for lrjet, exact in zip(result.lrjets_all, reference):
+            if exact <= MIN_ET / 32:
+                continue
+            if fixed.lrjet_slot_et(lrjet.total)[1]:
+                clipped += 1
+                continue
+            checked += 1
+            ours = lrjet.et / 8
+            worst = max(worst, abs(ours - exact) / exact)
+            if abs(ours - exact) > TOLERANCE * exact:
+                misses.append((crossing, lrjet.eta, lrjet.phi, ours, exact))
+                log(f"miss: N = {menu.window} crossing {crossing} large-radius jet at eta {lrjet.eta} "
+                    f"phi {lrjet.phi} with {lrjet.subjets} subjets fixed {ours:.3f} GeV float {exact:.3f} GeV "
+                    f"error {100 * (ours - exact) / exact:+.2f} %")
+    log(f"N = {spec.window_size(size_code)}: {checked} large-radius jets above 20 GeV measured, "
+        f"{clipped} clipped left out, largest error {100 * worst:.3f} %")
+    return checked, misses
+
+
+def report(name, size_code, checked, misses):
+    fraction = 1 - len(misses) / checked if checked else 0.0
+    ok = checked > 0 and fraction >= TARGET_FRACTION
+    print(f"N = {spec.window_size(size_code)}: {checked} {name} above 20 GeV, {len(misses)} outside 2 %, "
+          f"{100 * fraction:.3f} % within (target {100 * TARGET_FRACTION:.1f} %) {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Jet ET accuracy of the fixed-point model")
+    parser = argparse.ArgumentParser(description="Jet and large-radius jet ET accuracy of the fixed-point model")
     parser.add_argument("--crossings", type=int, default=400)
     parser.add_argument("--seed", type=int, default=2024)
     args = parser.parse_args(argv)
     failed = False
     for size_code in range(4):
         checked, misses = measure(size_code, args.crossings, args.seed + size_code)
-        fraction = 1 - len(misses) / checked if checked else 0.0
-        ok = checked > 0 and fraction >= TARGET_FRACTION
-        failed |= not ok
-        print(f"N = {spec.window_size(size_code)}: {checked} jets above 20 GeV, {len(misses)} outside 2 %, "
-              f"{100 * fraction:.3f} % within (target {100 * TARGET_FRACTION:.1f} %) {'PASS' if ok else 'FAIL'}")
+        failed |= not report("jets", size_code, checked, misses)
+    for size_code in range(4):
+        checked, misses = measure_lrjets(size_code, args.crossings, args.seed + 100 + size_code)
+        failed |= not report("large-radius jets", size_code, checked, misses)
     return 1 if failed else 0
 
 

@@ -1,4 +1,4 @@
-# Float reference of the jet and tau paths
+# Float reference of the jet, tau and large-radius jet paths
 
 from dataclasses import dataclass
 
@@ -81,3 +81,13 @@ def tau_values(raw_em, raw_had, menu, bad_links=0):
     iso_sum = np.maximum(0.0, cone_sum - tau_et - pileup[:, None])
     iso = 2.0 ** menu.tau_iso_shift * iso_sum <= menu.tau_iso_cut * tau_et
     return TauValues(et=tau_et, cone=cone_sum, pileup=pileup, iso_sum=iso_sum, iso=iso)
+
+
+def lrjet_et(jets, lrjets, jet_values):
+    """Return the float ET in GeV of each large-radius jet, summed over the members that the
+    fixed-point model found, from the float jet ET of every core centre (jet_et)."""
+    values = []
+    for lrjet in lrjets:
+        total = sum(float(jet_values[jets[member].eta, jets[member].phi]) for member in lrjet.members)
+        values.append(total / 32)
+    return values
