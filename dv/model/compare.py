@@ -45,6 +45,11 @@ def describe_beat(beat, expected, actual):
             e, a = field(expected, 32 * lane, 32), field(actual, 32 * lane, 32)
             if e != a:
                 names.append(f"tau {lane} {decode_slot('tau', e)} != {decode_slot('tau', a)}")
+    elif beat == 8:
+        for lane in range(spec.OUT_LRJETS):
+            e, a = field(expected, 32 * lane, 32), field(actual, 32 * lane, 32)
+            if e != a:
+                names.append(f"large-radius jet {lane} {decode_slot('lrjet', e)} != {decode_slot('lrjet', a)}")
     else:
         names.append("reserved beat not zero")
     return "; ".join(names)
@@ -55,6 +60,9 @@ def decode_slot(kind, value):
         return "(empty)" if value == 0 else f"(invalid {value:#x})"
     if kind == "jet":
         return f"(et {field(value, 1, 21)} eta {field(value, 26, 5)} phi {field(value, 22, 4)} sat {value >> 31})"
+    if kind == "lrjet":
+        return (f"(et {field(value, 1, 17)} eta {field(value, 22, 5)} phi {field(value, 18, 4)} "
+                f"subjets {field(value, 27, 4)} sat {value >> 31})")
     if kind == "tau":
         return (f"(et {field(value, 1, 18)} eta {field(value, 23, 5)} phi {field(value, 19, 4)} "
                 f"iso {field(value, 28, 1)} sat {field(value, 29, 1)})")
@@ -80,6 +88,61 @@ def decode_taus(beats):
             taus.append(fixed.Tau(et=field(slot, 1, 18), eta=field(slot, 23, 5), phi=field(slot, 19, 4),
                                   iso=bool(field(slot, 28, 1)), sat=bool(field(slot, 29, 1))))
     return taus
+
+
+def decode_lrjets(beats):
+    """Return the valid large-radius slots of beat 8 with their lanes."""
+    lrjets = []
+    for lane in range(spec.OUT_LRJETS):
+        slot = field(beats[8], 32 * lane, 32)
+        if slot & 1:
+            lrjets.append((lane, fixed.LargeJet(et=field(slot, 1, 17), eta=field(slot, 22, 5), phi=field(slot, 18, 4),
+                                                subjets=field(slot, 27, 4), sat=bool(slot >> 31))))
+    return lrjets
+
+
+def lrjet_problems(jets, lrjets, menu):
+    """Check the large-radius slots of one frame against the jets of the same frame."""
+    problems = []
+    positions = {(jet.eta, jet.phi): rank for rank, jet in enumerate(jets)}
+    lanes = [lane for lane, _ in lrjets]
+    if lanes != list(range(len(lrjets))) or len(lrjets) > menu.lrj_count:
+        problems.append(f"large-radius jets in lanes {lanes} with OBJ_COUNTS.lrjets {menu.lrj_count}")
+    previous = None
+    for lane, lrjet in lrjets:
+        if previous is not None and lrjet.et > previous.et:
+            problems.append(f"large-radius jet {lane} has ET {lrjet.et} above the {previous.et} of the one before")
+        previous = lrjet
+    if not jets:
+        if lrjets:
+            problems.append("large-radius jets sent in a frame without jets")
+        return problems
+    seed, members = fixed.lrjet_members(jets, menu)
+    near = fixed.lrjet_near(jets, menu)
+    ranks = []
+    for lane, lrjet in lrjets:
+        where = f"large-radius jet {lane} at eta {lrjet.eta} phi {lrjet.phi}"
+        rank = positions.get((lrjet.eta, lrjet.phi))
+        if rank is None:
+            problems.append(f"{where} has no sent jet at its seed")
+            continue
+        ranks.append(rank)
+        earlier = [other for other in range(rank) if seed[other] and near[other, rank]]
+        if earlier:
+            problems.append(f"{where} lies within R of the seed of higher rank {earlier[0]}")
+        if jets[rank].et < max(menu.lrj_subjet_thr, menu.lrj_seed_thr):
+            problems.append(f"{where} is on jet {rank}, whose ET {jets[rank].et} is below a seed threshold")
+        if lrjet.et < min(spec.LRJ_ET_MAX, fixed.round_shift(jets[rank].et, spec.LRJ_ET_SHIFT)):
+            problems.append(f"{where} has ET {lrjet.et} below its seed jet's {jets[rank].et} at 1/32 GeV")
+        if lrjet.subjets != int(members[rank].sum()):
+            problems.append(f"{where} counts {lrjet.subjets} subjets, {int(members[rank].sum())} jets are its members")
+    if len(set(ranks)) != len(ranks):
+        problems.append(f"large-radius jets share a seed jet (ranks {ranks})")
+    counted = sum(lrjet.subjets for _, lrjet in lrjets)
+    subjets = sum(1 for jet in jets if jet.et >= menu.lrj_subjet_thr)
+    if counted > subjets:
+        problems.append(f"large-radius jets count {counted} subjets among {subjets} sent subjets")
+    return problems
 
 
 class Report:
@@ -164,6 +227,8 @@ def check_invariants(report, actual, crossings, instance):
             if not (0 <= tau.phi < 16 and tau.eta < 32 and tau_seeds[tau.eta, tau.phi]):
                 report.add(f"frame {index} crossing {crossing.seq}",
                            f"tau at eta {tau.eta} phi {tau.phi} is not a 3 x 3 local maximum under the tie rule")
+        for problem in lrjet_problems(jets, decode_lrjets(frame.beats), menu):
+            report.add(f"frame {index} crossing {crossing.seq}", problem)
         if menu.olr_enable and not menu.olr_jet_priority:
             deta = crossing.deta
             qualifying = [eg for eg in result.egs_sorted if fixed.qualifies(eg, menu)]
