@@ -392,6 +392,11 @@ def large_jets(jets, menu):
     return found, ordered[:spec.OUT_LRJETS]
 
 
+def large_radius(result, menu):
+    result.lrjets_all, result.lrjets_sorted = large_jets(result.jets_sent, menu)
+    result.lrjets_sent = result.lrjets_sorted[:min(spec.OUT_LRJETS, menu.lrj_count)]
+
+
 # Energy sums
 def energy_sums(et, sat, jet_cands, menu, instance):
     core_et = et[:, CORE].astype(np.int64)
@@ -459,8 +464,7 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
     result.jets_sent = result.jets_kept[:min(spec.OUT_JETS, menu.jet_count)]
     result.egs_sent = result.egs_kept[:min(spec.OUT_EGS, menu.eg_count)]
     result.taus_sent = result.taus_sorted[:min(spec.OUT_TAUS, menu.tau_count)]
-    result.lrjets_all, result.lrjets_sorted = large_jets(result.jets_sent, menu)
-    result.lrjets_sent = result.lrjets_sorted[:min(spec.OUT_LRJETS, menu.lrj_count)]
+    large_radius(result, menu)
 
     result.sums = energy_sums(et, sat, result.jet_cands, menu, instance)
     return result
