@@ -10,6 +10,7 @@ from .stim import Command
 
 ROW_FIELDS = ("em_gain", "em_offset", "had_gain", "had_offset")
 DEFAULT_DPHI2 = [min(255, 2 * d * d) for d in range(spec.CORE_COLS)]
+DEFAULT_LRJ_DETA2 = [min(255, 2 * d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
 REGISTER_OPS_PER_XING = 3
 COUNTER_READS = (0x0040, 0x0044, 0x004C, 0x0050, 0x0054, 0x0020, 0x0030, 0x000C)
 
@@ -32,6 +33,8 @@ def menu_from_json(fields, menus):
             fields[name] = values
     if fields.get("dphi2") == "default":
         fields["dphi2"] = DEFAULT_DPHI2
+    if fields.get("lrj_deta2") == "default":
+        fields["lrj_deta2"] = DEFAULT_LRJ_DETA2
     if isinstance(fields.get("hot_mask"), dict):
         mask = list(base.hot_mask)
         for col, bits in fields["hot_mask"].items():

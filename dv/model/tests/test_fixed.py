@@ -493,3 +493,34 @@ def test_tau_registers():
         Menu(tau_cone=0)
     with pytest.raises(ValueError):
         Menu(tau_count=5)
+
+
+def test_lrjet_registers():
+    menu = Menu()
+    regs = menu.registers()
+    assert regs[0x082C] == 0x448C
+    assert all(regs[addr] == 0 for addr in range(0x0890, 0x08C0, 4))
+    assert menu.write(0x0890, 0xFFFFFFFF) and menu.lrj_subjet_thr == 0x1FFFFF
+    assert menu.write(0x0894, 0x12345) and menu.lrj_seed_thr == 0x12345
+    assert menu.write(0x0898, 0xFFE00001) and menu.lrj_thr == 1
+    assert menu.write(0x089C, 0xFFFF) and menu.lrj_cut == 0x1FF
+    assert menu.write(0x08A4, 0x44332211) and menu.lrj_deta2[4:8] == [0x11, 0x22, 0x33, 0x44]
+    assert menu.write(0x08BC, 0xFF000000) and menu.lrj_deta2[31] == 0xFF and menu.lrj_deta2[28] == 0
+    assert menu.read(0x08A4) == 0x44332211 and menu.read(0x08BC) == 0xFF000000
+    assert not menu.write(0x082C, 0x548C) and menu.lrj_count == 4
+    assert not menu.write(0x082C, 0xF48C) and menu.lrj_count == 4
+    assert menu.write(0x082C, 0x148C) and menu.lrj_count == 1 and menu.read(0x082C) == 0x148C
+    assert menu.write(0x082C, 0xFFFF048C) and menu.lrj_count == 0 and menu.read(0x082C) == 0x048C
+    with pytest.raises(ValueError):
+        Menu(lrj_count=5)
+    with pytest.raises(ValueError):
+        Menu(lrj_cut=512)
+    with pytest.raises(ValueError):
+        Menu(lrj_deta2=[0] * 16)
+
+
+def test_lrjet_slot_layout():
+    lrjet = fixed.LargeJet(et=0x1ABCD, eta=21, phi=9, subjets=12, sat=False)
+    assert fixed.lrjet_slot(lrjet) == 0x6567579B
+    lrjet = fixed.LargeJet(et=1, eta=0, phi=0, subjets=1, sat=True)
+    assert fixed.lrjet_slot(lrjet) == 0x88000003

@@ -456,3 +456,58 @@ def test_tau_registers_at_the_port():
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
     assert values == [(0x0004, 0x00010200), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
                       (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
+
+
+def lrjet_contrast_case(field, value, deposits, **base):
+    first = dict(SIMPLE, lrj_deta2="default", dphi2="default", **base)
+    menus = {"a": first, "b": dict(first, menu_id=0x5002, **{field: value})}
+    traffic = [{"kind": "deposits", "from": 38, "to": 43, "deposits": deposits},
+               {"kind": "random", "mix": LIGHT}]
+    contrast = [{"crossing": 40, "from": "a", "to": "b", "fields": [field]}]
+    return make_case(menus=menus, menu="a", crossings=70, actions=[{"at": 30, "menu": "b"}], traffic=traffic,
+                     menu_contrast=contrast)
+
+
+# Jets of 20 and 10 GeV, six columns apart (DPHI2 72) or three rows apart (LRJ_DETA2 18)
+PHI_PAIR = [[1, 8, 40, 0], [1, 14, 20, 0]]
+ETA_PAIR = [[0, 8, 40, 0], [3, 8, 20, 0]]
+
+
+@pytest.mark.parametrize("field, value, deposits, base", [
+    ("lrj_cut", 100, PHI_PAIR, {}),
+    ("lrj_deta2", [0] + [255] * 31, ETA_PAIR, {"lrj_cut": 100}),
+    ("lrj_subjet_thr", 400, PHI_PAIR, {"lrj_cut": 100}),
+    ("lrj_seed_thr", 700, PHI_PAIR, {}),
+    ("lrj_thr", 400, PHI_PAIR, {}),
+    ("lrj_count", 1, PHI_PAIR, {})])
+def test_contrast_accepts_a_lrjet_field_that_shows(field, value, deposits, base):
+    _, prediction = play(lrjet_contrast_case(field, value, deposits, **base))
+    assert any(f"rows 0 to 3 show {field}" in note for note in prediction.notes)
+    marked = next(c for c in prediction.crossings if c.index == 40)
+    before = next(c for c in prediction.crossings if c.index == 39)
+    assert marked.beats[8] != before.beats[8]
+
+
+def test_contrast_refuses_a_lrjet_cut_that_does_not_show():
+    with pytest.raises(system.CaseError, match="lrj_cut"):
+        play(lrjet_contrast_case("lrj_cut", 60, PHI_PAIR))
+
+
+def test_lrjet_registers_at_the_port():
+    writes = [["0x0890", "0xFFFFFFFF"], ["0x089C", "0xFFFF"], ["0x08A4", "0x04030201", "0x7"],
+              ["0x08A4", "0x04030201"], ["0x082C", "0x548C"], ["0x082C", "0x148C"], ["0x0898", "0x40"]]
+    actions = [{"at": 32 + index, "write": write + (["0xf"] if len(write) == 2 else [])}
+               for index, write in enumerate(writes)]
+    actions += [{"at": 7, "write": ["0x0894", "0x5", "0xf"]}, {"at": 21, "write": ["0x08BC", "0x5", "0xf"]}]
+    reads = ["0x0004", "0x082C", "0x0890", "0x0894", "0x0898", "0x089C", "0x08A4", "0x08BC"]
+    actions += [{"at": 26, "read": ["0x082C"]}]
+    actions += [{"at": 42 + index, "read": [addr]} for index, addr in enumerate(reads)]
+    commands, _ = play(make_case(crossings=52, final_reads=False, actions=actions))
+    results = [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and 0x0890 <= cmd.args[0] < 0x08C0]
+    results += [(cmd.args[0], cmd.args[3]) for cmd in commands
+                if cmd.kind == "W" and cmd.args[0] == 0x082C and cmd.args[1] in (0x548C, 0x148C)]
+    assert results == [(0x0894, 1), (0x08BC, 1), (0x0890, 0), (0x089C, 0), (0x08A4, 1), (0x08A4, 0), (0x0898, 0),
+                       (0x082C, 1), (0x082C, 0)]
+    values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
+    assert values == [(0x082C, 0x448C), (0x0004, 0x00010200), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
+                      (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
