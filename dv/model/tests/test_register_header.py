@@ -5,6 +5,9 @@ import shutil
 import subprocess
 from pathlib import Path
 
+from model import spec
+from model.menu import MENU_RESET, REG_OBJ_COUNTS, THRESHOLDS
+
 ROOT = Path(__file__).resolve().parents[3]
 PACKAGE = ROOT / "rtl" / "ery_regs_pkg.sv"
 HEADER = ROOT / "sw" / "ery_l1calo_regs.h"
@@ -63,6 +66,27 @@ def test_identification_values_match():
     header = header_constants()
     assert header["IDENT_VALUE"] == ("value", package["IDENT_VALUE"])
     assert header["VERSION_VALUE"] == ("value", package["VERSION_VALUE"])
+
+
+def test_threshold_masks_match_the_model():
+    header = header_constants()
+    assert len(THRESHOLDS) == 15
+    for name, width in THRESHOLDS.values():
+        key = f"{name.upper()}_MASK"
+        assert header.get(key) == ("value", (1 << width) - 1), f"{key}: header {header.get(key)}, model {width} bits"
+
+
+def test_object_counts_match_the_model():
+    package = package_constants()
+    header = header_constants()
+    limits = {"JETS": spec.OUT_JETS, "EGS": spec.OUT_EGS, "TAUS": spec.OUT_TAUS, "LRJETS": spec.OUT_LRJETS}
+    for kind, limit in limits.items():
+        shift = f"OBJ_COUNTS_{kind}_SHIFT"
+        assert header.get(shift) == ("value", package[f"OBJ_COUNTS_{kind}_LSB"]), f"{shift}: header {header.get(shift)}"
+        assert header.get(f"OBJ_COUNTS_{kind}_MAX") == ("value", limit), f"OBJ_COUNTS_{kind}_MAX"
+    reset = MENU_RESET.registers()[REG_OBJ_COUNTS]
+    found = header.get("OBJ_COUNTS_RESET")
+    assert found == ("value", reset), f"OBJ_COUNTS_RESET: header {found}, model {reset:#x}"
 
 
 def test_header_compiles(tmp_path):
