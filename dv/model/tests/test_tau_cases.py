@@ -70,13 +70,15 @@ def isolation_margin(result, menu, row, phi):
     return (int(result.tau_iso_sum[row, phi]) << menu.tau_iso_shift) - menu.tau_iso_cut * int(result.tau_et[row, phi])
 
 
+# The tau_resync cases are checked in test_tau_resync_cases.py
 def test_every_tau_case_is_checked_and_listed():
     files = {path.stem for path in CASES.glob("tau_*.json")}
+    resync = {name for name in files if name.startswith("tau_resync")}
     listed = {line.split()[0] for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines()
               if line.strip() and not line.startswith("#")}
-    print(f"tau cases: {sorted(files)}")
-    assert files == KNOWN
-    assert KNOWN <= listed
+    print(f"tau cases: {sorted(files - resync)}, resync cases: {sorted(resync)}")
+    assert files - resync == KNOWN
+    assert files <= listed
 
 
 @pytest.mark.parametrize("name, pileup", [("tau_cones_pu_off", 0), ("tau_cones_pu_on", 1)])
