@@ -77,6 +77,7 @@ LRJET_MIX = {size_code: dict(mix, jets=5 * mix["jets"]) for size_code, mix in HE
 def measure_lrjets(size_code, crossings, seed, log=print):
     rng = np.random.default_rng(seed)
     checked = 0
+    merged = 0
     clipped = 0
     worst = 0.0
     misses = []
@@ -95,6 +96,7 @@ def measure_lrjets(size_code, crossings, seed, log=print):
                 clipped += 1
                 continue
             checked += 1
+            merged += lrjet.subjets > 1
             ours = lrjet.et / 8
             worst = max(worst, abs(ours - exact) / exact)
             if abs(ours - exact) > TOLERANCE * exact:
@@ -102,8 +104,8 @@ def measure_lrjets(size_code, crossings, seed, log=print):
                 log(f"miss: N = {menu.window} crossing {crossing} large-radius jet at eta {lrjet.eta} "
                     f"phi {lrjet.phi} with {lrjet.subjets} subjets fixed {ours:.3f} GeV float {exact:.3f} GeV "
                     f"error {100 * (ours - exact) / exact:+.2f} %")
-    log(f"N = {spec.window_size(size_code)}: {checked} large-radius jets above 20 GeV measured, "
-        f"{clipped} clipped left out, largest error {100 * worst:.3f} %")
+    log(f"N = {spec.window_size(size_code)}: {checked} large-radius jets above 20 GeV measured, {merged} of them "
+        f"with two or more subjets, {clipped} clipped left out, largest error {100 * worst:.3f} %")
     return checked, misses
 
 
