@@ -184,11 +184,19 @@ def compare_frames(report, expected, actual, crossings):
                    f"{len(actual.frames)} frames received, {len(expected.frames)} expected")
 
 
+def event_beat(words, beat):
+    return words[1 + 2 * beat] | (words[2 + 2 * beat] << 64)
+
+
 def compare_events(report, expected, actual):
     for index, (want, got) in enumerate(zip(expected.events, actual.events)):
         for word in range(spec.EVENT_WORDS):
             if want[word] != got[word]:
-                report.add(f"event {index} word {word}", f"expected {want[word]:016x} actual {got[word]:016x}")
+                text = f"expected {want[word]:016x} actual {got[word]:016x}"
+                if word:
+                    beat = (word - 1) // 2
+                    text += f" (beat {beat}: {describe_beat(beat, event_beat(want, beat), event_beat(got, beat))})"
+                report.add(f"event {index} word {word}", text)
     if len(actual.events) != len(expected.events):
         report.add(f"event {min(len(actual.events), len(expected.events))}",
                    f"{len(actual.events)} events received, {len(expected.events)} expected")

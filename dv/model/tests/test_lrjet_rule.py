@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from model import accuracy, compare, events, fixed, float_model, spec
+from model import accuracy, compare, events, fixed, float_model, spec, stim
 from model.menu import Menu
 
 SLOTS = spec.OUT_JETS
@@ -352,6 +352,14 @@ def test_mismatch_report_names_the_large_radius_slot():
     text = compare.describe_beat(8, expected, actual)
     assert text == ("large-radius jet 1 (et 120 eta 4 phi 0 subjets 1 sat 0) != "
                     "(et 121 eta 4 phi 0 subjets 1 sat 0)")
+
+    # The event carries beat 8 in words 17 and 18
+    want, got = stim.Outputs(), stim.Outputs()
+    want.events = [[0] * 17 + [expected & (2 ** 64 - 1), expected >> 64, 0, 0]]
+    got.events = [[0] * 17 + [actual & (2 ** 64 - 1), actual >> 64, 0, 0]]
+    report = compare.Report()
+    compare.compare_events(report, want, got)
+    assert report.problems == [f"event 0 word 17: expected {expected:016x} actual {actual:016x} (beat 8: {text})"]
 
 
 # Float against fixed point
