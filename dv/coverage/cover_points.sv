@@ -518,6 +518,7 @@ bind ery_lrjet ery_lrjet_cov u_lrjet_cov (
     .lrj_thr        (lrj_thr),
     .out_sb         (lrjets.sb),
     .out_jets       (lrjets.jets)
+);
 
 // Large-radius counts against the lists
 module ery_ro_frame_lrj_cov
