@@ -181,6 +181,37 @@ registers. Two entries would need a wait below 20 cycles, which means three more
 ``ery_tau``. Added at the output, the three would hold 23 bits for each of the 16 quad
 candidates, about 1,100 registers.
 
+Large-radius jets
+~~~~~~~~~~~~~~~~~
+
+``ery_lrjet`` reads the 12 jets that ``ery_olr`` sends and presents the list of large-radius
+jets ``LRJET_DEPTH`` = 8 cycles after them. The frame builder selects beat 8 nine cycles after
+the objects, so the list is held in time and the latency does not change. The unit is a
+feed-forward pipeline with no state across crossings other than its menu copies, so a crossing
+that follows the last one by fewer than 10 cycles after a resync still gets its own list. Its
+stages are:
+
+1. The 12 jets and the absolute eta and phi differences of the 66 pairs.
+2. The subjet and seed-candidate compares, and the reads of ``LRJ_DETA2`` and ``DPHI2`` for
+   every pair.
+3. The 9-bit distance of each pair and its compare with the cut.
+4. The greedy chain of seeds in rank order, 12 steps of an AND-OR in one stage.
+5. The membership of each subjet (the seed of lowest index that reaches it) and, per seed, a
+   carry-save tree of the 12 masked jet ETs (``rtl/ery_wsum_csa.sv``).
+6. The carry-propagate add of each sum, the subjet counts and the saturation.
+7. The threshold, the rounding and clip to 17 bits, and the 66 compares of the sums that order
+   the candidates.
+8. The rank of each candidate and the one-hot selection of the best four.
+
+The unit keeps its own copy of every menu field it uses and loads it from the shadow menu one
+cycle before the marker reaches the stage that uses it: the tables and the two jet thresholds
+at stage 2, the cut at stage 3 and the large-radius threshold at stage 7. It never uses the
+``DPHI2`` copy of ``ery_olr``, which loads the table of the next crossing about a cycle before
+``ery_lrjet`` computes the distances of the last crossing of the old menu. The frame builder
+keeps the large-radius count with the other counts, clears its held list when the objects of a
+new crossing arrive, and holds the list that arrives before beat 8 with the slots past the
+count cleared.
+
 Constraints
 -----------
 
