@@ -33,7 +33,17 @@ top-level case and compares the design's output with them, and its own tests
   isolation flag that differs lying within that bound of the cut;
 * the intent of every tau case (``test_tau_cases.py``): each case is run through the model,
   which must show what the case claims, for example a tau exactly on the cut, a core tower
-  that seeds only without its halo neighbour, or more candidates than slots.
+  that seeds only without its halo neighbour, or more candidates than slots;
+* the large-radius rule against a second implementation in plain loops written from the rule
+  text (``test_lrjet_rule.py``), on 4,000 random jet lists on small eta and phi grids, so that
+  chains, equal sums, clipped sums and empty lists occur, on whole crossings with overlap
+  removal and random jet counts, and on worked examples: a pair on the cut and one count
+  beyond it, the A-B-C chain, each rounding of the 1/8 GeV field and the clip boundary;
+* the large-radius accuracy: the 17-bit ET within 2 % of the float ET for large-radius jets
+  above 20 GeV, in at least 99.5 % of them, at N = 3, 5, 7 and 9, with every miss printed;
+* the intent of every large-radius case (``test_lrjet_cases.py``) and of every tau resync
+  case (``test_tau_resync_cases.py``), each run through the model, which must show what the
+  case claims.
 
 Top-level testbench
 -------------------
@@ -45,7 +55,11 @@ its exact cycle and every readout event, measures the latency and checks that no
 lost, duplicated or reordered. ``dv/model/compare.py`` then writes a structured mismatch
 report (crossing, position, expected, actual, menu) and checks the invariants: every jet is a
 local maximum under the tie rule, every tau is a local maximum of tower ET over 3 x 3 under
-the same rule, and a jet is removed if and only if a qualifying e/gamma lies within the cut. Every run has the bound checkers of ``rtl/chk`` and the port assertions
+the same rule, and a jet is removed if and only if a qualifying e/gamma lies within the cut.
+For the large-radius jets of each frame, with the menu of its crossing, it checks that no seed
+lies within R of a higher-ranked seed among the jets of the frame, that no jet is counted in
+two large-radius jets, that a large-radius ET is at least that of its seed jet, that the subjet
+count equals the members, and that the list is in order of ET. Every run has the bound checkers of ``rtl/chk`` and the port assertions
 on, and a few runs start the design from a random state.
 
 In every case with accepts or resets, the busy check (``dv/tb/tb_busy_chk.sv``) counts the
@@ -200,8 +214,49 @@ against the model. It cannot follow a resync or a strobe phase step
    * - ``tau_bad_links``
      - Bad links zero columns inside the 9 x 9 cones of taus whose core columns are good
 
+   * - ``lrj_cut_edge``
+     - A pair of subjets exactly on the large-radius cut, joined, and a pair one count beyond
+       it, apart
+   * - ``lrj_chain``
+     - Jets A, B and C in rank order, B within R of A and suppressed as a seed, C within R of B
+       only, so C seeds
+   * - ``lrj_thresholds``
+     - A jet below the subjet threshold, not counted, and a subjet below the seed threshold that
+       joins a seed and never seeds
+   * - ``lrj_all_twelve``
+     - All 12 jets in one large-radius jet, its ET clipped with the saturated bit set
+   * - ``lrj_round_up``
+     - Large-radius sums whose 1/8 GeV field rounds up
+   * - ``lrj_equal_et``
+     - Two large-radius jets of equal ET, ordered by the rank of their seeds
+   * - ``lrj_olr_removed``
+     - Jets removed by the overlap matrix, which are not subjets
+   * - ``lrj_counts``
+     - Large-radius counts of 0 and 4, and a large-radius threshold that lets one or two
+       through, with beat 0 and beat 8 compared
+   * - ``lrj_edges``
+     - Seeds and members at eta 0 and 31 and at core phi 0 and 15
+   * - ``lrj_saturated_inst0``, ``lrj_saturated_inst3``
+     - Every tower saturated at instance 0 and at instance 3 with large-radius jets on
+   * - ``lrj_switch``
+     - A switch of ``DPHI2``, ``LRJ_DETA2`` and ``LRJ_CUT`` at an orbit boundary under traffic,
+       with a pair that is joined under one menu and apart under the other, on the crossings
+       either side of the switch
+   * - ``tau_resync_sweep``
+     - Taus in every crossing and ``CTRL.RESYNC`` at 70 consecutive cycle offsets, so that a
+       resync lands at every position of a tau list waiting for its objects, with strobe steps
+       of 0 to 9 cycles before the next lock
+   * - ``tau_resync_meet``
+     - Resyncs 10 to 19 cycles after a lock, so that the new lock's lists of sequence 0 and 1
+       wait in the hold beside the old lock's lists of the same sequence numbers
+   * - ``tau_resync_strobe``
+     - A resync in the cycle of a strobe, which starts no crossing
+
 Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
-cases written before taus check beat 7 and the tau count of beat 0 too.
+cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
+large-radius menu every frame carries large-radius jets (the reset tables and cut put every
+jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
+10,000 saturated crossings with the reset large-radius menu.
 
 Unit testbenches
 ----------------
@@ -232,7 +287,14 @@ the testbench from the specification.
      - ``dv/unit/readout``
      - Registers and refusals, the menu switch, every frame beat, the readout stream with
        random ready, the full derandomizer, counters and the spy. The tau list hold against a
-       record of the crossings sent, over resyncs, short locks and sequence wrap.
+       record of the crossings sent, over resyncs, short locks and sequence wrap. Beat 8
+       with large-radius counts of 0 to 4 and a count switch.
+   * - ``ery_lrjet``
+     - ``dv/unit/lrjet``
+     - The cut edges, the chain, all 12 jets in one large-radius jet, list order and cut, a
+       menu switch in which one pair crosses the cut, random crossings with menu switches,
+       crossings 1 to 10 cycles apart and reset under traffic, all against a loop reference
+       in the testbench.
 
 Assertions and proofs
 ---------------------
@@ -266,5 +328,5 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator and checks the
-cover points (``doc/coverage.rst``). ``make mutants`` runs 35 deliberate one-line faults
+cover points (``doc/coverage.rst``). ``make mutants`` runs the deliberate one-line faults
 against the tests that must catch them (``doc/mutants.rst``).
