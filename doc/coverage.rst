@@ -124,6 +124,35 @@ testbench both count them.
    * - ``tau_list_cut``
      - ``ery_ro_frame``
      - A tau list with more valid taus than the tau count lets through
+   * - ``lrj_pair_on_cut``, ``lrj_pair_beyond_cut``
+     - ``ery_lrjet``
+     - Two subjets at a distance equal to the cut, and one count beyond it
+   * - ``lrj_below_subjet``, ``lrj_subjet_not_cand``
+     - ``ery_lrjet``
+     - A valid jet below the subjet threshold, and a subjet below the seed threshold
+   * - ``lrj_cand_suppressed``, ``lrj_chain_abc``
+     - ``ery_lrjet``
+     - A seed candidate within R of a higher seed, and a chain A-B-C in which B is suppressed
+       and C seeds within R of B
+   * - ``lrj_twelve_subjets``, ``lrj_et_clipped``, ``lrj_rounds_up``
+     - ``ery_lrjet``
+     - A large-radius candidate with 12 subjets, one whose ET is clipped, and one whose sum
+       rounds up
+   * - ``lrj_equal_et``, ``lrj_list_cut``
+     - ``ery_lrjet``
+     - Two candidates with equal sums, and more than four candidates
+   * - ``lrj_seed_eta0``, ``lrj_seed_eta31``, ``lrj_seed_phi0``, ``lrj_seed_phi15``,
+       ``lrj_saturated``
+     - ``ery_lrjet``
+     - A large-radius jet in the list with its seed at eta 0, eta 31, core phi 0 and core phi
+       15, and a saturated one
+   * - ``lrj_menu_switch``
+     - ``ery_lrjet``
+     - The list of the first crossing of a new menu
+   * - ``lrj_count_zero``, ``lrj_count_full``, ``lrj_count_cut``
+     - ``ery_ro_frame``
+     - A list with valid entries and a large-radius count of 0, four valid entries and a count
+       of 4, and more valid entries than a count of 1 or 2
 
 Exclusions
 ----------
