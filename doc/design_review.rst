@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had only the
 requirements and the plan, and the plan was then fixed. A second reading of the fixed plan
 added four more cases (rows 12 to 15). The plan of tau identification was reviewed the same way
-before its design work (rows 16 to 18). Each row gives the failing case, its severity, the fix
-or the reason for none, and the test that covers it. Top-level tests are named by their case
+before its design work (rows 16 to 18), and so was the plan of large-radius jets (rows 19 to
+21). Row 22 is a case that a later reading of the tau path found untested. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test that covers it. Top-level tests are named by their case
 file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
 
 .. list-table::
@@ -164,3 +165,40 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
      - The tests place a halo maximum beside a core tower that it stops from seeding, cones that
        reach columns 0 and 23, and cones clipped by the padding at eta 0 and 31.
      - ``tau_halo_max``, ``tau_cone_halo``, ``tau_eta_edges``
+   * - 19
+     - Beat 0 leaves two cycles after ``ery_olr`` hands over its jets, about seven cycles before
+       the large-radius list exists, so a count of large-radius jets sent cannot be in it. The
+       field would be wrong, or the latency would have to move.
+     - High
+     - Beat 0 has no large-radius count. The valid bits of beat 8 give the number sent, and the
+       readout checker asserts that beat 0 bits 127:84 stay zero.
+     - ``lrj_counts`` (counts 0 and 4, a threshold that lets one or two through), and beats 0
+       and 8 of every top-level case against the model
+   * - 20
+     - ``ery_olr`` loads the ``DPHI2`` of the new menu for the first crossing of a switch about a
+       cycle before ``ery_lrjet`` computes the distances of the last crossing of the old menu.
+       Sharing the copy of ``ery_olr`` would compute that crossing with two menus.
+     - High
+     - ``ery_lrjet`` keeps its own copy of ``DPHI2`` and of every other field it uses, each
+       loaded when the marker reaches the stage that uses it. Its checker asserts each copy
+       against the shadow menu at the marker.
+     - ``lrj_switch``, ``lrjet_seed1``, ``lrjet_seed2``, ``lrjet_long``
+   * - 21
+     - A large-radius ET truncated to 0.5 GeV loses up to 0.47 GeV, 2.3 % of a 20 GeV jet,
+       against the 2 % accuracy target of jets.
+     - Medium
+     - The ET is 17 bits at 1/8 GeV, the exact sum rounded half up once and clipped at full
+       scale with the saturated bit set. The accuracy report measures large-radius jets with
+       the figures of jets.
+     - The large-radius accuracy test at N = 3, 5, 7 and 9 (``test_accuracy.py``),
+       ``lrj_round_up``, ``lrj_all_twelve``
+   * - 22
+     - The tau list hold finds a list by its crossing sequence number, which a resync restarts,
+       and no test resynced while a tau list waited for its objects. A frame could take another
+       crossing's list, or a list could be left in the hold and matched later.
+     - Medium
+     - None needed in the hold. Resyncs at every cycle offset across the wait, and new locks
+       whose lists of sequence 0 and 1 wait beside the old lock's, give every frame the list of
+       its own crossing. The readout checker had owed the newer of two such lists to the first
+       crossing and was fixed to owe the older one.
+     - ``tau_resync_sweep``, ``tau_resync_meet``, ``tau_resync_strobe``

@@ -98,6 +98,18 @@ Verification limits
        between the tau sorter and the frame builder. The design sends the objects of every
        crossing whose tau list it sorts, and the readout checker would flag a list left behind
        when its entry is written again.
+   * - Large-radius jets at a phi edge
+     - ``ery_lrjet`` sees only the jets of its own instance, so a large-radius jet near core phi
+       0 or 15 is cut at the edge of the instance. Its members in the neighbouring sector are
+       not counted, and the neighbour can report an overlapping large-radius jet of its own.
+       Jet merging across instance boundaries is a later feature of the requirements and is not
+       built.
+   * - Large-radius invariants
+     - The invariants of ``dv/model/compare.py`` judge the large-radius jets of a frame against
+       the jets of the same frame, so a wrong jet list is caught by the frame comparison and not
+       by them. A seed left out of the list is not seen by them either. The bound checker of
+       ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
+       unit testbench's loop reference and the model judge the membership itself.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
