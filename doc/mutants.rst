@@ -9,7 +9,7 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 35 mutants, one a row, from three draws of
+The table ``dv/mutants/mutants.tsv`` holds 39 mutants, one a row, from four draws of
 ``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
 mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
 fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
@@ -19,7 +19,11 @@ list hold, the tau lines of the frame builder and register file, the density out
 ``ery_pileup`` and the cone-size select of ``ery_win_sum``. The first draw put 30 rows on
 about 1,650 candidate lines, and the tau feature has 144, which gives fewer than 3 rows at the
 same density. The draw therefore took the least of 4 rows, 2 of each class
-(``--per-class 2``).
+(``--per-class 2``). The fourth draw added M41 to M44 from the lines of the large-radius jet
+feature alone, that is the new unit ``ery_lrjet`` (unit ``lrjet``, caught by ``lrjet_seed1``)
+and the large-radius lines of the frame builder and register file. The feature has 121
+candidate lines, which gives 2.2 rows at the first draw's density, so this draw also took 4
+rows, 2 of each class.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +31,7 @@ same density. The draw therefore took the least of 4 rows, 2 of each class
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M40``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M44``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -47,13 +51,13 @@ The draw works as follows:
    conditions outside port lists, declarations, loop headers and reset conditions.
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
-   ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third), so each
-   draw can be repeated exactly.
+   ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third and
+   ``erinys-jet-mutants-4`` for the fourth), so each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
    two in the second, until the draw has its number of control and datapath lines: 15 of
    each in the first draw, 3 of each in the second (``--per-class 3``) and 2 of each in the
-   third. Lines that carry
-   a row already are skipped, and new rows are numbered after the highest id.
+   third and fourth. Lines that carry a row already are skipped, and new rows are numbered
+   after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
 A line is control logic when it lies in a reset branch, is an ``if`` condition, or writes a
@@ -165,7 +169,7 @@ waiver. A row is set to ``equivalent`` only after every partition of its proof i
 
 Run the proofs from the repository root with::
 
-    dv/mutants/proofs/run.sh            # M03, M17, M28 and M33
+    dv/mutants/proofs/run.sh            # M03, M17, M28, M33 and M43
     dv/mutants/proofs/run.sh M03 M25    # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
@@ -186,12 +190,13 @@ Each eqy proof is set up as follows:
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
    so they fall into one partition with their reset logic. M25 leaves them out with
-   ``gold-nomatch``. M03, M28 and M33 match only the ports and the registers outside that
-   group (``nodefault``). Every matched net is a cut point, and each is proved in one partition.
+   ``gold-nomatch``. M03, M28, M33 and M43 match only the ports and the registers outside
+   that group (``nodefault``). Every matched net is a cut point, and each is proved in one
+   partition.
 4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
    multipliers are given k-induction with an SMT solver instead.
 
-M03, M28 and M33 leave the following registers out of matching:
+M03, M28, M33 and M43 leave the following registers out of matching:
 
 .. list-table::
    :header-rows: 1
@@ -206,6 +211,8 @@ M03, M28 and M33 leave the following registers out of matching:
    * - M33
      - ``product_pair_first``, ``product_first``, ``acc_base_x`` and ``acc_base_y``, the
        valid and first flags of every stage before ``lane_valid``, ``running`` and ``step``
+   * - M43
+     - ``hold_lrjets``, ``building`` and ``beat_index`` in the frame builder
 
 M33 keeps the whole step control in the partition of ``acc_x`` and ``acc_y``, because the
 mutant's ``acc_base`` differs from the product's after a reset until the first step of the
@@ -223,7 +230,9 @@ read data becomes one input shared by both designs. This holds because a RAM tha
 same inputs returns the same data, as long as both copies start with the same contents. The
 link buffers of M03 and the latency buffer RAM of M28 are treated this way. The event RAM of
 the derandomizer is mapped to registers instead, because its write address carries
-``line_index`` while ``line_we`` is low.
+``line_index`` while ``line_we`` is low. M43 everts the latency buffer RAM too, although its
+write data carries the held list. Its inputs are then outputs of the proof, shown equal in
+every cycle, so both copies of the RAM still hold the same contents.
 
 The link receiver wrapper passes ``xing_start`` out through one register. The port is
 driven by the timer's ``tm_start``, which qualifies the read queue's copy of
@@ -254,6 +263,11 @@ cycle of it.
      - ``M33.eqy``, ``ery_sums_xy``
      - Proved, 109 of 109 partitions, in 109 s by ``run.sh`` with 2 parallel jobs. The
        longest partitions are ``lane_sum_x`` and ``lane_sum_y``, at about 9 s each.
+   * - M43
+     - ``M43.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
+     - Proved, 385 of 385 partitions, in 306 s by ``run.sh M43`` with 6 parallel jobs on a
+       loaded machine. The held list lies in the partition of the latency buffer's write data,
+       which carries ``trig_data`` as well.
 
 M03 and M28 are reset values of registers that are ports of their own module, so neither is
 equivalent at that module's ports. An earlier proof of M03 at the link timer's ports proved
@@ -265,11 +279,26 @@ that reads the register together with its qualifier.
 Results
 -------
 
-The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
-``make mutants`` on the present RTL. That run closed with ``30 passed, 0 failed``: 30 killed,
-M03, M28 and M33 proved equivalent, and M17 and M25 waived. M33 was proved equivalent by
-``dv/mutants/proofs/run.sh M33`` after an earlier run had listed it as a survivor, and M28 was
-proved again on the readout with the tau list hold.
+The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``. For M01 to M40 it
+was recorded by ``make mutants`` on the block with taus, before the large-radius feature. That
+run closed with ``30 passed, 0 failed``: 30 killed, M03, M28 and M33 proved equivalent, and
+M17 and M25 waived. M33 was proved equivalent by ``dv/mutants/proofs/run.sh M33`` after an
+earlier run had listed it as a survivor, and M28 was proved again on the readout with the tau
+list hold. The M28 proof was not run again for the fourth draw.
+
+The rows of the fourth draw were run alone with ``scripts/run_mutants.py --only M41 M42 M43
+M44 --record``. M41 and M42 were killed by ``lrjet_seed1`` and M44 by ``readout_all_1``. M43
+survived and was then proved equivalent by ``dv/mutants/proofs/run.sh M43``.
+
+The whole ``make mutants`` on the present RTL closed with ``19 passed, 14 failed``: 19 killed,
+M03, M28, M33 and M43 proved equivalent, M17 and M25 waived, and no survivor. The 14 failed
+rows were not run, because the top-level tests that catch them (``basic_n3_chk``,
+``window_n5``, ``link_faults_chk``, ``pileup_heavy_on``, ``egamma_cuts``,
+``tau_cones_pu_on`` and ``tau_saturated_inst0``) fail without a fault. The fixed-point model
+that makes their vectors does not yet send the large-radius list in beat 8 and still gives
+the earlier ``VERSION`` value, so those cases differ from the RTL in beat 8 and in the
+``VERSION`` read. Their rows keep the status of the earlier run: M04 to M10, M16, M23, M24,
+M26, M31, M37 and M38 killed, and M25 and M33 as above.
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +348,11 @@ proved again on the readout with the tau list hold.
      -
      -
      -
+   * - lrjet
+     - M41, M42
+     -
+     -
+     -
    * - sort
      - M18, M19, M20
      - M17
@@ -335,9 +369,9 @@ proved again on the readout with the tau list hold.
      - M33
      -
    * - readout
-     - M27, M29, M30, M35, M36, M39, M40
+     - M27, M29, M30, M35, M36, M39, M40, M44
      -
-     - M28
+     - M28, M43
      -
 
 M33 flips the reset value of ``product_pair_first`` in ``ery_sums_xy``. The flag is 1 in the
@@ -350,6 +384,13 @@ M34 changes one sine value of instance 3. The test that the draw named for the s
 instance 0, so the row names ``saturated_inst3``, which runs instance 3 with full column sums.
 M38 moves the tau seed of a fully equal row in instance 0 away from core phi 0. The test that
 the draw named for the tau unit has no such row, so the row names ``tau_saturated_inst0``.
+
+M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
+The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until
+the objects of the first crossing arrive. Those objects clear the list in the same cycle that
+starts the frame, and a large-radius list before them is cut to ``hold_lrj_count``, which
+resets to zero. No test can therefore see it, and ``M43.eqy`` proves it equivalent at the
+ports of ``ery_readout``.
 
 The first run of ``make mutants``, on the first draw, closed with ``24 passed, 4 failed``.
 Its four survivors were M03, M11, M23 and M28, each the reset value of a register that is read
