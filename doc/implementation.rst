@@ -279,9 +279,9 @@ Synthesis
 
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
 from registers. The first column is the block before the pipeline registers were narrowed,
-the second the first release after it, and the third the block with the tau path, all three
-measured by ``make synth`` (the third by the synthesis step of ``make gate-sim``, which runs
-``make synth``).
+the second the first release after it, the third the block with the tau path and the fourth
+the block with large-radius jets, all measured by ``make synth`` (the third by the synthesis
+step of ``make gate-sim``, which runs ``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -289,33 +289,45 @@ measured by ``make synth`` (the third by the synthesis step of ``make gate-sim``
    * - Figure (``make synth``)
      - Before
      - Without taus
+     - With taus
      - Now
    * - Cells
      - 751,762
      - 581,007
      - 697,937
+     - 748,031
    * - Registers
      - 163,680
      - 85,107
      - 101,943
+     - 108,536
    * - Area
      - 132,389 um2
      - 103,962 um2
      - 120,852 um2
+     - 127,937 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+     - The same
      - The same
      - The same
    * - Worst setup slack, layout estimate
      - 3 ps
      - 20 ps
      - 10 ps
+     - 6 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
      - -149 ps (total -5,701 ps)
+     - -245 ps (total -5,097 ps)
 
-The tau path adds 16,836 registers to the block. ``u_tau`` has 7,435, ``u_tau_sort`` 4,958,
+Large-radius jets add 6,593 registers to the block. ``u_lrjet`` has 5,709 and ``u_readout``
+468 more for the large-radius registers and the held list of the frame builder.
+``u_jet_sort`` counts 416 more with its RTL unchanged, as it counted 97 more when the tau path
+was added, so the count of a unit moves a little with what synthesis merges across the block.
+Alone, ``ery_lrjet`` has 6,096 registers (``make pnr-ery_lrjet``). The tau path added 16,836
+registers to the block. ``u_tau`` has 7,435, ``u_tau_sort`` 4,958,
 ``u_cone_sum`` 4,819, and ``u_readout`` 693 more for the tau list hold and the tau registers.
 ``u_seed`` and ``u_egamma`` count 1,168 fewer, because synthesis merges their tower ET
 registers with those of ``u_tau`` (see the table below). ``ery_tau``
@@ -338,28 +350,35 @@ merges registers that hold the same value in two or more units. The tower ET reg
    * - Instance (``make synth``)
      - Registers before
      - Without taus
+     - With taus
      - Now
    * - ``u_seed``
      - 55,325
      - 7,776
      - 7,124
+     - 7,124
    * - ``u_egamma``
      - 28,256
      - 4,427
      - 3,911
+     - 3,911
    * - ``u_tower_cal``
      - 12,656
+     - 12,832
      - 12,832
      - 12,832
    * - ``u_jet_sort``
      - 11,858
      - 11,233
      - 11,330
+     - 11,746
    * - ``u_win_sum``
      - 9,774
      - 5,557
      - 5,557
+     - 5,557
    * - ``u_link_rx``
+     - 8,851
      - 8,851
      - 8,851
      - 8,851
@@ -367,42 +386,57 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 8,019
      - 8,017
      - 8,710
+     - 9,178
    * - ``u_line_buf``
      - 7,748
      - 7,748
      - 7,750
+     - 7,750
    * - ``u_eg_sort``
      - 6,750
+     - 6,521
      - 6,521
      - 6,521
    * - ``u_sums``
      - 5,873
      - 6,474
      - 6,474
+     - 6,474
    * - ``u_pileup``
      - 5,040
+     - 1,925
      - 1,925
      - 1,925
    * - ``u_olr``
      - 3,530
      - 3,746
      - 3,746
+     - 3,746
    * - ``u_tau``
      -
      -
+     - 7,435
      - 7,435
    * - ``u_tau_sort``
      -
      -
      - 4,958
+     - 4,958
    * - ``u_cone_sum``
      -
      -
      - 4,819
+     - 4,819
+   * - ``u_lrjet``
+     -
+     -
+     -
+     - 5,709
    * - Total
      - 163,680
      - 85,107
      - 101,943
+     - 108,536
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
@@ -433,7 +467,8 @@ the sums schedule of ``ery_sums`` takes.
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
 tree and the buffering of large fan-outs. Its latest path runs from the merged tower ET
 registers to ``u_seed.seed``, the one-stage compare of the seed finder, and meets the clock
-with 10 ps to spare (20 ps without taus). The routed ``ery_seed`` meets it by 304 ps at the
+with 6 ps to spare (10 ps with taus, 20 ps without). The seed finder did not change, so the
+difference is that of synthesis across a larger block. The routed ``ery_seed`` meets it by 304 ps at the
 slow corner (see Layout).
 
 The gain stage of ``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a
@@ -448,8 +483,9 @@ spare before, are no longer among the latest paths of ``make synth``. The routed
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
 from its fan-out alone, before any buffering. Its worst path is now the ring pileup of
-``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -149 ps, whose row weights
-fan out to the carry-save trees of the four centre rows. The routed ``ery_tau`` meets the
+``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -245 ps, whose row weights
+fan out to the carry-save trees of the four centre rows. It was -149 ps on the same RTL before
+large-radius jets were added. The routed ``ery_tau`` meets the
 clock by 299 ps at the slow corner. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
@@ -760,7 +796,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 697,937 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 748,031 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 10 ps.
+       estimate by 6 ps.
