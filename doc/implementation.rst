@@ -507,8 +507,10 @@ which laid out the fifteen tops three at a time on 2 cores each and ran the netl
 41 minutes of wall time. Two tops were then laid out again. ``ery_line_buf`` had stopped at
 its last stage when the disk filled up, and it passed with ``make pnr-ery_line_buf``.
 ``ery_tau`` changed after the run (one candidate per quad after the seed stage), and its row
-is that of ``make pnr-ery_tau`` on the present RTL. ``make gate-sim`` then ran the netlist
-tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
+is that of ``make pnr-ery_tau`` on the present RTL. Large-radius jets added ``ery_lrjet`` and
+changed ``ery_readout``, and their rows are those of ``make pnr-ery_lrjet`` and ``make
+pnr-ery_readout`` on the present RTL, each on 4 cores with other work beside it. No other top
+changed. ``make gate-sim`` then ran the netlist tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
 layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
 the synthesis of each top, and the routed cells those of the routed netlist without fill,
 decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
@@ -630,17 +632,31 @@ layouts of its round running beside it.
      - pass
      - equivalent
    * - ery_readout
-     - 40371
-     - 20216
-     - 8715
-     - 51353
-     - 738.7 / 0.0
-     - 29.8 / 0.0
-     - 1109.6 / 0.0
-     - 14.3 / 0.0
+     - 42113
+     - 20474
+     - 9183
+     - 55000
+     - 805.6 / 0.0
+     - 17.0 / 0.0
+     - 1142.2 / 0.0
+     - 13.7 / 0.0
      - 0
      - 0
-     - 257
+     - 135
+     - pass
+     - equivalent
+   * - ery_lrjet
+     - 40496
+     - 5928
+     - 6096
+     - 46879
+     - 1006.4 / 0.0
+     - 16.2 / 0.0
+     - 1570.4 / 0.0
+     - 11.6 / 0.0
+     - 0
+     - 0
+     - 117
      - pass
      - equivalent
    * - ery_link_rx
@@ -760,7 +776,9 @@ Every top passes: every net is routed, the router reports no violation, setup an
 are positive at both corners, and the routed netlist is proved equal to the RTL of the top
 (the file list in ``syn/top`` for the three wrappers). The least setup slack at the slow
 corner is that of ``ery_pileup``, 268 ps, and the least hold slack is 10.9 ps, in
-``ery_seed`` at the fast corner.
+``ery_seed`` at the fast corner. ``ery_lrjet`` meets the clock by 1,006 ps at the slow corner,
+so its stages have room to spare. Its latest path runs from the seed flags through the
+membership and the carry-save tree of stage 5.
 
 Hold repair after the clock tree and after global routing aims at 15 ps of slack
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the flow does not repair timing after
