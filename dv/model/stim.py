@@ -6,6 +6,8 @@ import numpy as np
 
 from . import spec
 
+# Sequence field of an X line whose strobe lies in no crossing
+NO_SEQUENCE = "-"
 PARAM_NAMES = ("instance", "align_delay", "ready_pct", "seed", "ready_pattern", "busy_check") + tuple(f"skew{i}" for i in range(spec.NUM_LINKS))
 
 
@@ -71,7 +73,8 @@ def format_command(cmd):
     if cmd.kind == "R":
         return f"R {a[0]:04x} {a[1]:08x} {a[2]:08x} {a[3]}"
     if cmd.kind == "X":
-        return f"X {a[0]} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)}"
+        seq = NO_SEQUENCE if a[0] is None else a[0]
+        return f"X {seq} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)}"
     if cmd.kind == "K":
         return "K"
     if cmd.kind in ("L", "T", "S", "D", "A"):
@@ -95,7 +98,8 @@ def parse_command(line, number=0):
             return Command("R", [int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])])
         if kind == "X":
             em, had = hex_to_towers(fields[5])
-            return Command("X", [int(fields[1]), int(fields[2], 16), int(fields[3]), hex_to_faults(fields[4])],
+            seq = None if fields[1] == NO_SEQUENCE else int(fields[1])
+            return Command("X", [seq, int(fields[2], 16), int(fields[3]), hex_to_faults(fields[4])],
                            em=em, had=had)
         if kind == "K" and len(fields) == 1:
             return Command("K")

@@ -875,6 +875,10 @@ class Player:
             cmd.dut_seq = 0
             if any(low <= start < high for low, high in self.resets):
                 continue
+
+            # A strobe in no crossing, as in a resync's access cycle, gets no sequence number, so
+            # that the testbench opens no lock for it
+            cmd.dut_seq = None
             for offset in range(spec.XING_CYCLES):
                 crossing = starts.get(start - offset)
                 if crossing is not None:

@@ -24,6 +24,7 @@ module tb_l1calo;
   localparam int TOWER_DIGITS = NUM_ROWS * NUM_COLS * RAW_W / 4;
   localparam int SKEW_MAX = ALIGN_DELAY_MAX - ALIGN_DELAY_MIN;
   localparam int PERCENT = 100;
+  localparam longint NO_SEQUENCE = -1;
 
   // DUT ports
   logic                                clk;
@@ -320,7 +321,8 @@ module tb_l1calo;
           if (fields.size() < 6) begin
             parse_error(n + 1, "X needs seq, bcid, bc0, faults and towers");
           end else begin
-            if (!parse_dec(fields[1], number)) parse_error(n + 1, "bad sequence number");
+            if (fields[1] == "-") number = NO_SEQUENCE;
+            else if (!parse_dec(fields[1], number)) parse_error(n + 1, "bad sequence number");
             command.arg[0] = number;
             if (!parse_number(fields[2], value) || value >= (1 << BCID_W))
               parse_error(n + 1, "bad crossing ID");
@@ -539,8 +541,9 @@ module tb_l1calo;
     end
     ->links_go;
 
-    // Crossings whose strobe falls in a reset are not seen
-    if (!u_timing.in_reset(start)) begin
+    // Crossings whose strobe falls in a reset are not seen. A strobe in no crossing, as in the
+    // access cycle of a resync, opens no lock, and the restart waits for the next crossing.
+    if (!u_timing.in_reset(start) && crossing.arg[0] != NO_SEQUENCE) begin
       u_scoreboard.add_crossing(crossing.arg[0], start, restart);
       restart = 0;
     end

@@ -67,8 +67,7 @@ def build_case(name):
         actions.append({"at": first, "write": CTRL_RESYNC, "phase": offset - 1})
         stepped = first + offset // spec.XING_CYCLES + 1
         if offset % spec.XING_CYCLES == 0 and not keep_strobe:
-            # Move the strobe off the resync's cycle, because the testbench gives such a strobe
-            # a new sequence of its own
+            # Move the strobe off the resync's cycle, which tau_resync_strobe covers
             stepped -= 1
             step = step or 5
         if step:
@@ -255,11 +254,14 @@ def test_meet_new_lists_wait_with_old_ones_of_the_same_sequence():
 def test_strobe_in_the_resync_cycle_starts_nothing():
     name = "tau_resync_strobe"
     _, prediction, resyncs, player = generate(name)
-    strobes = {start for start, _ in player.xs}
+    strobes = {start: cmd for start, cmd in player.xs}
     starts = {c.start for c in prediction.crossings}
     phases = set()
     for group, resync, following in relocks(name):
         assert resync in strobes and resync not in starts
+
+        # The X line of that strobe carries no sequence, so the testbench opens no lock for it
+        assert strobes[resync].dut_seq is None
         phases.add((following[0].start - resync) % spec.XING_CYCLES)
     print(f"{name}: new lock phases after a resync in a strobe cycle: {sorted(phases)}")
     assert phases == set(range(spec.XING_CYCLES))
