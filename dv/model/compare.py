@@ -4,6 +4,7 @@
 import argparse
 import os
 import sys
+from collections import Counter
 
 import numpy as np
 
@@ -202,18 +203,58 @@ def compare_events(report, expected, actual):
                    f"{len(actual.events)} events received, {len(expected.events)} expected")
 
 
+def frame_offset(actual, listed):
+    """Cycle of the testbench at the model's cycle 0, as most frames place it."""
+    offsets = Counter(frame.cycle - crossing.frame_time for frame, crossing in zip(actual.frames, listed))
+    return offsets.most_common(1)[0][0] if offsets else None
+
+
 def check_order(report, actual, crossings):
-    """No crossing lost, duplicated or reordered: sequence numbers step by one within a run."""
-    previous = None
+    """Follow the model's locks: each opens at its first sequence, and no crossing of a lock is lost,
+    repeated or reordered."""
+    listed = sorted((c for c in crossings if not c.lost), key=lambda c: c.frame_time)
+    offset = frame_offset(actual, listed)
+    if offset is None:
+        return
+    due = {crossing.frame_time + offset: crossing for crossing in listed}
+    locks = {}
+    for crossing in listed:
+        locks.setdefault(crossing.epoch, []).append(crossing)
+    rank = {crossing.index: (epoch, number) for epoch, lock in locks.items() for number, crossing in enumerate(lock)}
+    last_cycle = actual.frames[-1].cycle if actual.frames else None
+    previous = {}
+    seen = set()
     for index, frame in enumerate(actual.frames):
-        if frame.dont_care:
-            previous = None
+        crossing = due.get(frame.cycle)
+        if crossing is None:
+            seq = None if frame.dont_care else field(frame.beats[0], 72, 8)
+            report.add(f"frame {index}", f"sequence {seq} at cycle {frame.cycle} belongs to no lock of the model")
+            continue
+        seen.add(crossing.index)
+        epoch, number = rank[crossing.index]
+        if frame.dont_care or crossing.dont_care:
+            previous.pop(epoch, None)
             continue
         seq = field(frame.beats[0], 72, 8)
-        if previous is not None and frame.cycle - previous[1] == spec.XING_CYCLES:
-            if seq != (previous[0] + 1) % 256:
-                report.add(f"frame {index}", f"sequence {seq} follows {previous[0]}: crossing lost, repeated or reordered")
-        previous = (seq, frame.cycle)
+        before = previous.get(epoch)
+        previous[epoch] = (seq, crossing)
+        if before is None:
+            if seq != crossing.seq % 256:
+                report.add(f"frame {index}", f"sequence {seq} at cycle {frame.cycle}, where the model's lock sends "
+                                             f"{crossing.seq % 256}")
+            continue
+        step = (seq - before[0]) % 256
+        wanted = (crossing.seq - before[1].seq) % 256
+        if step != wanted:
+            report.add(f"frame {index}", f"sequence {seq} follows {before[0]} within a lock, expected "
+                                         f"{(before[0] + wanted) % 256}: crossing lost, repeated or reordered")
+
+    # Crossings of a lock sent before the last frame and never seen are lost
+    for crossing in listed:
+        if crossing.index not in seen and crossing.frame_time + offset < last_cycle:
+            epoch, number = rank[crossing.index]
+            report.add(f"crossing {crossing.seq}", f"frame {number} of its lock is not sent at cycle "
+                                                   f"{crossing.frame_time + offset}: crossing lost")
 
 
 def check_invariants(report, actual, crossings, instance):
