@@ -199,6 +199,16 @@ against the model. It cannot follow a resync or a strobe phase step
        marked crossing and the one before it. A second run uses another seed of the sink ready
    * - ``tau_bad_links``
      - Bad links zero columns inside the 9 x 9 cones of taus whose core columns are good
+   * - ``tau_resync_sweep``
+     - ``CTRL.RESYNC`` at 70 consecutive offsets, 20 to 89 cycles after the first crossing of a
+       lock, so that it lands at every cycle of a waiting tau list. Each new lock follows after a
+       strobe step of 0 to 9 cycles, some one crossing after the old lock's last
+   * - ``tau_resync_meet``
+     - ``CTRL.RESYNC`` 10 to 19 cycles after the first crossing of a lock and a new lock 0 to 9
+       cycles later, so that the new lists of sequence 0 and 1 wait together with the old ones
+   * - ``tau_resync_strobe``
+     - ``CTRL.RESYNC`` whose access phase is in the cycle of a strobe, which starts no crossing,
+       and a new lock 10 to 19 cycles later at every phase
 
 Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too.
