@@ -93,11 +93,19 @@ Verification limits
        the model refuses such scripts.
    * - Tau list hold under a resync
      - The frame builder finds each tau list by its crossing sequence number, which a resync
-       restarts. The resync cases (``phase_step``, ``counter_clear`` and the readout unit test
-       ``readout_tau_hold``) keep every list with its crossing. No test cuts a crossing short
-       between the tau sorter and the frame builder. The design sends the objects of every
-       crossing whose tau list it sorts, and the readout checker would flag a list left behind
-       when its entry is written again.
+       restarts. ``tau_resync_sweep``, ``tau_resync_meet`` and ``tau_resync_strobe`` place a
+       resync at every cycle of a waiting list, let new lists wait beside old lists of the same
+       number and check every frame, beat 7 included. The readout unit testbench checks the
+       hold over resyncs, short locks and sequence wrap against its own record of the crossings
+       sent. No top-level test cuts a frame short, because no case has a short lock (below), and
+       the readout checker would flag a list left behind when its entry is written again.
+   * - Short locks
+     - The specification loses a crossing when a resync's new phase starts it less than 10
+       cycles after the last one, and cuts a frame in progress short. The model does not follow
+       this outcome and refuses such a script, and the scoreboard has no notion of a frame cut
+       short, so no top-level case has a short lock. The sentence names neither the crossing
+       that is lost (the new lock's first or the old lock's last) nor the frame that is cut,
+       nor whether the lost crossing takes sequence number 0 of the new lock.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.

@@ -218,6 +218,7 @@ class Player:
         self.phase_locked = False
         self.resync_time = None
         self.current = None
+        self.last_start = None
         self.bcid_locked = False
         self.epoch_first = None
         self.links = [LinkState() for _ in range(spec.NUM_LINKS)]
@@ -718,6 +719,7 @@ class Player:
         self.by_index[crossing.index] = crossing
         self.unread.append(crossing)
         self.current = crossing
+        self.last_start = t
         self.next_start = t + spec.XING_CYCLES
 
     def read_crossing(self, crossing, t):
@@ -928,6 +930,11 @@ class Player:
                 if bc0:
                     self.count_later(t + 1, "BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
+            # The specification loses a crossing and cuts a frame short here, which the model
+            # does not follow, so it refuses the script rather than predict both frames
+            if self.last_start is not None and t - self.last_start < spec.XING_CYCLES:
+                raise CaseError(f"the lock at cycle {t} starts a crossing {t - self.last_start} cycles after "
+                                f"the last one, whose outcome the model does not follow")
             self.phase_locked = True
             self.locks_since_reset += 1
             self.epoch += 1

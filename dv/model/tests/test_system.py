@@ -511,3 +511,17 @@ def test_lrjet_registers_at_the_port():
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
     assert values == [(0x082C, 0x448C), (0x0004, 0x00010200), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
                       (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
+
+
+def test_short_lock_is_refused():
+    # A step of 3 puts the strobes 3 cycles after the crossing starts, so the resync in cycle 8
+    # of crossing 20's strobe leaves the next strobe 3 cycles after the last crossing start
+    case = make_case(orbit_length=16, crossings=30,
+                     actions=[{"at": 10, "step": 3}, {"at": 20, "write": ["0x0008", "0x1"], "phase": 7}])
+    with pytest.raises(system.CaseError, match="3 cycles after the last one"):
+        play(case)
+
+    # The next strobe but one is 13 cycles after it and locks as usual
+    case["actions"][1]["phase"] = 9
+    _, prediction = play(case)
+    assert len({crossing.epoch for crossing in prediction.crossings}) == 2
