@@ -220,7 +220,7 @@ def check_order(report, actual, crossings):
     locks = {}
     for crossing in listed:
         locks.setdefault(crossing.epoch, []).append(crossing)
-    rank = {crossing.index: (epoch, number) for epoch, lock in locks.items() for number, crossing in enumerate(lock)}
+    rank = {crossing.index: number for lock in locks.values() for number, crossing in enumerate(lock)}
     last_cycle = actual.frames[-1].cycle if actual.frames else None
     previous = {}
     seen = set()
@@ -231,7 +231,7 @@ def check_order(report, actual, crossings):
             report.add(f"frame {index}", f"sequence {seq} at cycle {frame.cycle} belongs to no lock of the model")
             continue
         seen.add(crossing.index)
-        epoch, number = rank[crossing.index]
+        epoch = crossing.epoch
         if frame.dont_care or crossing.dont_care:
             previous.pop(epoch, None)
             continue
@@ -252,8 +252,7 @@ def check_order(report, actual, crossings):
     # Crossings of a lock sent before the last frame and never seen are lost
     for crossing in listed:
         if crossing.index not in seen and crossing.frame_time + offset < last_cycle:
-            epoch, number = rank[crossing.index]
-            report.add(f"crossing {crossing.seq}", f"frame {number} of its lock is not sent at cycle "
+            report.add(f"crossing {crossing.seq}", f"frame {rank[crossing.index]} of its lock is not sent at cycle "
                                                    f"{crossing.frame_time + offset}: crossing lost")
 
 
