@@ -213,7 +213,16 @@ against the model. It cannot follow a resync or a strobe phase step
        marked crossing and the one before it. A second run uses another seed of the sink ready
    * - ``tau_bad_links``
      - Bad links zero columns inside the 9 x 9 cones of taus whose core columns are good
-
+   * - ``tau_resync_sweep``
+     - ``CTRL.RESYNC`` at 70 consecutive offsets, 20 to 89 cycles after the first crossing of a
+       lock, so that it lands at every cycle of a waiting tau list. Each new lock follows after a
+       strobe step of 0 to 9 cycles, some one crossing after the old lock's last
+   * - ``tau_resync_meet``
+     - ``CTRL.RESYNC`` 10 to 19 cycles after the first crossing of a lock and a new lock 0 to 9
+       cycles later, so that the new lists of sequence 0 and 1 wait together with the old ones
+   * - ``tau_resync_strobe``
+     - ``CTRL.RESYNC`` whose access phase is in the cycle of a strobe, which starts no crossing,
+       and a new lock 10 to 19 cycles later at every phase
    * - ``lrj_cut_edge``
      - A pair of subjets exactly on the large-radius cut, joined, and a pair one count beyond
        it, apart
@@ -242,15 +251,6 @@ against the model. It cannot follow a resync or a strobe phase step
      - A switch of ``DPHI2``, ``LRJ_DETA2`` and ``LRJ_CUT`` at an orbit boundary under traffic,
        with a pair that is joined under one menu and apart under the other, on the crossings
        either side of the switch
-   * - ``tau_resync_sweep``
-     - Taus in every crossing and ``CTRL.RESYNC`` at 70 consecutive cycle offsets, so that a
-       resync lands at every position of a tau list waiting for its objects, with strobe steps
-       of 0 to 9 cycles before the next lock
-   * - ``tau_resync_meet``
-     - Resyncs 10 to 19 cycles after a lock, so that the new lock's lists of sequence 0 and 1
-       wait in the hold beside the old lock's lists of the same sequence numbers
-   * - ``tau_resync_strobe``
-     - A resync in the cycle of a strobe, which starts no crossing
 
 Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
