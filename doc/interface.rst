@@ -998,8 +998,13 @@ Defined outcomes where requests meet
    * - A write to ``ALIGN_DELAY``, ``ORBIT_LENGTH`` or ``L1_LATENCY`` under traffic
      - Takes effect at once. Crossings and events in progress may be lost or mixed. Use it while
        idle.
-   * - A resync whose new phase starts a crossing less than 10 cycles after the last one
-     - That crossing is lost, its frame is not sent, and a frame in progress is cut short.
+   * - A resync whose new phase starts a crossing less than 10 cycles after the start of the
+       last one
+     - That crossing, the first of the new lock, is lost. Its towers are not read, although
+       each link's slot for it is freed, and no frame is sent for it. It takes sequence number
+       0, so the first frame of the new lock carries sequence number 1. The crossing before it
+       and its frame finish normally, and the later crossings of the new lock are sent as
+       usual.
    * - A link header at an overflowing slot
      - The slot's frame is bad for its crossing, and an ``OVERFLOW`` error is counted.
 
