@@ -204,7 +204,7 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-129 tests of the lists named above, every one of them passing.
+148 tests of the lists named above, every one of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -261,20 +261,24 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 554 / 557 (99.5%)
      - 82 / 82 (100.0%)
      - 0 / 0
+   * - Large-radius jets
+     - 132 / 132 (100.0%)
+     - 18 / 18 (100.0%)
+     - 0 / 0
    * - Readout
-     - 661 / 661 (100.0%)
-     - 193 / 194 (99.5%)
+     - 704 / 704 (100.0%)
+     - 205 / 206 (99.5%)
      - 0 / 0
    * - RAM models
      - 12 / 12 (100.0%)
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2458 / 2461 (99.9%)
-     - 617 / 618 (99.8%)
+     - 2633 / 2636 (99.9%)
+     - 647 / 648 (99.8%)
      - 34 / 2
 
-All 30 cover points were hit.
+All 50 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.

@@ -279,26 +279,15 @@ that reads the register together with its qualifier.
 Results
 -------
 
-The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``. For M01 to M40 it
-was recorded by ``make mutants`` on the block with taus, before the large-radius feature. That
-run closed with ``30 passed, 0 failed``: 30 killed, M03, M28 and M33 proved equivalent, and
-M17 and M25 waived. M33 was proved equivalent by ``dv/mutants/proofs/run.sh M33`` after an
-earlier run had listed it as a survivor, and M28 was proved again on the readout with the tau
-list hold. The M28 proof was not run again for the fourth draw.
-
-The rows of the fourth draw were run alone with ``scripts/run_mutants.py --only M41 M42 M43
+The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
+``make mutants`` on the present RTL, with large-radius jets. That run closed with ``33 passed,
+0 failed``: 33 killed, M03, M28, M33 and M43 proved equivalent, and M17 and M25 waived. The
+rows of the fourth draw were first run alone with ``scripts/run_mutants.py --only M41 M42 M43
 M44 --record``. M41 and M42 were killed by ``lrjet_seed1`` and M44 by ``readout_all_1``. M43
-survived and was then proved equivalent by ``dv/mutants/proofs/run.sh M43``.
-
-The whole ``make mutants`` on the present RTL closed with ``19 passed, 14 failed``: 19 killed,
-M03, M28, M33 and M43 proved equivalent, M17 and M25 waived, and no survivor. The 14 failed
-rows were not run, because the top-level tests that catch them (``basic_n3_chk``,
-``window_n5``, ``link_faults_chk``, ``pileup_heavy_on``, ``egamma_cuts``,
-``tau_cones_pu_on`` and ``tau_saturated_inst0``) fail without a fault. The fixed-point model
-that makes their vectors does not yet send the large-radius list in beat 8 and still gives
-the earlier ``VERSION`` value, so those cases differ from the RTL in beat 8 and in the
-``VERSION`` read. Their rows keep the status of the earlier run: M04 to M10, M16, M23, M24,
-M26, M31, M37 and M38 killed, and M25 and M33 as above.
+survived and was then proved equivalent by ``dv/mutants/proofs/run.sh M43``. M28 was proved
+again on the readout with the large-radius list (``dv/mutants/proofs/run.sh M28``), and M33
+had been proved by ``dv/mutants/proofs/run.sh M33`` after an earlier run listed it as a
+survivor.
 
 .. list-table::
    :header-rows: 1
