@@ -144,6 +144,7 @@ class Crossing:
     deta: list = None
     dont_care: bool = False
     lost: bool = False
+    short: bool = False
     read_done: bool = False
     beats: list = None
     result: object = None
@@ -722,6 +723,19 @@ class Player:
         self.last_start = t
         self.next_start = t + spec.XING_CYCLES
 
+    # Free every link's slot of a crossing lost to a short lock, without reading its towers
+    def skip_crossing(self, crossing, t):
+        self.unread.remove(crossing)
+        crossing.lost = True
+        for link in range(spec.NUM_LINKS):
+            self.stored[link].pop(crossing.index, None)
+            if self.slots[link].get(crossing.index % spec.SLOTS) == crossing.index:
+                del self.slots[link][crossing.index % spec.SLOTS]
+        if self.armed and crossing.bcid == 0 and crossing.bcid_locked and t > self.arm_time:
+            raise CaseError(f"an armed menu switch meets crossing ID 0 lost to a short lock at cycle {t}")
+        if self.spy_armed and self.spy_candidate is None and t > self.spy_arm_time:
+            raise CaseError(f"an armed spy meets a crossing lost to a short lock at cycle {t}")
+
     def read_crossing(self, crossing, t):
         self.unread.remove(crossing)
         crossing.read_done = True
@@ -797,6 +811,8 @@ class Player:
             zero = True
         elif target is None or target.epoch != crossing.epoch:
             raise CaseError(f"accept at cycle {t} points before the phase locked")
+        elif target.short:
+            raise CaseError(f"accept at cycle {t} points to a crossing lost to a short lock")
         event = None
         if len(self.derand) < spec.DERAND_EVENTS and crossing.index not in self.taken:
             self.taken.add(crossing.index)
@@ -866,10 +882,21 @@ class Player:
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time >= self.end:
                 crossing.lost = True
+        self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
         self.assign_sequence()
         return self.prediction()
+
+    # The testbench pairs the expected frames with its locks in order, so every lock that
+    # precedes another must send a frame
+    def check_short_locks(self):
+        locks = {}
+        for crossing in self.crossings:
+            locks.setdefault(crossing.epoch, []).append(crossing)
+        for group in list(locks.values())[:-1]:
+            if group[0].short and len(group) == 1:
+                raise CaseError(f"the short lock at cycle {group[0].start} ends before it sends a frame")
 
     def assign_sequence(self):
         starts = {crossing.start: crossing for crossing in self.crossings}
@@ -930,15 +957,16 @@ class Player:
                 if bc0:
                     self.count_later(t + 1, "BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
-            # The specification loses a crossing and cuts a frame short here, which the model
-            # does not follow, so it refuses the script rather than predict both frames
-            if self.last_start is not None and t - self.last_start < spec.XING_CYCLES:
-                raise CaseError(f"the lock at cycle {t} starts a crossing {t - self.last_start} cycles after "
-                                f"the last one, whose outcome the model does not follow")
+            gap = None if self.last_start is None else t - self.last_start
             self.phase_locked = True
             self.locks_since_reset += 1
             self.epoch += 1
             self.start_crossing(t, bc0)
+
+            # A lock that starts less than a crossing after the last start loses its first crossing
+            if gap is not None and gap < spec.XING_CYCLES:
+                self.current.short = True
+                self.notes.append(f"a lock {gap} cycles after the last crossing start loses its first crossing")
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
             self.current = None if not self.phase_locked else self.current
 
@@ -950,7 +978,9 @@ class Player:
             due = crossing.start + self.regs["align_delay"]
             if due < t:
                 raise CaseError(f"crossing {crossing.seq} is never read after the ALIGN_DELAY change")
-            if due == t:
+            if due == t and crossing.short:
+                self.skip_crossing(crossing, t)
+            elif due == t:
                 self.read_crossing(crossing, t)
                 self.compute(crossing)
 

@@ -135,3 +135,62 @@ def test_lock_opening_at_another_sequence_fails():
     found = problems(actual)
     assert any("where the model's lock sends 0" in text for text in found)
 
+
+
+def short_case():
+    """A strobe step and a resync that make a lock 4 cycles after the last crossing start."""
+    case = resync_case()
+    case["actions"] = [{"at": 30, "step": 4}, {"at": 30, "write": CTRL_RESYNC, "phase": 7}]
+    return case
+
+
+@functools.lru_cache(maxsize=None)
+def generated_short():
+    commands, prediction, _ = cases.generate(short_case())
+    return commands, prediction
+
+
+def short_problems(actual):
+    _, prediction = generated_short()
+    report = compare.Report()
+    compare.check_order(report, actual, prediction.crossings)
+    print(f"order check: {len(report.problems)} problems: {report.problems[:3]}")
+    return report.problems
+
+
+def short_opening(actual):
+    """Index of the first frame of the short lock, which carries sequence number 1."""
+    _, prediction = generated_short()
+    lost = next(c for c in prediction.crossings if c.short)
+    first = next(c for c in prediction.crossings if c.epoch == lost.epoch and not c.lost)
+    return next(index for index, frame in enumerate(actual.frames) if frame.cycle - ORIGIN == first.frame_time)
+
+
+def test_short_lock_sends_from_sequence_one_and_passes():
+    _, prediction = generated_short()
+    actual = sent(prediction)
+    index = short_opening(actual)
+    print(f"{len(actual.frames)} frames, short lock opens at frame {index}")
+    assert header_seq(actual.frames[index]) == 1 and header_seq(actual.frames[index - 1]) > 1
+    assert actual.frames[index].cycle - actual.frames[index - 1].cycle == 14
+    assert short_problems(actual) == []
+
+
+@pytest.mark.parametrize("offset", [0, 4])
+def test_crossing_lost_within_a_short_lock_fails(offset):
+    _, prediction = generated_short()
+    actual = sent(prediction)
+    del actual.frames[short_opening(actual) + offset]
+    found = short_problems(actual)
+    assert any("crossing lost" in text for text in found)
+
+
+def test_frame_of_the_lost_crossing_fails():
+    _, prediction = generated_short()
+    actual = sent(prediction)
+    index = short_opening(actual)
+    extra = with_seq(actual.frames[index], 0)
+    extra.cycle -= spec.XING_CYCLES
+    actual.frames.insert(index, extra)
+    found = short_problems(actual)
+    assert any("belongs to no lock of the model" in text for text in found)

@@ -513,15 +513,85 @@ def test_lrjet_registers_at_the_port():
                       (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
 
 
-def test_short_lock_is_refused():
-    # A step of 3 puts the strobes 3 cycles after the crossing starts, so the resync in cycle 8
-    # of crossing 20's strobe leaves the next strobe 3 cycles after the last crossing start
-    case = make_case(orbit_length=16, crossings=30,
-                     actions=[{"at": 10, "step": 3}, {"at": 20, "write": ["0x0008", "0x1"], "phase": 7}])
-    with pytest.raises(system.CaseError, match="3 cycles after the last one"):
-        play(case)
+def short_lock_case(step, resync_phase, **fields):
+    # The step puts the strobes of crossing 31 on late, so a resync acting between the start of
+    # crossing 32 and its strobe makes the next strobe a new lock that many cycles after it
+    actions = [{"at": 31, "step": step}, {"at": 31, "write": ["0x0008", "0x1"], "phase": resync_phase}]
+    return make_case(orbit_length=16, crossings=60, actions=actions, **fields)
 
-    # The next strobe but one is 13 cycles after it and locks as usual
-    case["actions"][1]["phase"] = 9
+
+def lock_groups(prediction):
+    groups = {}
+    for crossing in prediction.crossings:
+        groups.setdefault(crossing.epoch, []).append(crossing)
+    return list(groups.values())
+
+
+@pytest.mark.parametrize("step, resync_phase", [(2, 8), (3, 7), (5, 5), (9, 1), (9, 8)])
+def test_short_lock_loses_its_first_crossing(step, resync_phase):
+    commands, prediction = play(short_lock_case(step, resync_phase))
+    old, new = lock_groups(prediction)[-2:]
+    lost, first = new[0], new[1]
+    print(f"step {step}: lock {lost.start - old[-1].start} cycles after the last start, frames "
+          f"{[f.seq for f in prediction.outputs.frames][28:36]}")
+    assert lost.start - old[-1].start == step
+    assert lost.seq == 0 and lost.short and lost.lost
+    assert lost.read_time is None and lost.frame_time is None and lost.beats is None
+
+    # The old lock's last crossing and its frame finish normally
+    assert not old[-1].lost and old[-1].frame_time == old[-1].start + 20 + spec.FRAME_OFFSET
+
+    # The new lock sends from sequence number 1, every crossing at its usual cycle
+    assert first.seq == 1 and first.bcid_locked and first.bad_links == 0
+    sent = [c for c in new if not c.lost]
+    assert [c.seq for c in sent] == list(range(1, len(sent) + 1))
+    assert all(c.frame_time == lost.start + 10 * c.seq + 20 + spec.FRAME_OFFSET for c in sent)
+    frames = prediction.outputs.frames
+    seqs = [f.seq for f in frames]
+    opening = seqs.index(1, seqs.index(old[-1].seq))
+    assert seqs[opening - 1] == old[-1].seq and seqs[opening:opening + 5] == [1, 2, 3, 4, 5]
+    assert all((f.beats[0] >> 72) & 0xFF == f.seq for f in frames[opening:])
+    assert len(frames) == len([c for c in prediction.crossings if not c.lost])
+
+    # The lost crossing's strobe opens the testbench lock at sequence number 0
+    sequenced = [cmd.args[0] for cmd in commands if cmd.kind == "X"]
+    assert sequenced[32:35] == [0, 1, 2]
+
+
+def test_short_lock_frees_the_lost_crossings_slots():
+    # The links relock on the lost crossing's bc0 and store its frames, so a slot left taken
+    # would overflow 8 crossings later
+    _, prediction = play(short_lock_case(4, 6))
+    new = lock_groups(prediction)[-1]
+    assert new[0].short and new[0].bcid == 0 and new[0].bcid_locked
+    checked = [c for c in new[1:] if c.read_time is not None and c.seq <= 20]
+    print(f"{len(checked)} crossings read after the short lock, notes {prediction.notes}")
+    assert len(checked) == 20
+    assert all(c.bad_links == 0 for c in checked)
+    assert not [note for note in prediction.notes if "overflows" in note]
+
+
+def test_lock_a_crossing_or_more_after_the_last_start_is_not_short():
+    # The resync in the strobe's cycle leaves the next strobe, 13 cycles after the last start
+    _, prediction = play(short_lock_case(3, 9))
+    old, new = lock_groups(prediction)[-2:]
+    assert new[0].start - old[-1].start == 13
+    assert not any(c.short for c in prediction.crossings)
+    assert new[0].seq == 0 and not new[0].lost
+
+
+def test_accept_of_a_lost_crossing_is_refused():
+    case = short_lock_case(3, 7, registers={"l1_latency": 20}, final_reads=False)
+    case["actions"].append({"at": 52, "l1a": 4})
+    with pytest.raises(system.CaseError, match="lost to a short lock"):
+        play(case)
+    case["actions"][-1]["at"] = 53
     _, prediction = play(case)
-    assert len({crossing.epoch for crossing in prediction.crossings}) == 2
+    assert len(prediction.outputs.events) == 1
+
+
+def test_short_lock_without_a_frame_is_refused():
+    case = short_lock_case(3, 7)
+    case["actions"].append({"at": 32, "write": ["0x0008", "0x1"], "phase": 5})
+    with pytest.raises(system.CaseError, match="ends before it sends a frame"):
+        play(case)
