@@ -53,6 +53,46 @@ PLANS = {
 }
 
 
+SHORT = "tau_resync_short"
+SHORT_SUMMARY = ("CTRL.RESYNC between the start of a crossing and a strobe stepped 2 to 9 cycles late, so that "
+                 "the new lock starts its first crossing 2 to 9 cycles after the last one and loses it, straight "
+                 "after a long lock or after a lock of three crossings that shifts the waiting tau lists")
+
+
+def short_plan():
+    """Strobe step s, resync r cycles into the last crossing, and the phase shift d of a lock between."""
+    direct = [(step, offset, None) for step in range(2, 10) for offset in range(1, step)]
+    shifted = [(step, step - 1, shift - step + 1) for step in range(2, 10) for shift in (9, 10)]
+    return direct + shifted
+
+
+def build_short_case():
+    actions = []
+    for block, (step, offset, shift) in enumerate(short_plan()):
+        first = FIRST_BLOCK + ORBIT * block
+
+        # A lock of three crossings, 10 + shift cycles after the last crossing start
+        if shift is not None:
+            actions.append({"at": first - 3, "write": CTRL_RESYNC, "phase": 6})
+            if shift:
+                actions.append({"at": first - 2, "step": shift})
+
+        # Strobe late by step, resync at offset into the next crossing, new lock on bc0 at the strobe
+        actions.append({"at": first - 1, "step": step})
+        actions.append({"at": first - 1, "write": CTRL_RESYNC, "phase": 9 + offset - step})
+
+    # Take the menu and traffic of the other resync cases
+    case = build_case("tau_resync_sweep")
+    case.update({
+        "description": f"{SHORT_SUMMARY}, with several taus in every crossing whose links are good. Written by "
+                       "dv/model/tests/test_tau_resync_cases.py --write",
+        "seed": 4170 + len(SHORT),
+        "crossings": FIRST_BLOCK + ORBIT * len(short_plan()),
+        "actions": actions,
+    })
+    return case
+
+
 def build_case(name):
     plan, summary = PLANS[name]
     blocks = plan()
@@ -267,6 +307,98 @@ def test_strobe_in_the_resync_cycle_starts_nothing():
     assert phases == set(range(spec.XING_CYCLES))
 
 
+def short_locks():
+    """For each lock that loses its first crossing: the lock before it, the resync cycle and the lock."""
+    _, prediction, resyncs, _ = generate(SHORT)
+    groups = locks(prediction)
+    found = []
+    for group, following in zip(groups, groups[1:]):
+        if following[0].short:
+            resync = max(t for t in resyncs if t < following[0].start)
+            found.append((group, resync, following))
+    return found
+
+
+def test_short_case_file_matches_its_generator_and_is_listed():
+    written = json.loads((CASES / f"{SHORT}.json").read_text())
+    print(f"{SHORT}: {len(written['actions'])} actions, {len(short_plan())} short locks planned")
+    assert written == build_short_case(), "rewrite the case with --write"
+    listed = {line.split()[0] for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines()
+              if line.strip() and not line.startswith("#")}
+    assert SHORT in listed
+
+
+def test_short_locks_at_every_offset():
+    found = short_locks()
+    offsets = sorted(following[0].start - group[-1].start for group, _, following in found)
+    counts = {offset: offsets.count(offset) for offset in sorted(set(offsets))}
+    print(f"{SHORT}: {len(found)} short locks, by cycles after the last crossing start: {counts}")
+    assert len(found) == len(short_plan())
+
+    # A crossing cannot start in a resync's access cycle, so the resync acts at least one cycle
+    # after the last start and the new strobe at least one cycle later
+    assert set(offsets) == set(range(2, spec.XING_CYCLES))
+    for group, resync, following in found:
+        assert group[-1].start < resync < following[0].start
+
+
+def test_short_locks_lose_their_first_crossing_only():
+    _, prediction, _, player = generate(SHORT)
+    strobes = {start: cmd for start, cmd in player.xs}
+    frames = prediction.outputs.frames
+    opened = 0
+    for group, _, following in short_locks():
+        lost = following[0]
+        assert lost.lost and lost.seq == 0 and lost.read_time is None and lost.beats is None
+        assert strobes[lost.start].dut_seq == 0 and lost.bcid_locked
+
+        # The old lock's last crossing is sent, and the new lock from sequence number 1 on
+        assert not group[-1].lost and group[-1].frame_time is not None
+        sent = [c for c in following if not c.lost]
+        assert [c.seq for c in sent] == list(range(1, len(sent) + 1))
+        assert sent[0].frame_time == lost.start + spec.XING_CYCLES + sent[0].read_time - sent[0].start \
+            + spec.FRAME_OFFSET
+        opened += 1
+    lost_total = sum(1 for c in prediction.crossings if c.short)
+    seqs = [frame.seq for frame in frames]
+    openings = sum(1 for before, after in zip(seqs, seqs[1:]) if after == 1 and before > 1)
+    print(f"{SHORT}: {lost_total} crossings lost to short locks, {openings} locks opening at frame 1, "
+          f"{len(frames)} frames")
+    assert lost_total == opened and openings == opened
+    assert len(frames) == sum(1 for c in prediction.crossings if not c.lost)
+
+
+def test_short_case_has_taus_in_every_good_crossing():
+    case, prediction, _, _ = generate(SHORT)
+    good = [c for c in prediction.crossings
+            if c.result is not None and c.bad_links == 0 and c.index < case["crossings"]]
+    counts = [len(c.result.taus_sent) for c in good]
+    print(f"{SHORT}: {len(good)} crossings with every link good, taus sent: "
+          f"{ {n: counts.count(n) for n in sorted(set(counts))} }")
+    assert len(good) >= 10 * len(short_plan())
+    assert all(counts), "a crossing with every link good sends no tau"
+    assert sum(n >= 2 for n in counts) >= 0.9 * len(counts)
+
+    # The links relock on the lost crossing's bc0, so the new lock carries taus from its first frame
+    for _, _, following in short_locks():
+        assert all(has_taus(c) for c in following[1:spec.SLOTS + 2])
+
+
+def test_short_lock_resyncs_land_at_every_position_of_a_waiting_list():
+    _, prediction, _, _ = generate(SHORT)
+    reads = [c.read_time for c in prediction.crossings if c.read_time is not None and has_taus(c)]
+    positions = {}
+    for group, resync, following in short_locks():
+        offset = following[0].start - group[-1].start
+        for read in reads:
+            if LIST_LEAVES <= resync - read <= OBJECTS_AFTER_READ:
+                positions.setdefault(resync - read, set()).add(offset)
+    missing = sorted(set(range(LIST_LEAVES, OBJECTS_AFTER_READ + 1)) - set(positions))
+    print(f"{SHORT}: resyncs before a short lock at {len(positions)} positions of a waiting tau list with "
+          f"taus, missing {missing}, offsets at each: { {p: sorted(o) for p, o in sorted(positions.items())} }")
+    assert not missing
+
+
 def max_run(values):
     best = run = 1
     for a, b in zip(values, values[1:]):
@@ -279,7 +411,8 @@ if __name__ == "__main__":
     parser = argparse.ArgumentParser(description="Write the tau resync cases")
     parser.add_argument("--write", action="store_true")
     if parser.parse_args().write:
-        for name in sorted(PLANS):
+        for name in sorted(PLANS) + [SHORT]:
             path = CASES / f"{name}.json"
-            path.write_text(json.dumps(build_case(name), indent=2) + "\n")
+            case = build_short_case() if name == SHORT else build_case(name)
+            path.write_text(json.dumps(case, indent=2) + "\n")
             print(f"wrote {path.relative_to(ROOT)}")
