@@ -571,11 +571,13 @@ def test_short_lock_frees_the_lost_crossings_slots():
     assert not [note for note in prediction.notes if "overflows" in note]
 
 
-def test_lock_a_crossing_or_more_after_the_last_start_is_not_short():
-    # The resync in the strobe's cycle leaves the next strobe, 13 cycles after the last start
-    _, prediction = play(short_lock_case(3, 9))
+@pytest.mark.parametrize("step, resync_phase, gap", [(3, 9, 13), (3, 6, 13), (1, 8, 11)])
+def test_lock_a_crossing_or_more_after_the_last_start_is_not_short(step, resync_phase, gap):
+    # A resync in the strobe's cycle leaves the next strobe. One in the cycle where crossing 32
+    # would start stops that crossing, so no lock can follow the last start by a single cycle.
+    _, prediction = play(short_lock_case(step, resync_phase))
     old, new = lock_groups(prediction)[-2:]
-    assert new[0].start - old[-1].start == 13
+    assert new[0].start - old[-1].start == gap
     assert not any(c.short for c in prediction.crossings)
     assert new[0].seq == 0 and not new[0].lost
 
