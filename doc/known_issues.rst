@@ -95,17 +95,19 @@ Verification limits
      - The frame builder finds each tau list by its crossing sequence number, which a resync
        restarts. ``tau_resync_sweep``, ``tau_resync_meet`` and ``tau_resync_strobe`` place a
        resync at every cycle of a waiting list, let new lists wait beside old lists of the same
-       number and check every frame, beat 7 included. The readout unit testbench checks the
-       hold over resyncs, short locks and sequence wrap against its own record of the crossings
-       sent. No top-level test cuts a frame short, because no case has a short lock (below), and
-       the readout checker would flag a list left behind when its entry is written again.
-   * - Short locks
-     - The specification loses a crossing when a resync's new phase starts it less than 10
-       cycles after the last one, and cuts a frame in progress short. The model does not follow
-       this outcome and refuses such a script, and the scoreboard has no notion of a frame cut
-       short, so no top-level case has a short lock. The sentence names neither the crossing
-       that is lost (the new lock's first or the old lock's last) nor the frame that is cut,
-       nor whether the lost crossing takes sequence number 0 of the new lock.
+       number and check every frame, beat 7 included. ``tau_resync_short`` does the same for
+       short locks, whose first crossing sorts no list. The readout unit testbench checks the
+       hold over resyncs, locks of one or two crossings and sequence wrap against its own record
+       of the crossings sent. The readout checker would flag a list left behind when its entry
+       is written again.
+   * - Short lock one cycle after the last start
+     - ``tau_resync_short`` has short locks 2 to 9 cycles after the last crossing start, not 1.
+       A crossing does not start in the access cycle of a resync, as the model predicts and
+       ``tau_resync_sweep`` shows on the design, and a strobe in that cycle locks nothing, so the earliest new lock after a resync that acts at
+       a crossing start is 11 cycles after the last start, which ``tau_resync_sweep`` covers.
+       The interface says that a write acts at the end of its access cycle, which would let that
+       crossing start and a lock follow it by one cycle. The specification should state which
+       reading holds.
    * - Large-radius jets at a phi edge
      - ``ery_lrjet`` sees only the jets of its own instance, so a large-radius jet near core phi
        0 or 15 is cut at the edge of the instance. Its members in the neighbouring sector are

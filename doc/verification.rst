@@ -223,6 +223,13 @@ against the model. It cannot follow a resync or a strobe phase step
    * - ``tau_resync_strobe``
      - ``CTRL.RESYNC`` whose access phase is in the cycle of a strobe, which starts no crossing,
        and a new lock 10 to 19 cycles later at every phase
+   * - ``tau_resync_short``
+     - ``CTRL.RESYNC`` between the start of a crossing and a strobe stepped 2 to 9 cycles late,
+       so that the new lock starts 2 to 9 cycles after the last crossing and loses its first
+       crossing. The resync follows a long lock, or a lock of three crossings whose shifted phase
+       puts it at the remaining positions of a waiting tau list. Together they land at every
+       position from 36 to 58 cycles after a read. No frame is expected for a lost crossing, and
+       the new lock sends from sequence number 1
    * - ``lrj_cut_edge``
      - A pair of subjets exactly on the large-radius cut, joined, and a pair one count beyond
        it, apart
