@@ -164,8 +164,11 @@ ID and crossing sequence number.
   whose ID is 0 is counted in ``BC0_ERRORS`` and ignored, once the ID is locked. Before the ID
   is locked, a ``bc0`` without a strobe at a crossing start is counted in ``BC0_ERRORS`` and
   ignored. A missing strobe is not an error.
-* **Resync.** ``CTRL.RESYNC`` clears the phase lock, the ID lock and every link lock. No new
-  crossing starts until the phase locks again. Crossings already started finish normally.
+* **Resync.** ``CTRL.RESYNC`` clears the phase lock, the ID lock and every link lock. It acts
+  in its access cycle ``t``: no crossing starts in cycle ``t``, even one that the phase would
+  start there, and a strobe in cycle ``t`` locks nothing. The first strobe in cycle ``t + 1``
+  or later locks the phase again, so a new lock starts at least 2 cycles after the last
+  crossing start. Crossings already started finish normally.
 
 The menu switch, the L1 accept and the links are all defined against these local crossings.
 

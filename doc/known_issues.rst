@@ -100,14 +100,6 @@ Verification limits
        hold over resyncs, locks of one or two crossings and sequence wrap against its own record
        of the crossings sent. The readout checker would flag a list left behind when its entry
        is written again.
-   * - Short lock one cycle after the last start
-     - ``tau_resync_short`` has short locks 2 to 9 cycles after the last crossing start, not 1.
-       A crossing does not start in the access cycle of a resync, as the model predicts and
-       ``tau_resync_sweep`` shows on the design, and a strobe in that cycle locks nothing. The
-       earliest lock after a resync that acts at a crossing start is therefore 11 cycles after
-       the last start, which ``tau_resync_sweep`` covers. The interface says that a write acts at
-       the end of its access cycle, which would let that crossing start and a lock follow it by
-       one cycle. The specification should state which reading holds.
    * - Large-radius jets at a phi edge
      - ``ery_lrjet`` sees only the jets of its own instance, so a large-radius jet near core phi
        0 or 15 is cut at the edge of the instance. Its members in the neighbouring sector are
