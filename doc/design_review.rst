@@ -197,8 +197,10 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        and no test resynced while a tau list waited for its objects. A frame could take another
        crossing's list, or a list could be left in the hold and matched later.
      - Medium
-     - None needed in the hold. Resyncs at every cycle offset across the wait, and new locks
-       whose lists of sequence 0 and 1 wait beside the old lock's, give every frame the list of
-       its own crossing. The readout checker had owed the newer of two such lists to the first
-       crossing and was fixed to owe the older one.
-     - ``tau_resync_sweep``, ``tau_resync_meet``, ``tau_resync_strobe``
+     - None needed in the hold. Resyncs at every cycle offset across the wait, new locks whose
+       lists of sequence 0 and 1 wait beside the old lock's, and new locks 2 to 9 cycles after
+       the last crossing start give every frame the list of its own crossing. The readout
+       checker had owed the newer of two such lists to the first crossing and was fixed to owe
+       the older one. The specification now states which crossing a short lock loses and the
+       cycle in which a resync acts.
+     - ``tau_resync_sweep``, ``tau_resync_meet``, ``tau_resync_strobe``, ``tau_resync_short``

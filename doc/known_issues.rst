@@ -91,15 +91,6 @@ Verification limits
        reset, points before the first crossing of the new lock, while the latency buffer still
        holds frames from before the resync. The specification does not define that event, and
        the model refuses such scripts.
-   * - Tau list hold under a resync
-     - The frame builder finds each tau list by its crossing sequence number, which a resync
-       restarts. ``tau_resync_sweep``, ``tau_resync_meet`` and ``tau_resync_strobe`` place a
-       resync at every cycle of a waiting list, let new lists wait beside old lists of the same
-       number and check every frame, beat 7 included. ``tau_resync_short`` does the same for
-       short locks, whose first crossing sorts no list. The readout unit testbench checks the
-       hold over resyncs, locks of one or two crossings and sequence wrap against its own record
-       of the crossings sent. The readout checker would flag a list left behind when its entry
-       is written again.
    * - Large-radius jets at a phi edge
      - ``ery_lrjet`` sees only the jets of its own instance, so a large-radius jet near core phi
        0 or 15 is cut at the edge of the instance. Its members in the neighbouring sector are
