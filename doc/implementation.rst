@@ -642,7 +642,7 @@ layouts of its round running beside it.
      - 13.7 / 0.0
      - 0
      - 0
-     - 135
+     - 113
      - pass
      - equivalent
    * - ery_lrjet
@@ -656,7 +656,7 @@ layouts of its round running beside it.
      - 11.6 / 0.0
      - 0
      - 0
-     - 117
+     - 161
      - pass
      - equivalent
    * - ery_link_rx
