@@ -204,7 +204,7 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-148 tests of the lists named above, every one of them passing.
+149 tests of the lists named above, every one of them passing.
 
 .. list-table::
    :header-rows: 1
