@@ -33,6 +33,11 @@ Boundary table
      - 13-bit EM and hadronic, 1/32 GeV, saturation flag
      - 19-bit product plus 14-bit signed offset
      - none
+   * - Out-of-time rejection
+     - per tower, one timing bit from the link header
+     - compare of the exact calibrated parts with the threshold
+     - 10-bit tower counts and 23-bit rejected ET over the 512 core towers, exact
+     - none
    * - Window sums
      - 64 centres per cycle, N x N
      - 21-bit unsigned
@@ -87,6 +92,34 @@ unrounded values, so the float and fixed-point models agree on every tower.
 
 A tower whose ``HOT_MASK`` bit is set, or whose link is bad in the crossing, has EM, HAD,
 saturation and ``below`` all zero, whatever the offsets.
+
+Out-of-time rejection
+---------------------
+
+A tower's timing bit ``L`` is bit ``32 + r`` of its link's header for the crossing, and zero
+when the link is bad. The tower is *flagged* when ``L`` is set and its ``HOT_MASK`` bit is
+clear. A flagged tower is *rejected* when it is not saturated and the mode of ``OOT_CFG``
+selects it:
+
+* mode 0: never;
+* mode 1: when ``e_EM + e_HAD < 32 * OOT_THR``, the same unrounded compare as the pileup flag, so
+  a tower exactly on the threshold is kept;
+* mode 2: always.
+
+A saturated tower is never rejected, because a saturated pulse has no reliable time. A
+rejected tower is a zero tower for every later step: EM, HAD and saturation are zero and its
+``below`` flag is ``0 < 32 * PU_THR``, set exactly when ``PU_THR`` is above zero. Windows,
+seeds, e/gamma, taus, densities and sums all see it so.
+
+For beat 9, over the 512 core towers of the crossing (columns 4 to 19):
+
+* ``FLAGGED`` is the number of flagged towers, 10 bits;
+* ``REJECTED`` is the number of rejected towers, 10 bits;
+* ``REJECTED_ET`` is the sum of ``EM + HAD`` that the rejected towers had before rejection, 23
+  bits, exact.
+
+Halo towers are rejected like core towers, so they change the windows of core seeds, but they
+are counted only by the instance whose core they are.
 
 Window sums
 -----------
@@ -288,7 +321,8 @@ Float model
 
 The float model takes the menu's constants as exact reals and keeps every datapath value
 exact: calibrated parts are ``min(8191, max(0, v / 32))``, the density is ``S / count`` and the
-window pileup is ``N`` times the sum of densities, with no rounding. Seeds are taken from the
+window pileup is ``N`` times the sum of densities, with no rounding. It rejects the same towers
+as the fixed-point model, because the rejection compares the unrounded parts. Seeds are taken from the
 fixed-point model, so both models report the same jets. The accuracy target compares their
 ``JET_ET`` at every jet candidate whose float ET is above 20 GeV (640 LSB): at least 99.5 % of
 them must be within 2 %.

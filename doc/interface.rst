@@ -196,6 +196,10 @@ link sends a frame of 10 words on 10 consecutive cycles with ``link_valid`` high
      - 24
      - Source error flag.
    * -
+     - 63:32
+     - Timing bits. Bit ``32 + r`` is set when the pulse of the tower at eta row ``r`` was out
+       of time.
+   * -
      - others
      - Reserved, ignored.
    * - 1 to 8, payload
@@ -406,6 +410,8 @@ The read releases the slot. A frame whose crossing started before the phase lock
 checked but never stored. A link that arrives too late for ``ALIGN_DELAY`` is bad in every
 crossing and can count ``OVERFLOW`` errors, because its slots are written after their reads.
 Between crossings the towers on the internal stream are zero.
+The timing bits of a good link's header travel with its towers to the crossing they belong to,
+and those of a bad link are zero for that crossing, like its towers.
 A link whose header arrives at phase ``p`` with lag ``L`` has its trailer at
 ``S(n) + a + 9``, where ``a = 10 L + p`` is its arrival offset. It is good when
 ``ALIGN_DELAY >= a + 11``. ``ALIGN_DELAY`` may be set from ``ALIGN_DELAY_MIN`` = 11 to
@@ -492,11 +498,22 @@ and slots without an object, are zero.
      - 32s+31:32s
      - Large-radius jet ``s``, in the large-radius slot format.
    * - 9
-     - all
+     - 9:0
+     - Out-of-time flagged core towers of the crossing.
+   * -
+     - 25:16
+     - Out-of-time rejected core towers.
+   * -
+     - 54:32
+     - Calibrated ET of the rejected core towers, 1/32 GeV.
+   * -
+     - others
      - Zero.
 
 Beat 0 carries no count of large-radius jets, because it leaves before their list is formed.
-The valid bits of beat 8 give the number sent.
+The valid bits of beat 8 give the number sent. The counts of beat 9 cover the 16 core columns
+only, so each tower is counted by exactly one instance of the ring. *Algorithm specification*,
+"Out-of-time rejection", defines which towers are flagged and rejected.
 
 .. list-table:: Jet slot (``jet_t``)
    :header-rows: 1
@@ -679,7 +696,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010200
+     - 0x00010300
      - Register map version.
    * - 0x0008
      - ``CTRL``
@@ -769,6 +786,11 @@ Register map
      - RO
      - 0
      - ``bc0`` at an unexpected crossing.
+   * - 0x0058
+     - ``OOT_REJECTED``
+     - RO
+     - 0
+     - Out-of-time rejected core towers, summed over the frames sent.
    * - 0x0100 + 0x80 k + 4 i
      - ``LINK_ERR[k][i]``
      - RO
@@ -897,6 +919,17 @@ Register map
      - RW menu
      - 0
      - ``w`` = 0 to 7. Byte ``j`` is delta-eta squared for an eta difference of ``4w + j``.
+   * - 0x08C0
+     - ``OOT_CFG``
+     - RW menu
+     - 0
+     - Bits 1:0 out-of-time rejection mode, legal 0 to 2: 0 off, 1 reject flagged towers below
+       ``OOT_THR``, 2 reject every flagged tower.
+   * - 0x08C4
+     - ``OOT_THR``
+     - RW menu
+     - 0
+     - Bits 13:0, tower ET.
    * - 0x0900 + 8 r
      - ``CAL_EM[r]``
      - RW menu
@@ -925,9 +958,17 @@ Register map
      - none
      - Eta row ``r``, ``w`` = 0 to 11. Bits 15:0 the raw tower of column ``2w``, bits 31:16 of
        column ``2w+1``.
+   * - 0x2600 + 4 c
+     - ``SPY_TIMING[c]``
+     - RO
+     - none
+     - Column ``c`` = 0 to 23. Bit ``r`` is the timing bit of the tower at eta row ``r``.
 
 The delta-eta table is not reset. Software must write every entry of a bank before a menu
 selects it.
+
+The spy RAM is ``SPY`` and ``SPY_TIMING`` together. Both hold the captured crossing as the read
+side delivers it, so a link that is bad in that crossing reads zero in both.
 
 Menu switch
 ~~~~~~~~~~~
@@ -1042,6 +1083,9 @@ cycle includes it.
    * - ``BUSY_CYCLES``
      - ``busy`` high in cycle ``b``, other than the first cycle after reset
      - ``b``
+   * - ``OOT_REJECTED``
+     - The rejected core towers of a crossing, all at once, by the count in beat 9 of its frame
+     - The cycle in which beat 9 of that frame is on ``trig_data``
 
 The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
 so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of

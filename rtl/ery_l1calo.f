@@ -1,6 +1,7 @@
 rtl/ery_pkg.sv
 rtl/ery_regs_pkg.sv
 rtl/ery_cal_if.sv
+rtl/ery_oot_if.sv
 rtl/ery_cand_if.sv
 rtl/ery_ctrl_if.sv
 rtl/ery_hood_if.sv

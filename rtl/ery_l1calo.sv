@@ -50,6 +50,7 @@ module ery_l1calo
   ery_table_if table_access ();
   ery_raw_if raw ();
   ery_cal_if cal ();
+  ery_oot_if oot_counts ();
   ery_hood_if hood ();
   ery_win_if wsum ();
   ery_win_if jet_et ();
@@ -92,7 +93,8 @@ module ery_l1calo
       .rst_n(rst_n),
       .menu (menu.unit),
       .raw  (raw.dst),
-      .cal  (cal.src)
+      .cal  (cal.src),
+      .oot  (oot_counts.src)
   );
 
   ery_line_buf u_line_buf (
@@ -219,6 +221,7 @@ module ery_l1calo
       .instance_id(instance_id),
       .menu(menu.unit),
       .cal(cal.dst),
+      .oot(oot_counts.dst),
       .jets(jet_cand.dst),
       .sums(energy_sums.src)
   );

@@ -39,6 +39,7 @@ package ery_pkg;
   localparam int HDR_LINK_ID_LSB = 16;
   localparam int HDR_FLAGS_LSB = 24;
   localparam int HDR_FLAG_SOURCE_ERROR = 0;
+  localparam int HDR_TIMING_LSB = 32;
   localparam int LINK_LAG_MAX = 6;
 
   // Alignment buffers
@@ -70,6 +71,9 @@ package ery_pkg;
     logic [RAW_ET_W-1:0] had;
     logic [RAW_ET_W-1:0] em;
   } raw_tower_t;
+
+  // Timing bit of every tower of a row group, set when its pulse was out of time
+  typedef logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_timing_t;
 
   // Calibration constants
   localparam int GAIN_W = 11;
@@ -170,6 +174,32 @@ package ery_pkg;
   localparam int TAU_W = $bits(tau_t);
   localparam int LRJET_W = $bits(lrjet_t);
 
+  // Out-of-time rejection
+  typedef enum logic [1:0] {
+    OOT_OFF   = 2'd0,
+    OOT_BELOW = 2'd1,
+    OOT_ALL   = 2'd2
+  } oot_mode_e;
+  localparam int OOT_MODE_W = 2;
+  localparam int OOT_GROUP_COUNT_W = $clog2(POSITIONS + 1);
+  localparam int OOT_GROUP_ET_W = TOWER_ET_W + $clog2(POSITIONS);
+  localparam int OOT_COUNT_W = $clog2(NUM_ROWS * CORE_COLS + 1);
+  localparam int OOT_ET_W = TOWER_ET_W + $clog2(NUM_ROWS * CORE_COLS);
+
+  // Core towers of one row group: flagged, rejected and the calibrated ET of the rejected
+  typedef struct packed {
+    logic [OOT_GROUP_ET_W-1:0]    rejected_et;
+    logic [OOT_GROUP_COUNT_W-1:0] rejected;
+    logic [OOT_GROUP_COUNT_W-1:0] flagged;
+  } oot_group_t;
+
+  // The same over the crossing
+  typedef struct packed {
+    logic [OOT_ET_W-1:0]    rejected_et;
+    logic [OOT_COUNT_W-1:0] rejected;
+    logic [OOT_COUNT_W-1:0] flagged;
+  } oot_counts_t;
+
   // Overlap removal
   localparam int DR2_W = 9;
   localparam int DETA2_W = 8;
@@ -268,6 +298,9 @@ package ery_pkg;
     // sums
     logic [TOWER_ET_W-1:0]             sum_tower_thr;
     logic [WSUM_W-1:0]                 ht_thr;
+    // out-of-time rejection
+    logic [OOT_MODE_W-1:0]             oot_mode;
+    logic [TOWER_ET_W-1:0]             oot_thr;
     // calibration
     cal_row_t [NUM_ROWS-1:0]           cal;
     logic [NUM_COLS-1:0][NUM_ROWS-1:0] hot_mask;
@@ -304,6 +337,7 @@ package ery_pkg;
   localparam int BEAT_SUMS = 6;
   localparam int BEAT_TAUS = 7;
   localparam int BEAT_LRJETS = 8;
+  localparam int BEAT_MONITOR = 9;
 
   // Readout
   localparam int AXIS_W = 64;
@@ -326,6 +360,8 @@ package ery_pkg;
   // Pipeline depths, in cycles
   localparam int LINK_RX_READ_DEPTH = 2;
   localparam int TOWER_CAL_DEPTH = 3;
+  // Out-of-time counts of a row group after its calibrated beat
+  localparam int OOT_COUNT_DEPTH = 2;
   localparam int LINE_BUF_DEPTH = 2;
   localparam int WIN_SUM_DEPTH = 4;
   localparam int PILEUP_DEPTH = 1;

@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;
@@ -43,6 +43,7 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_L1A_DROPPED = 16'h004C;
   localparam logic [15:0] REG_STROBE_ERRORS = 16'h0050;
   localparam logic [15:0] REG_BC0_ERRORS = 16'h0054;
+  localparam logic [15:0] REG_OOT_REJECTED = 16'h0058;
 
   // Link error counters, one block of 24 words per kind
   localparam logic [15:0] REG_LINK_ERR_BASE = 16'h0100;
@@ -73,6 +74,8 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_LRJ_THR = 16'h0898;
   localparam logic [15:0] REG_LRJ_CUT = 16'h089C;
   localparam logic [15:0] REG_LRJ_DETA_BASE = 16'h08A0;
+  localparam logic [15:0] REG_OOT_CFG = 16'h08C0;
+  localparam logic [15:0] REG_OOT_THR = 16'h08C4;
   localparam logic [15:0] REG_CAL_BASE = 16'h0900;
   localparam logic [15:0] REG_HOT_MASK_BASE = 16'h0A00;
 
@@ -107,6 +110,9 @@ package ery_regs_pkg;
   localparam int TAU_ISO_CUT_LSB = 0;
   localparam int TAU_ISO_SHIFT_LSB = 8;
 
+  // OOT_CFG fields
+  localparam int OOT_CFG_MODE_LSB = 0;
+
   // CAL word fields, EM at row offset 0 and hadronic at 4
   localparam int CAL_GAIN_LSB = 0;
   localparam int CAL_OFFSET_LSB = 16;
@@ -115,6 +121,8 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_DETA_BASE = 16'h1000;
   localparam logic [15:0] REG_DETA_BANK_STRIDE = 16'h0400;
   localparam logic [15:0] REG_SPY_BASE = 16'h2000;
-  localparam int SPY_WORDS = 384;
+  localparam int SPY_TOWER_WORDS = 384;
+  localparam int SPY_TIMING_WORDS = 24;
+  localparam int SPY_WORDS = SPY_TOWER_WORDS + SPY_TIMING_WORDS;
 
 endpackage
