@@ -15,6 +15,9 @@ from model import fixed, spec, stim, system  # noqa: E402
 BEAT0_FIELDS = (("crossing ID", 0, 12), ("instance", 12, 3), ("menu ID", 16, 16), ("bad links", 32, 24),
                 ("ID locked", 56, 1), ("new menu", 57, 1), ("jets sent", 64, 4), ("e/gamma sent", 68, 4),
                 ("sequence", 72, 8), ("taus sent", 80, 4))
+MONITOR_FIELDS = (("out-of-time flagged", spec.BEAT_FLAGGED_LSB, spec.OOT_COUNT_BITS),
+                  ("out-of-time rejected", spec.BEAT_REJECTED_LSB, spec.OOT_COUNT_BITS),
+                  ("rejected ET", spec.BEAT_REJECTED_ET_LSB, spec.OOT_ET_BITS))
 REPORT_LIMIT = 40
 
 
@@ -51,6 +54,14 @@ def describe_beat(beat, expected, actual):
             e, a = field(expected, 32 * lane, 32), field(actual, 32 * lane, 32)
             if e != a:
                 names.append(f"large-radius jet {lane} {decode_slot('lrjet', e)} != {decode_slot('lrjet', a)}")
+    elif beat == spec.BEAT_MONITOR:
+        used = 0
+        for name, lsb, width in MONITOR_FIELDS:
+            used |= ((1 << width) - 1) << lsb
+            if field(expected, lsb, width) != field(actual, lsb, width):
+                names.append(f"{name} {field(expected, lsb, width)} != {field(actual, lsb, width)}")
+        if (expected ^ actual) & ~used:
+            names.append(f"reserved bits {expected & ~used:#x} != {actual & ~used:#x}")
     else:
         names.append("reserved beat not zero")
     return "; ".join(names)

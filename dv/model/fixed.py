@@ -86,12 +86,22 @@ class Sums:
 
 
 @dataclass
+class OotCounts:
+    flagged: int = 0
+    rejected: int = 0
+    rejected_et: int = 0
+
+
+@dataclass
 class Result:
     em: np.ndarray = None
     had: np.ndarray = None
     sat: np.ndarray = None
     below: np.ndarray = None
     et: np.ndarray = None
+    flagged: np.ndarray = None
+    rejected: np.ndarray = None
+    oot: OotCounts = field(default_factory=OotCounts)
     wsum: np.ndarray = None
     wsat: np.ndarray = None
     rho: np.ndarray = None
@@ -141,17 +151,57 @@ def tower_mask(menu, bad_links):
     return (hot | bad[None, :]).astype(bool)
 
 
-def calibrate(raw_em, raw_had, menu, bad_links=0):
+def calibrate_towers(raw_em, raw_had, menu, bad_links=0):
+    """Return the masked towers before rejection and their exact ET in 1/1024 GeV."""
     em, em_exact, em_sat = calibrate_part(raw_em, menu.em_gain, menu.em_offset)
     had, had_exact, had_sat = calibrate_part(raw_had, menu.had_gain, menu.had_offset)
-    below = (em_exact + had_exact) < 32 * menu.pu_thr
+    exact = em_exact + had_exact
+    below = exact < 32 * menu.pu_thr
     sat = em_sat | had_sat
     masked = tower_mask(menu, bad_links)
     em = np.where(masked, 0, em)
     had = np.where(masked, 0, had)
     sat = sat & ~masked
     below = below & ~masked
-    return em, had, sat, below
+    return em, had, sat, below, exact
+
+
+# Out-of-time rejection
+def timing_bits(timing):
+    if timing is None:
+        return np.zeros((ROWS, COLS), dtype=bool)
+    timing = np.asarray(timing)
+    if timing.shape != (ROWS, COLS) or not np.isin(timing, (0, 1)).all():
+        raise ValueError("timing must be a 32 x 24 array of 0 and 1")
+    return timing.astype(bool)
+
+
+def out_of_time(exact, sat, menu, bad_links=0, timing=None):
+    """Return the flagged and the rejected towers."""
+    flagged = timing_bits(timing) & ~tower_mask(menu, bad_links)
+    if menu.oot_mode == spec.OOT_BELOW:
+        selected = exact < 32 * menu.oot_thr
+    else:
+        selected = np.full((ROWS, COLS), menu.oot_mode == spec.OOT_ALL)
+    return flagged, flagged & selected & ~sat
+
+
+def oot_counts(et, flagged, rejected):
+    return OotCounts(flagged=int(flagged[:, CORE].sum()), rejected=int(rejected[:, CORE].sum()),
+                     rejected_et=int(np.where(rejected, et, 0)[:, CORE].sum()))
+
+
+def reject(em, had, sat, below, rejected, menu):
+    em = np.where(rejected, 0, em)
+    had = np.where(rejected, 0, had)
+    below = np.where(rejected, menu.pu_thr > 0, below)
+    return em, had, sat & ~rejected, below
+
+
+def calibrate(raw_em, raw_had, menu, bad_links=0, timing=None):
+    em, had, sat, below, exact = calibrate_towers(raw_em, raw_had, menu, bad_links)
+    _, rejected = out_of_time(exact, sat, menu, bad_links, timing)
+    return reject(em, had, sat, below, rejected, menu)
 
 
 # Window sums over core centres
@@ -416,10 +466,14 @@ def energy_sums(et, sat, jet_cands, menu, instance):
     return sums
 
 
-def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None):
-    """Compute one crossing; deta is the 32 x 32 table of the selected bank."""
+def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None):
+    """Compute one crossing; deta is the 32 x 32 table of the selected bank and timing the
+    32 x 24 timing bits, none set when it is None."""
     result = Result()
-    em, had, sat, below = calibrate(raw_em, raw_had, menu, bad_links)
+    em, had, sat, below, exact = calibrate_towers(raw_em, raw_had, menu, bad_links)
+    result.flagged, result.rejected = out_of_time(exact, sat, menu, bad_links, timing)
+    result.oot = oot_counts(em + had, result.flagged, result.rejected)
+    em, had, sat, below = reject(em, had, sat, below, result.rejected, menu)
     et = em + had
     result.em, result.had, result.sat, result.below, result.et = em, had, sat, below, et
 
@@ -507,6 +561,9 @@ def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_sw
                 | ((sums.ht | (int(sums.ht_sat) << 31)) << 32)
                 | (((sums.ex & 0x7FFFFFFF) | (int(sums.et_sat) << 31)) << 64)
                 | (((sums.ey & 0x7FFFFFFF) | (int(sums.et_sat) << 31)) << 96))
+    oot = result.oot
+    beats[spec.BEAT_MONITOR] = ((oot.flagged << spec.BEAT_FLAGGED_LSB) | (oot.rejected << spec.BEAT_REJECTED_LSB)
+                                | (oot.rejected_et << spec.BEAT_REJECTED_ET_LSB))
     return beats
 
 

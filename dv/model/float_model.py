@@ -23,13 +23,28 @@ def calibrate_part(raw, gain, offset):
     return np.where(raw == spec.RAW_SATURATED, float(spec.CAL_FULL_SCALE), value)
 
 
-def towers(raw_em, raw_had, menu, bad_links=0):
+def rejected(raw_em, raw_had, menu, bad_links=0, timing=None):
+    """Return the out-of-time rejected towers, from the exact ET in 1/32 GeV."""
+    em = calibrate_part(raw_em, menu.em_gain, menu.em_offset)
+    had = calibrate_part(raw_had, menu.had_gain, menu.had_offset)
+    saturated = (np.asarray(raw_em) == spec.RAW_SATURATED) | (np.asarray(raw_had) == spec.RAW_SATURATED)
+    flagged = fixed.timing_bits(timing) & ~fixed.tower_mask(menu, bad_links)
+    if menu.oot_mode == spec.OOT_ALL:
+        selected = True
+    elif menu.oot_mode == spec.OOT_BELOW:
+        selected = em + had < menu.oot_thr
+    else:
+        selected = False
+    return flagged & ~saturated & selected
+
+
+def towers(raw_em, raw_had, menu, bad_links=0, timing=None):
     """Exact tower ET and the pileup flag, which both models share."""
     em = calibrate_part(raw_em, menu.em_gain, menu.em_offset)
     had = calibrate_part(raw_had, menu.had_gain, menu.had_offset)
-    _, _, _, below = fixed.calibrate(raw_em, raw_had, menu, bad_links)
-    masked = fixed.tower_mask(menu, bad_links)
-    return np.where(masked, 0.0, em + had), below
+    _, _, _, below = fixed.calibrate(raw_em, raw_had, menu, bad_links, timing)
+    zero = fixed.tower_mask(menu, bad_links) | rejected(raw_em, raw_had, menu, bad_links, timing)
+    return np.where(zero, 0.0, em + had), below
 
 
 def window_sum(et, size):
@@ -56,9 +71,9 @@ def row_sums(values, half):
                      for r in range(spec.NUM_ROWS)])
 
 
-def jet_et(raw_em, raw_had, menu, bad_links=0):
+def jet_et(raw_em, raw_had, menu, bad_links=0, timing=None):
     """Return the float jet ET of every core centre, in 1/32 GeV."""
-    et, below = towers(raw_em, raw_had, menu, bad_links)
+    et, below = towers(raw_em, raw_had, menu, bad_links, timing)
     size = menu.window
     wsum = window_sum(et, size)
     if not menu.pu_enable:
@@ -67,9 +82,9 @@ def jet_et(raw_em, raw_had, menu, bad_links=0):
     return np.maximum(0.0, wsum - size * window[:, None])
 
 
-def tau_values(raw_em, raw_had, menu, bad_links=0):
+def tau_values(raw_em, raw_had, menu, bad_links=0, timing=None):
     """Return the float tau quantities of every core centre, in 1/32 GeV."""
-    et, below = towers(raw_em, raw_had, menu, bad_links)
+    et, below = towers(raw_em, raw_had, menu, bad_links, timing)
     cone = menu.tau_cone_size
     tau_et = window_sum(et, 3)
     cone_sum = window_sum(et, cone)

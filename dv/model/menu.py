@@ -29,6 +29,8 @@ REG_LRJ_THR = 0x0898
 REG_LRJ_CUT = 0x089C
 REG_LRJ_DETA_BASE = 0x08A0
 LRJ_DETA_WORDS = spec.LRJ_DETA_ENTRIES // 4
+REG_OOT_CFG = 0x08C0
+REG_OOT_THR = 0x08C4
 REG_CAL_BASE = 0x0900
 REG_HOT_MASK_BASE = 0x0A00
 SHADOW_FIRST = 0x0800
@@ -62,7 +64,7 @@ SCALARS = ("menu_id", "jet_size", "pu_enable", "jet_seed_thr", "jet_thr", "pu_th
            "olr_eg_min_et", "olr_cut", "olr_bank", "jet_count", "eg_count",
            "sum_tower_thr", "ht_thr", "tau_seed_thr", "tau_thr", "tau_cone", "tau_pu_enable",
            "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count", "lrj_subjet_thr",
-           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count")
+           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count", "oot_mode", "oot_thr")
 
 
 class Menu:
@@ -104,6 +106,8 @@ class Menu:
         self.lrj_cut = 0
         self.lrj_deta2 = [0] * spec.LRJ_DETA_ENTRIES
         self.lrj_count = spec.OUT_LRJETS
+        self.oot_mode = spec.OOT_OFF
+        self.oot_thr = 0
         self.em_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
         self.em_offset = [0] * spec.NUM_ROWS
         self.had_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
@@ -135,7 +139,8 @@ class Menu:
     def check(self):
         limits = {name: width for name, width in THRESHOLDS.values()}
         limits.update(menu_id=16, jet_size=2, pu_enable=1, eg_hoe_cut=8, eg_iso_cut=8, tau_cone=2,
-                      tau_pu_enable=1, tau_iso_only=1, tau_iso_cut=8, tau_iso_shift=3)
+                      tau_pu_enable=1, tau_iso_only=1, tau_iso_cut=8, tau_iso_shift=3,
+                      oot_thr=spec.OOT_THR_BITS)
         limits.update({name: 1 for name in OLR_BITS})
         for name, width in limits.items():
             value = getattr(self, name)
@@ -146,6 +151,8 @@ class Menu:
             raise ValueError("object counts out of range")
         if self.tau_cone < spec.TAU_CONE_MIN:
             raise ValueError(f"menu field tau_cone = {self.tau_cone} out of range")
+        if not 0 <= self.oot_mode <= spec.OOT_MODE_MAX:
+            raise ValueError(f"menu field oot_mode = {self.oot_mode} out of range")
         for row in range(spec.NUM_ROWS):
             for gain, offset in ((self.em_gain[row], self.em_offset[row]),
                                  (self.had_gain[row], self.had_offset[row])):
@@ -169,6 +176,8 @@ class Menu:
                              | (self.lrj_count << 12)),
             REG_TAU_CFG: self.tau_cone | (self.tau_pu_enable << 8) | (self.tau_iso_only << 9),
             REG_TAU_ISO: self.tau_iso_cut | (self.tau_iso_shift << 8),
+            REG_OOT_CFG: self.oot_mode,
+            REG_OOT_THR: self.oot_thr,
         }
         for addr, (name, _) in THRESHOLDS.items():
             regs[addr] = getattr(self, name)
@@ -224,6 +233,12 @@ class Menu:
         elif addr == REG_TAU_ISO:
             self.tau_iso_cut = data & 0xFF
             self.tau_iso_shift = (data >> 8) & 7
+        elif addr == REG_OOT_CFG:
+            if data & 3 > spec.OOT_MODE_MAX:
+                return False
+            self.oot_mode = data & 3
+        elif addr == REG_OOT_THR:
+            self.oot_thr = data & ((1 << spec.OOT_THR_BITS) - 1)
         elif REG_DPHI_BASE <= addr < REG_DPHI_BASE + 16:
             word = (addr - REG_DPHI_BASE) // 4
             for j in range(4):
