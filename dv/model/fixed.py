@@ -191,11 +191,12 @@ def oot_counts(et, flagged, rejected):
                      rejected_et=int(np.where(rejected, et, 0)[:, CORE].sum()))
 
 
+# Leave the saturation flags alone because a saturated tower is never rejected
 def reject(em, had, sat, below, rejected, menu):
     em = np.where(rejected, 0, em)
     had = np.where(rejected, 0, had)
     below = np.where(rejected, menu.pu_thr > 0, below)
-    return em, had, sat & ~rejected, below
+    return em, had, sat, below
 
 
 def calibrate(raw_em, raw_had, menu, bad_links=0, timing=None):
