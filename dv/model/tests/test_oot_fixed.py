@@ -90,10 +90,10 @@ def test_threshold_compares_the_exact_parts():
     menu = Menu(oot_mode=1, oot_thr=100, em_gain=[700] * 32, em_offset=[-300] * 32,
                 had_gain=[300] * 32, had_offset=[-301] * 32)
 
-    # EM 5 x 700 - 300 = 3200 and HAD 300 - 301 < 0: exactly 32 x 100, kept
+    # Keep EM 5 x 700 - 300 = 3200 with HAD 300 - 301 below zero, exactly 32 x 100
     em[7, 8], had[7, 8] = 5, 1
 
-    # EM 1100 and HAD 2099 give 3199, rejected, though the rounded parts 34 + 66 reach 100
+    # Reject EM 1100 with HAD 2099, exactly 3199, though the rounded parts 34 + 66 reach 100
     em[7, 9], had[7, 9] = 2, 8
     timing[7, 8] = timing[7, 9] = 1
 
@@ -122,7 +122,7 @@ def test_hot_tower_and_bad_link_are_never_flagged():
     em[6, 9] = 20
     timing[6, 9] = 1
 
-    # Link 14 is bad: its towers and timing bits are ignored
+    # Ignore the towers and timing bits of bad link 14
     em[:, 14] = 20
     timing[:, 14] = 1
     result = fixed.run(em, had, Menu(oot_mode=2, hot_mask=hot), 1, bad_links=1 << 14, timing=timing)
@@ -135,18 +135,18 @@ def test_rejected_tower_counts_as_a_zero_tower_in_the_density():
     em, had, timing = empty()
     menu = Menu(oot_mode=1, oot_thr=400, pu_enable=1, pu_thr=20)
 
-    # Row 12: 15 core towers of ET 16 below PU_THR and one of ET 320 above it
+    # Fill row 12 with 15 core towers of ET 16 below PU_THR and one of ET 320 above it
     em[12, 4:20] = 1
     em[12, 10] = 20
     em[13, 9] = 100
     timing[12, 10] = 1
     result = fixed.run(em, had, menu, 2, timing=timing)
 
-    # 16 towers below, S = 240, rho = 240 x 65536 / 2^12 = 3840, not 240 x 69905 / 2^12 = 4096
+    # Expect 16 towers below with S = 240, rho = 240 x 65536 / 2^12 = 3840 and not 240 x 69905 / 2^12 = 4096
     assert result.below[12, 10] and result.rho[12] == 3840
     assert fixed.run(em, had, menu, 2).rho[12] == 4096
 
-    # Jet at row 13, phi 5: W = 1600 + 16 + 16, PU = round(3 x 3840 / 256) = 45
+    # Expect W = 1600 + 16 + 16 and PU = round(3 x 3840 / 256) = 45 at row 13, phi 5
     jet = [jet for jet in result.jet_cands if (jet.eta, jet.phi) == (13, 5)]
     assert jet and jet[0].et == 1632 - 45
 
@@ -271,7 +271,7 @@ def test_rejected_tower_equals_a_raw_zero_tower(mode):
         result = fixed.run(em, had, menu, instance, bad_links, timing=timing)
         assert result.rejected.any()
 
-        # Offsets of at most zero make a raw zero a zero tower
+        # Zero the rejected towers' raw counts, which gives zero towers because no offset is above zero
         zero_em = np.where(result.rejected, 0, em)
         zero_had = np.where(result.rejected, 0, had)
         plain = fixed.run(zero_em, zero_had, menu, instance, bad_links)
