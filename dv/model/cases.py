@@ -12,6 +12,7 @@ ROW_FIELDS = ("em_gain", "em_offset", "had_gain", "had_offset")
 DEFAULT_DPHI2 = [min(255, 2 * d * d) for d in range(spec.CORE_COLS)]
 DEFAULT_LRJ_DETA2 = [min(255, 2 * d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
 REGISTER_OPS_PER_XING = 3
+TIMING_STREAM = 1
 COUNTER_READS = (0x0040, 0x0044, 0x004C, 0x0050, 0x0054, 0x0020, 0x0030, 0x000C)
 
 
@@ -47,6 +48,8 @@ class Builder:
     def __init__(self, case):
         self.case = case
         self.rng = np.random.default_rng(case.get("seed", 1))
+        # Draw timing bits from their own stream, so that they leave the towers of the case unchanged
+        self.timing_rng = np.random.default_rng([case.get("seed", 1), TIMING_STREAM])
         self.instance = case.get("instance", 0)
         self.orbit = case.get("orbit_length", spec.ORBIT_LENGTH_RESET)
         self.crossings = case["crossings"]
@@ -215,13 +218,39 @@ class Builder:
         return ring.instance(self.instance)
 
     def towers_deposits(self, segment, menu):
-        """Listed towers [row, column, EM, HAD] on an empty or random background."""
+        """Listed towers [row, column, EM, HAD] or [row, column, EM, HAD, timing] on an empty or random background."""
         mix = segment.get("background")
         em, had = events.random_ring(self.rng, mix).instance(self.instance) if mix else events.empty_towers()
-        for row, col, em_count, had_count in segment["deposits"]:
+        for row, col, em_count, had_count, *_ in segment["deposits"]:
             em[row, col] = em_count
             had[row, col] = had_count
         return em, had
+
+    # Timing bits of one crossing of a segment
+    def make_timing(self, segment):
+        timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
+        if segment is None:
+            return timing
+        rule = segment.get("timing")
+        if rule == "all":
+            timing[:] = 1
+        elif isinstance(rule, dict):
+            fraction = rule["fraction"]
+            if not 0 <= fraction <= 1:
+                raise ValueError(f"timing fraction {fraction} is not a probability")
+            timing[:] = self.timing_rng.random(timing.shape) < fraction
+        elif isinstance(rule, list):
+            for row, col in rule:
+                timing[row, col] = 1
+        elif rule is not None:
+            raise ValueError(f"unknown timing rule {rule}")
+        if segment.get("kind") == "deposits":
+            for deposit in segment["deposits"]:
+                if len(deposit) == 5 and deposit[4]:
+                    timing[deposit[0], deposit[1]] = 1
+                elif len(deposit) not in (4, 5):
+                    raise ValueError(f"deposit {deposit} needs 4 or 5 values")
+        return timing
 
     def towers_random_light(self):
         ring = events.random_ring(self.rng, {"pileup_em": 0.5, "pileup_had": 0.5, "jets": 3, "egs": 2})
@@ -307,6 +336,7 @@ class Builder:
                 self.faults.setdefault(index + offset, {})[link] = 6
         if action.get("counters"):
             self.spread(index, self.counter_reads())
+        # Read the tower words and then the timing words
         if action.get("spy_dump"):
             reads = [Command("R", [system.REG_SPY_BASE + 4 * word, None, 0xFFFFFFFF, None])
                      for word in range(system.SPY_WORDS)]
@@ -399,11 +429,13 @@ class Builder:
             commands += self.pending.get(index, [])
             segment = next((s for s in segments if s.get("from", 0) <= index < s.get("to", total)), None)
             em, had = self.make_towers(index, segment) if segment else events.empty_towers()
+            timing = self.make_timing(segment)
             bcid = (index + bcid_origin) % self.orbit
             faults = [0] * spec.NUM_LINKS
             for link, code in self.faults.get(index, {}).items():
                 faults[link] = code
-            x = Command("X", [None, bcid, int(bcid == 0), faults], em=np.asarray(em), had=np.asarray(had))
+            x = Command("X", [None, bcid, int(bcid == 0), faults], em=np.asarray(em), had=np.asarray(had),
+                        timing=timing)
             commands.append(x)
         extra = [k for k in self.pending if k >= total]
         if extra:
@@ -465,11 +497,11 @@ def generate(case):
 
 
 # Menu fields that decide the frame of a switching crossing
-def contrast_frame(em, had, menu, builder):
+def contrast_frame(em, had, timing, menu, builder):
     deta = None
     if menu.olr_enable:
         deta = builder.case.get("deta", {}).get(str(menu.olr_bank)) or default_deta(menu.olr_bank)
-    result = fixed.run(em, had, menu, builder.instance, 0, deta)
+    result = fixed.run(em, had, menu, builder.instance, 0, deta, timing=timing)
     return fixed.frame_beats(result, 0, builder.instance, 0, 0, True, False, 0)
 
 
@@ -507,8 +539,10 @@ def check_contrast(case, builder, prediction):
                                                      (marked, new, old, "the old value kept")):
                     for rows in ((0, spec.NUM_ROWS - 1), (first, last)):
                         em, had = only_rows(crossing.em, *rows), only_rows(crossing.had, *rows)
+                        timing = only_rows(crossing.timing, *rows)
                         changed = with_field(base, name, other)
-                        if contrast_frame(em, had, base, builder) == contrast_frame(em, had, changed, builder):
+                        if contrast_frame(em, had, timing, base, builder) == \
+                                contrast_frame(em, had, timing, changed, builder):
                             raise system.CaseError(f"crossing {crossing.index} rows {rows[0]} to {rows[1]}: "
                                                    f"{name} with {fault} gives the same frame")
             if fields:

@@ -17,6 +17,7 @@ class Command:
     args: list = field(default_factory=list)
     em: np.ndarray = None
     had: np.ndarray = None
+    timing: np.ndarray = None
     comment: str = ""
 
     # Fields of an X line
@@ -52,6 +53,32 @@ def hex_to_towers(text):
     return values & 0xFF, values >> 8
 
 
+# Timing bits: one 32-bit word per link, link 0 first, bit r for eta row r
+TIMING_DIGITS = 8
+
+
+def timing_to_hex(timing):
+    if timing is None:
+        return "0" * TIMING_DIGITS * spec.NUM_LINKS
+    bits = np.asarray(timing, dtype=np.int64)
+    if bits.shape != (spec.NUM_ROWS, spec.NUM_LINKS) or np.any((bits != 0) & (bits != 1)):
+        raise ValueError("timing bits must be a 32 x 24 array of 0 and 1")
+    weights = np.int64(1) << np.arange(spec.NUM_ROWS, dtype=np.int64)
+    words = (bits * weights[:, None]).sum(axis=0)
+    return "".join(f"{int(word):08x}" for word in words)
+
+
+def hex_to_timing(text):
+    if len(text) != TIMING_DIGITS * spec.NUM_LINKS:
+        raise ValueError(f"timing field has {len(text)} digits")
+    words = [int(text[TIMING_DIGITS * link:TIMING_DIGITS * (link + 1)], 16) for link in range(spec.NUM_LINKS)]
+    timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
+    for link, word in enumerate(words):
+        for row in range(spec.NUM_ROWS):
+            timing[row, link] = (word >> row) & 1
+    return timing
+
+
 def faults_to_hex(faults):
     return "".join(f"{faults[i]:x}" for i in range(spec.NUM_LINKS - 1, -1, -1))
 
@@ -74,7 +101,8 @@ def format_command(cmd):
         return f"R {a[0]:04x} {a[1]:08x} {a[2]:08x} {a[3]}"
     if cmd.kind == "X":
         seq = NO_SEQUENCE if a[0] is None else a[0]
-        return f"X {seq} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)}"
+        return (f"X {seq} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)} "
+                f"{timing_to_hex(cmd.timing)}")
     if cmd.kind == "K":
         return "K"
     if cmd.kind in ("L", "T", "S", "D", "A"):
@@ -97,10 +125,13 @@ def parse_command(line, number=0):
         if kind == "R":
             return Command("R", [int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])])
         if kind == "X":
+            if len(fields) != 7:
+                raise ValueError(f"X line has {len(fields) - 1} fields, expected 6")
             em, had = hex_to_towers(fields[5])
+            timing = hex_to_timing(fields[6])
             seq = None if fields[1] == NO_SEQUENCE else int(fields[1])
             return Command("X", [seq, int(fields[2], 16), int(fields[3]), hex_to_faults(fields[4])],
-                           em=em, had=had)
+                           em=em, had=had, timing=timing)
         if kind == "K" and len(fields) == 1:
             return Command("K")
         if kind in ("L", "T", "S", "D", "A") and len(fields) == 2:

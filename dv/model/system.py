@@ -23,11 +23,14 @@ REG_BUSY_THRESHOLD = 0x0028
 REG_SPY_BCID = 0x002C
 REG_ACTIVE_MENU_ID = 0x0030
 COUNTERS = {0x0040: "L1A_COUNT", 0x0044: "EVENT_COUNT", 0x0048: "BUSY_CYCLES", 0x004C: "L1A_DROPPED",
-            0x0050: "STROBE_ERRORS", 0x0054: "BC0_ERRORS"}
+            0x0050: "STROBE_ERRORS", 0x0054: "BC0_ERRORS", 0x0058: "OOT_REJECTED"}
 REG_LINK_ERR_BASE = 0x0100
 REG_DETA_BASE = 0x1000
 REG_SPY_BASE = 0x2000
-SPY_WORDS = 384
+SPY_TOWER_WORDS = 384
+SPY_TIMING_WORDS = spec.NUM_COLS
+SPY_WORDS = SPY_TOWER_WORDS + SPY_TIMING_WORDS
+VERSION_VALUE = 0x00010300
 
 CTRL_RESYNC = 1 << 0
 CTRL_REALIGN = 1 << 1
@@ -60,6 +63,10 @@ DISABLE_LOCK_VIEW = 3
 MISSING_DELAY = 2
 STRAY_DELAY = 2
 TRAILER_DELAY = 2
+# Beat 9 carries the rejected core towers in bits 25:16
+MONITOR_BEAT = 9
+REJECTED_LSB = 16
+REJECTED_MASK = 0x3FF
 
 
 class CaseError(Exception):
@@ -115,6 +122,7 @@ class LinkFrame:
     crc_ok: bool
     em: np.ndarray
     had: np.ndarray
+    timing: np.ndarray
     x_index: int
 
 
@@ -141,6 +149,7 @@ class Crossing:
     bad_links: int = 0
     em: np.ndarray = None
     had: np.ndarray = None
+    timing: np.ndarray = None
     deta: list = None
     dont_care: bool = False
     lost: bool = False
@@ -344,12 +353,13 @@ class Player:
     def build_link_words(self):
         self.words = [dict() for _ in range(spec.NUM_LINKS)]
         for index, (start, cmd) in enumerate(self.xs):
+            timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64) if cmd.timing is None else cmd.timing
             for link in range(spec.NUM_LINKS):
                 code = cmd.faults[link]
                 if code == 6:
                     continue
                 frame = LinkFrame(header_id=cmd.bcid, link_id=link, source_error=False, crc_ok=True,
-                                  em=cmd.em[:, link], had=cmd.had[:, link], x_index=index)
+                                  em=cmd.em[:, link], had=cmd.had[:, link], timing=timing[:, link], x_index=index)
                 if code == 1:
                     frame.crc_ok = False
                 elif code == 2:
@@ -431,15 +441,16 @@ class Player:
             return
         self.spy_armed = False
         self.spy_view.append((read_time + SPY_DONE_DELAY, False, True))
+        if crossing.dont_care:
+            self.spy_ram = [None] * SPY_WORDS
+            return
         for row in range(spec.NUM_ROWS):
             for word in range(SPY_ROW_WORDS):
-                if crossing.dont_care:
-                    value = None
-                else:
-                    low = (int(crossing.had[row, 2 * word]) << 8) | int(crossing.em[row, 2 * word])
-                    high = (int(crossing.had[row, 2 * word + 1]) << 8) | int(crossing.em[row, 2 * word + 1])
-                    value = low | (high << 16)
-                self.spy_ram[SPY_ROW_WORDS * row + word] = value
+                low = (int(crossing.had[row, 2 * word]) << 8) | int(crossing.em[row, 2 * word])
+                high = (int(crossing.had[row, 2 * word + 1]) << 8) | int(crossing.em[row, 2 * word + 1])
+                self.spy_ram[SPY_ROW_WORDS * row + word] = low | (high << 16)
+        for col in range(spec.NUM_COLS):
+            self.spy_ram[SPY_TOWER_WORDS + col] = sum(int(bit) << row for row, bit in enumerate(crossing.timing[:, col]))
 
     def read_spy(self, addr, t):
         if self.spy_status(t)[0]:
@@ -464,7 +475,7 @@ class Player:
             return sum(value << (8 * j) for j, value in enumerate(values)), 0
         value = {
             REG_IDENT: spec.IDENT_VALUE,
-            REG_VERSION: spec.VERSION_VALUE,
+            REG_VERSION: VERSION_VALUE,
             REG_CTRL: 0,
             REG_INSTANCE: self.params["instance"],
             REG_ACTIVE_MENU_ID: self.builder_menu_id,
@@ -477,6 +488,8 @@ class Player:
             value = self.regs[RW_REGISTERS[addr][0]]
         elif kind == "counter":
             value = self.counters[COUNTERS[addr]]
+            if value is None:
+                raise CaseError(f"read of {COUNTERS[addr]} at cycle {t}, which counts a frame with undefined content")
         elif kind == "link_err":
             offset = addr - REG_LINK_ERR_BASE
             value = self.link_errors[offset // 0x80][(offset % 0x80) // 4]
@@ -743,6 +756,7 @@ class Player:
         crossing.frame_time = t + spec.FRAME_OFFSET
         em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
         had = np.zeros_like(em)
+        timing = np.zeros_like(em)
         bad = 0
         for link in range(spec.NUM_LINKS):
             state = self.links[link]
@@ -753,9 +767,10 @@ class Player:
             if good:
                 em[:, link] = entry[2].em
                 had[:, link] = entry[2].had
+                timing[:, link] = entry[2].timing
             else:
                 bad |= 1 << link
-        crossing.em, crossing.had, crossing.bad_links = em, had, bad
+        crossing.em, crossing.had, crossing.timing, crossing.bad_links = em, had, timing, bad
         if self.spy_armed and self.spy_candidate is None and t > self.spy_arm_time:
             self.spy_candidate = (crossing, t)
 
@@ -775,14 +790,16 @@ class Player:
             crossing.deta = [list(row) for row in rows]
 
     def compute(self, crossing):
+        beat_nine = crossing.frame_time + MONITOR_BEAT
         if crossing.dont_care:
+            self.schedule(beat_nine, lambda: self.counters.update(OOT_REJECTED=None))
             return
-        key = (crossing.em.tobytes(), crossing.had.tobytes(), crossing.bad_links, id(crossing.menu),
-               None if crossing.deta is None else str(crossing.deta))
+        key = (crossing.em.tobytes(), crossing.had.tobytes(), crossing.timing.tobytes(), crossing.bad_links,
+               id(crossing.menu), None if crossing.deta is None else str(crossing.deta))
         result = self.trigger_cache.get(key)
         if result is None:
             result = fixed.run(crossing.em, crossing.had, crossing.menu, self.params["instance"],
-                               crossing.bad_links, crossing.deta)
+                               crossing.bad_links, crossing.deta, timing=crossing.timing)
             if len(self.trigger_cache) > 4096:
                 self.trigger_cache.clear()
             self.trigger_cache[key] = result
@@ -790,9 +807,12 @@ class Player:
         crossing.beats = fixed.frame_beats(result, crossing.bcid, self.params["instance"], crossing.menu.menu_id,
                                            crossing.bad_links, crossing.bcid_locked, crossing.menu_switch,
                                            crossing.seq)
+        rejected = (crossing.beats[MONITOR_BEAT] >> REJECTED_LSB) & REJECTED_MASK
+        self.schedule(beat_nine, lambda: self.count("OOT_REJECTED", rejected))
 
     def count(self, name, amount=1):
-        self.counters[name] = min(spec.COUNTER_MAX, self.counters[name] + amount)
+        if self.counters[name] is not None:
+            self.counters[name] = min(spec.COUNTER_MAX, self.counters[name] + amount)
 
     def schedule(self, t, action):
         self.scheduled.setdefault(t, []).append(action)
