@@ -186,6 +186,7 @@ module tb_l1calo;
   logic   [  BCID_W-1:0]                          links_bcid;
   int                                             links_fault  [NUM_LINKS];
   logic   [NUM_COLS-1:0][NUM_ROWS-1:0][RAW_W-1:0] links_towers;
+  logic   [NUM_LINKS-1:0][NUM_ROWS-1:0]           links_timing;
   int                                             skew         [NUM_LINKS] = '{default: 0};
   int                                             link_errors  [NUM_LINKS] = '{default: 0};
 
@@ -203,7 +204,8 @@ module tb_l1calo;
     initial begin
       forever begin
         @(links_go);
-        u_link.send(links_start + longint'(skew[i]), links_bcid, links_fault[i], links_towers[i]);
+        u_link.send(links_start + longint'(skew[i]), links_bcid, links_fault[i], links_towers[i],
+                    links_timing[i]);
       end
     end
 
@@ -221,6 +223,7 @@ module tb_l1calo;
 
   command_t script[$];
   logic [NUM_ROWS-1:0][NUM_COLS-1:0][RAW_W-1:0] tower_sets[$];
+  logic [NUM_LINKS-1:0][NUM_ROWS-1:0] timing_sets[$];
   int parameter_set[string];
   string case_dir;
   int errors = 0;
@@ -236,14 +239,11 @@ module tb_l1calo;
     $error("stim.txt line %0d: %s", line, message);
   endfunction
 
-  function automatic bit parse_towers(input string_q fields, input int first,
+  function automatic bit parse_towers(input string text,
                                       output logic [NUM_ROWS-1:0][NUM_COLS-1:0][RAW_W-1:0] towers);
-    string         text;
     int            digit;
     logic  [127:0] value;
     logic  [127:0] care;
-    text = "";
-    for (int n = first; n < fields.size(); n++) text = {text, fields[n]};
     if (text.len() != TOWER_DIGITS) return 0;
     digit = 0;
     for (int row = 0; row < NUM_ROWS; row++) begin
@@ -269,6 +269,7 @@ module tb_l1calo;
     logic            [       127:0]                          wide;
     logic            [       127:0]                          care;
     logic            [NUM_ROWS-1:0][NUM_COLS-1:0][RAW_W-1:0] towers;
+    logic            [NUM_LINKS-1:0][NUM_ROWS-1:0]           timing;
     int                                                      first_error;
 
     ok = 0;
@@ -318,8 +319,8 @@ module tb_l1calo;
           end
         end
         "X": begin
-          if (fields.size() < 6) begin
-            parse_error(n + 1, "X needs seq, bcid, bc0, faults and towers");
+          if (fields.size() != 7) begin
+            parse_error(n + 1, "X needs seq, bcid, bc0, faults, towers and timing bits");
           end else begin
             if (fields[1] == "-") number = NO_SEQUENCE;
             else if (!parse_dec(fields[1], number)) parse_error(n + 1, "bad sequence number");
@@ -336,9 +337,11 @@ module tb_l1calo;
                 parse_error(n + 1, $sformatf("unknown fault code on link %0d", link));
             end
             command.faults = wide[4*FAULT_DIGITS-1:0];
-            if (!parse_towers(fields, 5, towers)) parse_error(n + 1, "bad tower field");
+            if (!parse_towers(fields[5], towers)) parse_error(n + 1, "bad tower field");
+            if (!parse_timing(fields[6], timing)) parse_error(n + 1, "bad timing field");
             command.towers = tower_sets.size();
             tower_sets.push_back(towers);
+            timing_sets.push_back(timing);
             crossings_total++;
           end
         end
@@ -539,6 +542,7 @@ module tb_l1calo;
         links_towers[col][row] = tower_sets[crossing.towers][row][col];
       end
     end
+    links_timing = timing_sets[crossing.towers];
     ->links_go;
 
     // Crossings whose strobe falls in a reset are not seen. A strobe in no crossing, as in the

@@ -59,18 +59,20 @@ module tb_link
   endfunction
 
   function automatic logic [LINK_W-1:0] header(
-      input logic [BCID_W-1:0] bcid, input logic [LINK_ID_W-1:0] link_id, input bit source_error);
+      input logic [BCID_W-1:0] bcid, input logic [LINK_ID_W-1:0] link_id, input bit source_error,
+      input logic [NUM_ROWS-1:0] timing);
     logic [LINK_W-1:0] word;
     word = '0;
     word[HDR_BCID_LSB+:BCID_W] = bcid;
     word[HDR_LINK_ID_LSB+:LINK_ID_W] = link_id;
     word[HDR_FLAGS_LSB+HDR_FLAG_SOURCE_ERROR] = source_error;
+    word[HDR_TIMING_LSB+:NUM_ROWS] = timing;
     return word;
   endfunction
 
   // Queue the frame of one crossing, header at cycle first
   task automatic send(input longint first, input logic [BCID_W-1:0] bcid, input int fault,
-                      input logic [NUM_ROWS-1:0][RAW_W-1:0] towers);
+                      input logic [NUM_ROWS-1:0][RAW_W-1:0] towers, input logic [NUM_ROWS-1:0] timing);
     frame_t                 frame;
     logic   [   BCID_W-1:0] header_bcid;
     logic   [LINK_ID_W-1:0] link_id;
@@ -93,7 +95,7 @@ module tb_link
     link_id = (fault == FAULT_LINK_ID) ? LINK_ID_W'(INDEX ^ 1) : LINK_ID_W'(INDEX);
     frame.first = first;
     frame.words = '0;
-    frame.words[WORD_HEADER] = header(header_bcid, link_id, fault == FAULT_SOURCE);
+    frame.words[WORD_HEADER] = header(header_bcid, link_id, fault == FAULT_SOURCE, timing);
     for (int word = 1; word <= PAYLOAD_WORDS; word++) begin
       for (int lane = 0; lane < ROWS_PER_GROUP; lane++) begin
         frame.words[word][RAW_W*lane+:RAW_W] = towers[ROWS_PER_GROUP*(word-1)+lane];

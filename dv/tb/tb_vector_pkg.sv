@@ -1,6 +1,7 @@
 // Vector file formats
 
 package tb_vector_pkg;
+  import ery_pkg::*;
 
   typedef string string_q[$];
 
@@ -18,6 +19,7 @@ package tb_vector_pkg;
   localparam int FAULT_LAST = FAULT_STRAY_STARTS;
 
   localparam int HEX_MAX_DIGITS = 32;
+  localparam int TIMING_WORD_DIGITS = NUM_ROWS / 4;
   localparam byte CHAR_TAB = 8'd9;
   localparam byte CHAR_NEWLINE = 8'd10;
   localparam byte CHAR_RETURN = 8'd13;
@@ -135,6 +137,23 @@ package tb_vector_pkg;
     if (!parse_hex(text, text.len(), wide, care)) return 0;
     if (care != {128{1'b1}} >> (128 - 4 * text.len())) return 0;
     value = wide[63:0];
+    return 1;
+  endfunction
+
+  // Parse the timing field of an X line: one word per link, link 0 first, bit r for eta row r
+  function automatic bit parse_timing(input string text,
+                                      output logic [NUM_LINKS-1:0][NUM_ROWS-1:0] timing);
+    logic [127:0] value;
+    logic [127:0] care;
+    timing = '0;
+    if (text.len() != NUM_LINKS * TIMING_WORD_DIGITS) return 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (!parse_hex(text.substr(link * TIMING_WORD_DIGITS, (link + 1) * TIMING_WORD_DIGITS - 1),
+                     TIMING_WORD_DIGITS, value, care))
+        return 0;
+      if (care[NUM_ROWS-1:0] != '1) return 0;
+      timing[link] = value[NUM_ROWS-1:0];
+    end
     return 1;
   endfunction
 
