@@ -30,7 +30,6 @@ REG_SPY_BASE = 0x2000
 SPY_TOWER_WORDS = 384
 SPY_TIMING_WORDS = spec.NUM_COLS
 SPY_WORDS = SPY_TOWER_WORDS + SPY_TIMING_WORDS
-VERSION_VALUE = 0x00010300
 
 CTRL_RESYNC = 1 << 0
 CTRL_REALIGN = 1 << 1
@@ -352,8 +351,11 @@ class Player:
 
     def build_link_words(self):
         self.words = [dict() for _ in range(spec.NUM_LINKS)]
+        self.first_timing_start = None
         for index, (start, cmd) in enumerate(self.xs):
             timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64) if cmd.timing is None else cmd.timing
+            if self.first_timing_start is None and timing.any():
+                self.first_timing_start = start
             for link in range(spec.NUM_LINKS):
                 code = cmd.faults[link]
                 if code == 6:
@@ -475,7 +477,7 @@ class Player:
             return sum(value << (8 * j) for j, value in enumerate(values)), 0
         value = {
             REG_IDENT: spec.IDENT_VALUE,
-            REG_VERSION: VERSION_VALUE,
+            REG_VERSION: spec.VERSION_VALUE,
             REG_CTRL: 0,
             REG_INSTANCE: self.params["instance"],
             REG_ACTIVE_MENU_ID: self.builder_menu_id,
@@ -792,7 +794,9 @@ class Player:
     def compute(self, crossing):
         beat_nine = crossing.frame_time + MONITOR_BEAT
         if crossing.dont_care:
-            self.schedule(beat_nine, lambda: self.counters.update(OOT_REJECTED=None))
+            # A frame of undefined content can reject towers only once some link has sent a timing bit
+            if self.first_timing_start is not None and self.first_timing_start <= crossing.read_time:
+                self.schedule(beat_nine, lambda: self.counters.update(OOT_REJECTED=None))
             return
         key = (crossing.em.tobytes(), crossing.had.tobytes(), crossing.timing.tobytes(), crossing.bad_links,
                id(crossing.menu), None if crossing.deta is None else str(crossing.deta))

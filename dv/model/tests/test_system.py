@@ -164,7 +164,8 @@ def test_spy_captures_the_next_matching_read_after_arming():
     assert (reads[2].args[1] >> 4) & 3 == 2
     captured = next(c for c in prediction.crossings if c.index == 25)
     words = [cmd.args[1] for cmd in reads if cmd.args[0] >= 0x2000 and cmd.args[3] == 0]
-    assert len(words) == 384
+    assert len(words) == 408
+    assert words[384:] == [0] * 24
     for row in range(spec.NUM_ROWS):
         for col in range(spec.NUM_COLS):
             tower = (words[12 * row + col // 2] >> (16 * (col % 2))) & 0xFFFF
@@ -454,7 +455,7 @@ def test_tau_registers_at_the_port():
     results += [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] == 0x082C]
     assert results == [(0x0880, 1), (0x0880, 0), (0x088C, 0), (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x0004, 0x00010200), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
+    assert values == [(0x0004, 0x00010300), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
                       (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
 
 
@@ -509,7 +510,7 @@ def test_lrjet_registers_at_the_port():
     assert results == [(0x0894, 1), (0x08BC, 1), (0x0890, 0), (0x089C, 0), (0x08A4, 1), (0x08A4, 0), (0x0898, 0),
                        (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x082C, 0x448C), (0x0004, 0x00010200), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
+    assert values == [(0x082C, 0x448C), (0x0004, 0x00010300), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
                       (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
 
 
@@ -597,3 +598,203 @@ def test_short_lock_without_a_frame_is_refused():
     case["actions"].append({"at": 32, "write": ["0x0008", "0x1"], "phase": 5})
     with pytest.raises(system.CaseError, match="ends before it sends a frame"):
         play(case)
+
+
+# Timing bits
+def x_lines(commands):
+    return [cmd for cmd in commands if cmd.kind == "X"]
+
+
+def timing_word(bits):
+    return sum(int(bit) << row for row, bit in enumerate(bits))
+
+
+def test_timing_field_encoding():
+    timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
+    timing[5, 0] = 1
+    timing[31, 23] = 1
+    timing[0, 1] = 1
+    text = stim.timing_to_hex(timing)
+    assert text == "00000020" + "00000001" + "00000000" * 21 + "80000000"
+    assert np.array_equal(stim.hex_to_timing(text), timing)
+    with pytest.raises(ValueError):
+        stim.hex_to_timing(text[:-1])
+    em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
+    line = stim.format_command(stim.Command("X", [3, 0x12, 0, [0] * 24], em=em, had=em, timing=timing))
+    assert line.split()[-1] == text
+    assert np.array_equal(stim.parse_command(line).timing, timing)
+    with pytest.raises(ValueError, match="expected 6"):
+        stim.parse_command(line.rsplit(" ", 1)[0])
+
+
+def test_timing_rules_of_a_case():
+    listed = [[0, 0], [31, 23], [7, 12]]
+    deposits = [[2, 5, 10, 0, 1], [3, 6, 10, 0, 0], [4, 7, 10, 0]]
+    traffic = [{"kind": "random", "mix": LIGHT, "to": 10, "timing": "all"},
+               {"kind": "random", "mix": LIGHT, "from": 10, "to": 20, "timing": {"fraction": 0.25}},
+               {"kind": "empty", "from": 20, "to": 25, "timing": listed},
+               {"kind": "deposits", "from": 25, "to": 30, "deposits": deposits},
+               {"kind": "random", "mix": LIGHT}]
+    commands, _ = play(make_case(crossings=40, traffic=traffic, final_reads=False))
+    xs = x_lines(commands)
+    assert all(x.timing.all() for x in xs[:10])
+    fractions = [x.timing.mean() for x in xs[10:20]]
+    print(f"fraction of bits set at 0.25: {min(fractions):.3f} to {max(fractions):.3f}")
+    assert all(0.18 < value < 0.32 for value in fractions)
+    assert len({x.timing.tobytes() for x in xs[10:20]}) == 10
+    for x in xs[20:25]:
+        assert sorted(map(list, zip(*np.nonzero(x.timing)))) == sorted(listed)
+    for x in xs[25:30]:
+        assert list(zip(*np.nonzero(x.timing))) == [(2, 5)]
+    assert not any(x.timing.any() for x in xs[30:])
+
+    # The same seed draws the same bits, and the bits leave the towers as they were
+    again, _ = play(make_case(crossings=40, traffic=traffic, final_reads=False))
+    assert all(np.array_equal(a.timing, b.timing) for a, b in zip(xs, x_lines(again)))
+    plain = [dict(segment) for segment in traffic]
+    for segment in plain:
+        segment.pop("timing", None)
+    towers, _ = play(make_case(crossings=40, traffic=plain, final_reads=False))
+    assert all(np.array_equal(a.em, b.em) and np.array_equal(a.had, b.had) for a, b in zip(xs, x_lines(towers)))
+
+
+def test_timing_bits_reach_the_crossing_only_with_a_good_frame():
+    # Link 6 has a header CRC fault, so its header carries the bits but fails its CRC and BCID checks
+    faults = [[6, 2], [7, 1], [8, 6], [9, 3], [10, 5]]
+    case = make_case(crossings=40, traffic=[{"kind": "random", "mix": LIGHT, "timing": "all"}],
+                     actions=[{"at": 25, "faults": faults}], read_link_errors=[6, 7, 8, 9, 10])
+    commands, prediction = play(case)
+    crossings = {c.index: c for c in prediction.crossings}
+    marked = crossings[25]
+    assert x_lines(commands)[25].timing.all()
+    assert marked.bad_links == sum(1 << link for link, _ in faults)
+    for link in range(spec.NUM_LINKS):
+        assert marked.timing[:, link].all() == (link not in (6, 7, 8, 9, 10)), link
+        assert not marked.timing[:, link].any() or link not in (6, 7, 8, 9, 10)
+    assert crossings[24].timing.all() and crossings[26].timing.all()
+    counts = {(cmd.args[0] - 0x100) // 4: cmd.args[1] for cmd in commands
+              if cmd.kind == "R" and 0x100 <= cmd.args[0] < 0x480}
+    assert counts[6] == 1 and counts[0x20 + 6] == 1
+
+
+def test_timing_bits_of_a_lagging_link_follow_its_towers():
+    skews = [1] * spec.NUM_LINKS
+    skews[10] = 27
+    traffic = [{"kind": "random", "mix": LIGHT, "timing": {"fraction": 0.5}}]
+    commands, prediction = play(make_case(skew=skews, traffic=traffic))
+    xs = x_lines(commands)
+    for crossing in prediction.crossings[1:35]:
+        assert crossing.bad_links == 0
+        assert np.array_equal(crossing.timing, xs[crossing.index].timing)
+        assert np.array_equal(crossing.em, xs[crossing.index].em)
+
+
+# Out-of-time registers, counter and spy words
+OOT_MENU = dict(SIMPLE, oot_mode=2)
+# Four flagged core towers, one of them saturated, and a flagged halo tower
+OOT_DEPOSITS = [[2, 5, 10, 0, 1], [7, 9, 20, 3, 1], [12, 15, 4, 4, 1], [25, 10, 255, 0, 1], [20, 2, 30, 0, 1]]
+
+
+def oot_case(**fields):
+    traffic = [{"kind": "deposits", "from": 30, "to": 31, "deposits": OOT_DEPOSITS}, {"kind": "empty"}]
+    return make_case(crossings=50, menus={"main": OOT_MENU}, traffic=traffic, final_reads=False, **fields)
+
+
+def beat_nine_cycle(player, index):
+    return next(c for c in player.crossings if c.index == index).frame_time + 9
+
+
+def test_beat_nine_of_the_deposits():
+    _, player = run_player(oot_case(actions=[]))
+    marked = next(c for c in player.crossings if c.index == 30)
+    beat = marked.beats[9]
+    assert beat & 0x3FF == 4
+    assert (beat >> 16) & 0x3FF == 3
+    assert (beat >> 32) & 0x7FFFFF == 16 * (10 + 23 + 8)
+    assert beat >> 55 == 0 and (beat >> 10) & 0x3F == 0 and (beat >> 26) & 0x3F == 0
+    assert all(c.beats[9] == 0 for c in player.crossings if c.beats is not None and c.index != 30)
+
+
+def test_oot_rejected_is_counted_in_the_cycle_of_beat_nine():
+    _, player = run_player(oot_case(actions=[]))
+    counted = beat_nine_cycle(player, 30)
+    for first, expected in ((counted - 1, [0, 3]), (counted, [0, 3])):
+        at, phase = divmod(first - player.xs[0][0], spec.XING_CYCLES)
+        values, _ = pinned_reads(oot_case(actions=[]), at, phase, ["0x0058", "0x0058"])
+        assert values == expected, first - counted
+
+
+@pytest.mark.parametrize("offset, expected", [(-1, [0, 3]), (0, [0, 0]), (1, [0, 0])])
+def test_counter_clear_against_an_oot_addition(offset, expected):
+    _, player = run_player(oot_case(actions=[]))
+    counted = beat_nine_cycle(player, 30)
+    # The clear acts in the access cycle, one after the setup cycle that the action pins
+    at, phase = divmod(counted + offset - 1 - player.xs[0][0], spec.XING_CYCLES)
+    case = oot_case(actions=[{"at": at, "phase": phase, "write": ["0x0008", "0x8"],
+                              "reads": [["0x0058"], ["0x0058"]]}])
+    commands, _ = run_player(case)
+    values = [cmd.result[0] for cmd in commands if cmd.kind == "R"]
+    assert values == expected
+
+
+def test_oot_rejected_sums_frames_saturates_and_resets():
+    traffic = [{"kind": "deposits", "from": 22, "to": 60, "deposits": OOT_DEPOSITS}, {"kind": "empty"}]
+    case = make_case(crossings=70, menus={"main": OOT_MENU}, traffic=traffic, final_reads=False,
+                     align_delay=40, skew={"min": 1, "max": 29},
+                     actions=[{"at": 40, "phase": 0, "reads": [["0x0058"]]},
+                              {"at": 50, "reset": [20, 0], "release_reads": ["0x0058"]}])
+    commands, player = run_player(case)
+    reads = [(cmd.args[0], cmd.result[0]) for cmd in commands if cmd.kind == "R"]
+    sent = [c for c in player.crossings if c.index >= 22 and c.frame_time is not None
+            and c.frame_time + 9 < player.xs[40][0]]
+    print(f"{len(sent)} frames with rejected towers before the read")
+    assert len(sent) > 3
+    assert reads == [(0x0058, 3 * len(sent)), (0x0058, 0)]
+    player.counters["OOT_REJECTED"] = spec.COUNTER_MAX - 2
+    player.count("OOT_REJECTED", 3)
+    assert player.counters["OOT_REJECTED"] == spec.COUNTER_MAX
+
+
+def test_oot_registers_at_the_port():
+    writes = [["0x08C0", "0x3"], ["0x08C0", "0x2"], ["0x08C4", "0xFFFFFFFF"], ["0x08C0", "0x1", "0x3"],
+              ["0x0058", "0x5"], ["0x2600", "0x1"], ["0x08C8", "0x1"]]
+    actions = [{"at": 32 + index, "write": write + (["0xf"] if len(write) == 2 else [])}
+               for index, write in enumerate(writes)]
+    actions += [{"at": 7, "write": ["0x08C4", "0x5", "0xf"]}, {"at": 21, "write": ["0x08C0", "0x1", "0xf"]}]
+    reads = ["0x0004", "0x08C0", "0x08C4", "0x0058", "0x08C8", "0x2660"]
+    actions += [{"at": 26, "read": ["0x08C0"]}, {"at": 26, "read": ["0x08C4"]}]
+    actions += [{"at": 42 + index, "read": [addr]} for index, addr in enumerate(reads)]
+    commands, _ = play(make_case(crossings=52, final_reads=False, actions=actions))
+    results = [(cmd.args[0], cmd.args[3]) for cmd in commands
+               if cmd.kind == "W" and cmd.args[0] in (0x08C0, 0x08C4, 0x08C8, 0x0058, 0x2600)]
+    assert results == [(0x08C4, 1), (0x08C0, 1), (0x08C0, 1), (0x08C0, 0), (0x08C4, 0), (0x08C0, 1),
+                       (0x0058, 1), (0x2600, 1), (0x08C8, 1)]
+    values = [(cmd.args[0], cmd.args[1], cmd.args[3]) for cmd in commands if cmd.kind == "R"]
+    assert values == [(0x08C0, 0, 0), (0x08C4, 0, 0), (0x0004, 0x00010300, 0), (0x08C0, 2, 0), (0x08C4, 0x3FFF, 0),
+                      (0x0058, 0, 0), (0x08C8, 0, 1), (0x2660, 0, 1)]
+
+
+def test_spy_timing_words_hold_the_captured_crossing():
+    # Crossing 25 has ID 5. Link 1 is silent and link 6 has a header CRC fault in it, so both
+    # read zero, towers and timing bits alike.
+    traffic = [{"kind": "random", "mix": LIGHT, "timing": {"fraction": 0.5}}]
+    case = make_case(crossings=300, final_reads=False, traffic=traffic, actions=[
+        {"at": 3, "write": ["0x002C", "0x5"]},
+        {"at": 12, "write": ["0x0008", "0x10"]},
+        {"at": 13, "read": ["0x2600"]},
+        {"at": 25, "faults": [[1, 6], [6, 2]]},
+        {"at": 31, "spy_dump": True, "per_crossing": 6}])
+    commands, _ = play(case)
+    reads = [cmd for cmd in commands if cmd.kind == "R"]
+    assert reads[0].args[0] == 0x2600 and reads[0].args[3] == 1
+    dump = [cmd for cmd in reads[1:] if cmd.args[0] >= 0x2000]
+    assert [cmd.args[0] for cmd in dump] == [0x2000 + 4 * word for word in range(408)]
+    assert all(cmd.args[3] == 0 for cmd in dump)
+    sent = x_lines(commands)[25]
+    words = [cmd.args[1] for cmd in dump[384:]]
+    for col in range(spec.NUM_COLS):
+        expected = 0 if col in (1, 6) else timing_word(sent.timing[:, col])
+        assert words[col] == expected, col
+        assert timing_word(sent.timing[:, col]) != 0
+    towers = [cmd.args[1] for cmd in dump[:384]]
+    assert all((towers[12 * row] >> 16) == 0 and (towers[12 * row + 3] & 0xFFFF) == 0 for row in range(32))
