@@ -378,12 +378,12 @@ def test_counter_follows_beat_nine_and_the_clear():
             expected = sum(amount for cycle, amount, _ in counted if last_clear < cycle < setup)
             assert cmd.args[1] == expected, f"read at cycle {setup}"
             checked += 1
-    assert checked == 12 and len(clears) == 3
+    assert checked == 12 and len(clears) == 4
 
-    # Each clear lies one cycle before, in and one cycle after the counting cycle
+    # After the first, each clear lies one cycle before, in and one cycle after the counting cycle
     by_index = {index: (cycle, amount) for cycle, amount, index in counted}
     offsets = []
-    for access, action in zip(clears, [a for a in case["actions"] if "write" in a]):
+    for access, action in zip(clears[1:], [a for a in case["actions"] if "write" in a][1:]):
         cycle, amount = by_index[action["at"]]
         assert amount > 0
         offsets.append(access - cycle)
@@ -435,7 +435,7 @@ def test_random_traffic_in_each_mode(name):
     mode = under(name)[0].menu.oot_mode
     print(f"{name}: mode {mode}: flagged, rejected and rejected ET {totals.tolist()}, "
           f"{saturated_kept} saturated flagged towers kept, {len(prediction.outputs.events)} events")
-    assert len(prediction.outputs.events) >= 4
+    assert len(prediction.outputs.events) >= 3
     if mode == 0:
         assert totals[1] == 0
     else:

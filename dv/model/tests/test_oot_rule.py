@@ -119,12 +119,14 @@ def random_crossing(rng):
     return em, had, timing, bad_links
 
 
-def threshold_near_a_tower(rng, em, had, menu):
-    """OOT_THR taken from a random tower's exact ET, so that compares land on the edge."""
+def place_on_the_edge(rng, em, had, timing, menu):
+    """Set a flagged tower, its row's EM offset and OOT_THR so that its exact ET is 32 * OOT_THR or one less."""
     row, col = int(rng.integers(ROWS)), int(rng.integers(COLS))
-    exact = part(int(em[row, col]), menu.em_gain[row], menu.em_offset[row])[1] \
-        + part(int(had[row, col]), menu.had_gain[row], menu.had_offset[row])[1]
-    return int(min(16383, max(0, exact // 32 + int(rng.integers(-1, 2)))))
+    em[row, col], had[row, col], timing[row, col] = int(rng.integers(1, 120)), int(rng.integers(0, 120)), 1
+    had_exact = part(int(had[row, col]), menu.had_gain[row], menu.had_offset[row])[1]
+    base = int(em[row, col]) * menu.em_gain[row] + had_exact
+    menu.oot_thr = base // 32
+    menu.em_offset[row] = 32 * menu.oot_thr - int(rng.integers(2)) - base
 
 
 def test_random_crossings_against_the_model():
@@ -133,7 +135,9 @@ def test_random_crossings_against_the_model():
     for index in range(RANDOM_CROSSINGS):
         menu = random_menu(rng)
         em, had, timing, bad_links = random_crossing(rng)
-        menu.oot_thr = threshold_near_a_tower(rng, em, had, menu) if rng.integers(4) else int(rng.integers(16384))
+        menu.oot_thr = int(rng.integers(16384))
+        if rng.integers(4):
+            place_on_the_edge(rng, em, had, timing, menu)
         instance = int(rng.integers(spec.NUM_INSTANCES))
         towers, flagged, rejected, rejected_et = reference(em, had, timing, menu, bad_links)
         result, beats = model(em, had, timing, menu, instance, bad_links)
@@ -146,7 +150,8 @@ def test_random_crossings_against_the_model():
             for col in range(COLS):
                 exact = part(int(em[row, col]), menu.em_gain[row], menu.em_offset[row])[1] \
                     + part(int(had[row, col]), menu.had_gain[row], menu.had_offset[row])[1]
-                totals["edges"] += menu.oot_mode == 1 and timing[row, col] and exact // 32 == menu.oot_thr
+                totals["edges"] += bool(menu.oot_mode == 1 and timing[row, col] and not (bad_links >> col) & 1
+                                        and exact - 32 * menu.oot_thr in (-1, 0))
                 totals["saturated kept"] += bool(menu.oot_mode and timing[row, col] and towers[row, col][2])
     print(f"{RANDOM_CROSSINGS} random crossings: {totals}")
     assert totals["rejected"] > 1000 and totals["flagged"] > totals["rejected"]
