@@ -173,13 +173,14 @@ def test_rejected_tower_is_a_zero_tower_downstream():
         _, beats = model(em, had, timing, menu, instance, bad_links)
         shaped = [np.array([[towers[row, col][k] for col in range(COLS)] for row in range(ROWS)])
                   for k in range(4)]
-        original = fixed.calibrate
+        # Feed the reference towers in place of the model's calibration, with no timing bit
+        original = fixed.calibrate_towers
         try:
-            fixed.calibrate = lambda *args, **kwargs: (shaped[0], shaped[1], shaped[2].astype(bool),
-                                                        shaped[3].astype(bool))
+            fixed.calibrate_towers = lambda *args, **kwargs: (shaped[0], shaped[1], shaped[2].astype(bool),
+                                                               shaped[3].astype(bool), np.zeros((ROWS, COLS)))
             plain = fixed.run(em, had, menu, instance, bad_links)
         finally:
-            fixed.calibrate = original
+            fixed.calibrate_towers = original
         plain_beats = fixed.frame_beats(plain, 0, instance, menu.menu_id, bad_links, True, False, 0)
         assert plain_beats[:9] == beats[:9], f"crossing {index}: frame differs from the zero towers"
         unrejected, _ = model(em, had, np.zeros_like(timing), menu, instance, bad_links)
