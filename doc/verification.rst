@@ -43,7 +43,19 @@ top-level case and compares the design's output with them, and its own tests
   above 20 GeV, in at least 99.5 % of them, at N = 3, 5, 7 and 9, with every miss printed;
 * the intent of every large-radius case (``test_lrjet_cases.py``) and of every tau resync
   case (``test_tau_resync_cases.py``), each run through the model, which must show what the
-  case claims.
+  case claims;
+* the out-of-time rejection against a second implementation in plain loops written from the
+  rule text (``test_oot_rule.py``), tower by tower and on the counts of beat 9, on 300 random
+  crossings with random gains, offsets, hot masks, bad links, saturated parts, modes and
+  thresholds, a quarter of them with a flagged tower placed exactly on ``32 * OOT_THR`` or one
+  unit below it. The frame with rejection must equal the frame of the reference towers fed
+  through the model without timing bits. Worked examples give the threshold and one unit below
+  it, ``OOT_THR`` = 0 and 1, each mode, saturated and clamped parts, the ``below`` flag of a
+  rejected tower, masked, bad and halo towers, and all 512 core towers rejected at full scale;
+* the intent of every out-of-time case (``test_oot_cases.py``), each run through the model,
+  which must show what the case claims, for example a tower on the threshold that one more
+  LSB of ``OOT_THR`` would reject, or a rejected tower that gives the same row density as a
+  raw zero tower and another density than a masked one.
 
 Top-level testbench
 -------------------
@@ -104,7 +116,9 @@ against the model. It cannot follow a resync or a strobe phase step
        accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
        the ports, and busy is checked every cycle
    * - ``long_throughput``
-     - Every tower saturated for 10,000 consecutive crossings, then random events, with random accepts, busy checked every cycle
+     - Every tower saturated for 10,000 consecutive crossings, then random events, with random
+       accepts, busy checked every cycle. Rejection is on in mode 2 and every timing bit is set
+       in the saturated crossings, so every core tower is flagged and none is rejected
    * - ``menu_refused``
      - Shadow writes and MENU_ARM refused while a switch is armed and in flight, illegal writes refused
    * - ``menu_switch_size``
@@ -258,12 +272,54 @@ against the model. It cannot follow a resync or a strobe phase step
      - A switch of ``DPHI2``, ``LRJ_DETA2`` and ``LRJ_CUT`` at an orbit boundary under traffic,
        with a pair that is joined under one menu and apart under the other, on the crossings
        either side of the switch
+   * - ``oot_modes``
+     - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
+       deciding the objects of the frame as well as beat 9
+   * - ``oot_threshold_edge``
+     - Flagged towers whose exact ET is exactly ``32 * OOT_THR`` (kept), one unit below it
+       (rejected, with a rounded ET equal to ``OOT_THR``) and one unit above it, in EM, HAD and
+       both parts
+   * - ``oot_saturated``
+     - Flagged towers with the EM part, the HAD part or both saturated, kept under mode 2 and
+       under mode 1 at ``OOT_THR`` = 16383, beside flagged towers clamped at full scale without
+       saturation, which are rejected
+   * - ``oot_halo``
+     - Flagged halo towers inside the 9 x 9 windows of core jets at phi 0 and 15. They change
+       the core jets and never the counts
+   * - ``oot_hot_masked``
+     - Towers with both the timing bit and the ``HOT_MASK`` bit set, in the core and the halo,
+       which are never flagged
+   * - ``oot_pileup_zero``
+     - Rejected towers above ``PU_THR`` with pileup subtraction on. Each enters its row density
+       as a zero tower below ``PU_THR``
+   * - ``oot_bad_links``
+     - Timing bits on every link, with core and halo links bad by a payload CRC error, a header
+       bit error with a CRC error, a wrong crossing ID and a source error. The bad links' bits
+       are not counted
+   * - ``oot_skew_max``
+     - ``ALIGN_DELAY`` = 63 with arrival offsets up to 52 cycles and random timing bits on every
+       link that differ from one crossing to the next
+   * - ``oot_switch``
+     - Switches of ``OOT_THR`` and of the mode (1 to 2, 2 to 0 and 0 to 1) at orbit boundaries
+       under traffic. The generator refuses the case unless each changed field decides the
+       switching crossing and the one before it, in rows 0 to 3 and in rows 28 to 31
+   * - ``oot_counter_clear``
+     - ``OOT_REJECTED`` read before and after three ``COUNTER_CLEAR`` writes whose access phase
+       is one cycle before, in and one cycle after the cycle of beat 9 of a crossing
+   * - ``oot_spy``
+     - A spy capture of a crossing with timing bits and three bad links, read back with the 24
+       ``SPY_TIMING`` words. The bad links read zero and the rejected towers show their raw
+       counts
+   * - ``oot_random_off``, ``oot_random_below``, ``oot_random_all``
+     - Random events with random timing bits in modes 0, 1 and 2, with pileup subtraction, hot
+       towers, bad links or saturated towers, and random accepts
 
 Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
-10,000 saturated crossings with the reset large-radius menu.
+10,000 saturated crossings with the reset large-radius menu. Every frame carries beat 9, which
+is zero in the cases without timing bits.
 
 Unit testbenches
 ----------------
