@@ -274,7 +274,9 @@ against the model. It cannot follow a resync or a strobe phase step
        either side of the switch
    * - ``oot_modes``
      - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
-       deciding the objects of the frame as well as beat 9
+       deciding the objects of the frame as well as beat 9. Then an ``OOT_CFG`` write of mode 3
+       is refused, and an ``OOT_THR`` write with bits set above bit 13 is taken and reads back
+       without them
    * - ``oot_threshold_edge``
      - Flagged towers whose exact ET is exactly ``32 * OOT_THR`` (kept), one unit below it
        (rejected, with a rounded ET equal to ``OOT_THR``) and one unit above it, in EM, HAD and

@@ -146,6 +146,25 @@ def test_each_mode_with_flagged_towers(menu_name):
     assert decided >= MIN_CROSSINGS
 
 
+def test_mode_three_refused_and_threshold_bits():
+    name = "oot_modes"
+    _, commands, _, builder = generate(name)
+    transfers = [cmd for cmd in commands if cmd.kind in ("W", "R", "K")
+                 and (cmd.kind == "K" or cmd.args[0] in (0x08C0, 0x08C4))]
+    mode_write = next(cmd for cmd in transfers if cmd.kind == "W" and cmd.args[1] == 3)
+    mode_read = transfers[transfers.index(mode_write) + 1]
+    thr_write = next(cmd for cmd in transfers if cmd.kind == "W" and cmd.args[1] == 0xFFFF0155)
+    thr_read = transfers[transfers.index(thr_write) + 1]
+
+    # The threshold write after it is taken, so the mode write was refused for its value alone
+    assert transfers.index(mode_write) < transfers.index(thr_write)
+    assert all(cmd.kind != "K" for cmd in transfers[transfers.index(mode_write):])
+    assert mode_write.args[3] == 1 and mode_read.kind == "R" and mode_read.args[1] == builder.menus["off"].oot_mode
+    assert thr_write.args[3] == 0 and thr_read.kind == "R" and thr_read.args[1] == 0x0155
+    assert builder.menus["off"].oot_thr != 0x0155
+    print(f"{name}: OOT_CFG = 3 refused, reads {mode_read.args[1]}; OOT_THR reads {thr_read.args[1]:#x}")
+
+
 def test_threshold_edge():
     name = "oot_threshold_edge"
     case, _, _, _ = generate(name)
