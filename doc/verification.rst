@@ -47,7 +47,7 @@ top-level case and compares the design's output with them, and its own tests
 * the out-of-time rejection against a second implementation in plain loops written from the
   rule text (``test_oot_rule.py``), tower by tower and on the counts of beat 9, on 300 random
   crossings with random gains, offsets, hot masks, bad links, saturated parts, modes and
-  thresholds, a quarter of them with a flagged tower placed exactly on ``32 * OOT_THR`` or one
+  thresholds, three quarters of them with a flagged tower placed exactly on ``32 * OOT_THR`` or one
   unit below it. The frame with rejection must equal the frame of the reference towers fed
   through the model without timing bits. Worked examples give the threshold and one unit below
   it, ``OOT_THR`` = 0 and 1, each mode, saturated and clamped parts, the ``below`` flag of a
