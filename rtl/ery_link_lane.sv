@@ -29,10 +29,11 @@ module ery_link_lane
     input logic [SLOT_W-1:0] tm_count,
 
     // Read side
-    input  logic              rd_start,
-    input  logic [SLOT_W-1:0] rd_slot,
-    input  logic [ TAG_W-1:0] rd_tag,
-    output logic              rd_good,
+    input  logic                rd_start,
+    input  logic [  SLOT_W-1:0] rd_slot,
+    input  logic [   TAG_W-1:0] rd_tag,
+    output logic                rd_good,
+    output logic [NUM_ROWS-1:0] rd_timing,
 
     // Alignment buffer write port
     output logic              wr_en,
@@ -76,6 +77,7 @@ module ery_link_lane
   logic                      s2_overflow_q;
   logic [         SEQ_W-1:0] s2_seq_q;
   logic [        SLOT_W-1:0] s2_count_q;
+  logic [      NUM_ROWS-1:0] s2_timing_q;
 
   // Header checks, third stage
   logic [         SEQ_W-1:0] s3_target_q;
@@ -97,6 +99,7 @@ module ery_link_lane
   logic [         SLOTS-1:0] good_q;
   logic [         SLOTS-1:0] unread_q;
   logic [         TAG_W-1:0] tag_q            [SLOTS];
+  logic [      NUM_ROWS-1:0] timing_q         [SLOTS];
 
   logic                      header;
   logic                      bad_word;
@@ -125,6 +128,7 @@ module ery_link_lane
   logic [        BCID_W-1:0] header_bcid;
   logic [     LINK_ID_W-1:0] header_link_id;
   logic                      header_source;
+  logic [      NUM_ROWS-1:0] header_timing;
 
   logic [        DIFF_W-1:0] lag_full;
   logic                      lag_small;
@@ -173,6 +177,7 @@ module ery_link_lane
   assign header_bcid = in_data_q[HDR_BCID_LSB+:BCID_W];
   assign header_link_id = in_data_q[HDR_LINK_ID_LSB+:LINK_ID_W];
   assign header_source = in_data_q[HDR_FLAGS_LSB+HDR_FLAG_SOURCE_ERROR];
+  assign header_timing = in_data_q[HDR_TIMING_LSB+:NUM_ROWS];
 
   // Check the slot of a locked header for an unread frame
   assign header_slot = tm_seq[SLOT_W-1:0] - lag_q;
@@ -199,6 +204,7 @@ module ery_link_lane
       s2_overflow_q <= overflow;
       s2_seq_q <= tm_seq;
       s2_count_q <= tm_count;
+      s2_timing_q <= header_timing;
     end
   end
 
@@ -357,17 +363,20 @@ module ery_link_lane
     end
   end
 
+  // Store the tag and timing bits of a good frame
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (flag_set && s3_target_q[SLOT_W-1:0] == SLOT_W'(slot)) begin
         tag_q[slot] <= s3_target_q[SEQ_W-1:SLOT_W];
+        timing_q[slot] <= s2_timing_q;
       end
     end
   end
 
   // Decide the link for the crossing whose read starts now
   assign rd_good = locked_q && link_enable && good_q[rd_slot] && tag_q[rd_slot] == rd_tag;
+  assign rd_timing = timing_q[rd_slot];
 
-  assign locked  = locked_q;
+  assign locked = locked_q;
 
 endmodule

@@ -22,10 +22,11 @@ module ery_link_read
     output logic                     menu_marker_sent,
 
     // Lanes
-    output logic                 rd_start,
-    output logic [   SLOT_W-1:0] rd_slot,
-    output logic [    TAG_W-1:0] rd_tag,
-    input  logic [NUM_LINKS-1:0] rd_good,
+    output logic                               rd_start,
+    output logic [   SLOT_W-1:0]               rd_slot,
+    output logic [    TAG_W-1:0]               rd_tag,
+    input  logic [NUM_LINKS-1:0]               rd_good,
+    input  logic [NUM_LINKS-1:0][NUM_ROWS-1:0] rd_timing,
 
     // Alignment buffer read ports
     output logic [NUM_LINKS-1:0]             ram_re,
@@ -45,36 +46,37 @@ module ery_link_read
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(PAYLOAD_WORDS - 1);
 
   // Crossing queue
-  logic [        QUEUE-1:0] entry_valid_q;
-  logic [ALIGN_DELAY_W-1:0] entry_age_q         [QUEUE];
-  logic [        SEQ_W-1:0] entry_seq_q         [QUEUE];
-  logic [       BCID_W-1:0] entry_bcid_q        [QUEUE];
-  logic [        QUEUE-1:0] entry_bcid_locked_q;
-  logic [      QUEUE_W-1:0] alloc_q;
-  logic [ALIGN_DELAY_W-1:0] match_age_q;
-  logic [        QUEUE-1:0] match;
+  logic [        QUEUE-1:0]                                     entry_valid_q;
+  logic [ALIGN_DELAY_W-1:0]                                     entry_age_q         [QUEUE];
+  logic [        SEQ_W-1:0]                                     entry_seq_q         [QUEUE];
+  logic [       BCID_W-1:0]                                     entry_bcid_q        [QUEUE];
+  logic [        QUEUE-1:0]                                     entry_bcid_locked_q;
+  logic [      QUEUE_W-1:0]                                     alloc_q;
+  logic [ALIGN_DELAY_W-1:0]                                     match_age_q;
+  logic [        QUEUE-1:0]                                     match;
 
   // Read start, one cycle after the match
-  logic                     go_q;
-  logic [        SEQ_W-1:0] go_seq_q;
-  logic [       BCID_W-1:0] go_bcid_q;
-  logic                     go_bcid_locked_q;
+  logic                                                         go_q;
+  logic [        SEQ_W-1:0]                                     go_seq_q;
+  logic [       BCID_W-1:0]                                     go_bcid_q;
+  logic                                                         go_bcid_locked_q;
 
   // Read sequence state
-  logic [      PHASE_W-1:0] busy_q;
-  logic                     accept;
-  logic                     reading_q;
-  logic [       WORD_W-1:0] word_q;
-  logic [       SLOT_W-1:0] slot_q;
-  logic [    NUM_LINKS-1:0] good_q;
-  logic [        SEQ_W-1:0] xing_seq_q;
-  logic [       BCID_W-1:0] xing_bcid_q;
-  logic                     marker_q;
-  logic                     xing_bcid_locked_q;
+  logic [      PHASE_W-1:0]                                     busy_q;
+  logic                                                         accept;
+  logic                                                         reading_q;
+  logic [       WORD_W-1:0]                                     word_q;
+  logic [       SLOT_W-1:0]                                     slot_q;
+  logic [    NUM_LINKS-1:0]                                     good_q;
+  logic [    NUM_LINKS-1:0][NUM_GROUPS-1:0][ROWS_PER_GROUP-1:0] timing_q;
+  logic [        SEQ_W-1:0]                                     xing_seq_q;
+  logic [       BCID_W-1:0]                                     xing_bcid_q;
+  logic                                                         marker_q;
+  logic                                                         xing_bcid_locked_q;
 
   // Data stage
-  logic                     data_valid_q;
-  logic [      GROUP_W-1:0] data_group_q;
+  logic                                                         data_valid_q;
+  logic [      GROUP_W-1:0]                                     data_group_q;
 
   // Age the waiting crossings
   always_ff @(posedge clk) begin
@@ -192,6 +194,13 @@ module ery_link_read
     end
   end
 
+  // Copy the timing bits at the read start, when the lanes release the slot
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      timing_q <= rd_timing;
+    end
+  end
+
   assign ram_re = accept ? rd_good : reading_q ? good_q : '0;
   assign ram_raddr = accept ? {rd_slot, WORD_W'(0)} : {slot_q, word_q};
 
@@ -229,6 +238,9 @@ module ery_link_read
         raw.rows[row][link] <= data_valid_q && good_q[link]
                              ? ram_rdata[link][row*RAW_W+:RAW_W]
                              : '0;
+        raw.timing[row][link] <= data_valid_q && good_q[link]
+                               ? timing_q[link][data_group_q][row]
+                               : 1'b0;
       end
     end
   end

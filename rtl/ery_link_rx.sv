@@ -25,23 +25,24 @@ module ery_link_rx
   localparam int ADDR_W = SLOT_W + WORD_W;
   localparam int TAG_W = SEQ_W - SLOT_W;
 
-  logic                             tm_start;
-  logic [   BCID_W-1:0]             tm_bcid;
-  logic [    SEQ_W-1:0]             tm_seq;
-  logic [   SLOT_W-1:0]             tm_count;
-  logic                             tm_bcid_locked;
+  logic                               tm_start;
+  logic [   BCID_W-1:0]               tm_bcid;
+  logic [    SEQ_W-1:0]               tm_seq;
+  logic [   SLOT_W-1:0]               tm_count;
+  logic                               tm_bcid_locked;
 
-  logic                             rd_start;
-  logic [   SLOT_W-1:0]             rd_slot;
-  logic [    TAG_W-1:0]             rd_tag;
-  logic [NUM_LINKS-1:0]             rd_good;
+  logic                               rd_start;
+  logic [   SLOT_W-1:0]               rd_slot;
+  logic [    TAG_W-1:0]               rd_tag;
+  logic [NUM_LINKS-1:0]               rd_good;
+  logic [NUM_LINKS-1:0][NUM_ROWS-1:0] rd_timing;
 
-  logic [NUM_LINKS-1:0]             wr_en;
-  logic [NUM_LINKS-1:0][ADDR_W-1:0] wr_addr;
-  logic [NUM_LINKS-1:0][LINK_W-1:0] wr_data;
-  logic [NUM_LINKS-1:0]             ram_re;
-  logic [   ADDR_W-1:0]             ram_raddr;
-  logic [NUM_LINKS-1:0][LINK_W-1:0] ram_rdata;
+  logic [NUM_LINKS-1:0]               wr_en;
+  logic [NUM_LINKS-1:0][  ADDR_W-1:0] wr_addr;
+  logic [NUM_LINKS-1:0][  LINK_W-1:0] wr_data;
+  logic [NUM_LINKS-1:0]               ram_re;
+  logic [   ADDR_W-1:0]               ram_raddr;
+  logic [NUM_LINKS-1:0][  LINK_W-1:0] ram_rdata;
 
   // Keep the local crossing timing
   ery_link_timer u_timer (
@@ -88,6 +89,7 @@ module ery_link_rx
         .rd_slot(rd_slot),
         .rd_tag(rd_tag),
         .rd_good(rd_good[link]),
+        .rd_timing(rd_timing[link]),
         .wr_en(wr_en[link]),
         .wr_addr(wr_addr[link]),
         .wr_data(wr_data[link]),
@@ -124,6 +126,7 @@ module ery_link_rx
       .rd_slot(rd_slot),
       .rd_tag(rd_tag),
       .rd_good(rd_good),
+      .rd_timing(rd_timing),
       .ram_re(ram_re),
       .ram_raddr(ram_raddr),
       .ram_rdata(ram_rdata),
