@@ -6,16 +6,20 @@ module ery_link_rx_chk
     localparam int WORD_W = $clog2(PAYLOAD_WORDS),
     localparam int ADDR_W = SLOT_W + WORD_W
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic       [     NUM_LINKS-1:0]               link_locked,
-    input logic       [     NUM_LINKS-1:0]               wr_en,
-    input logic       [     NUM_LINKS-1:0][  ADDR_W-1:0] wr_addr,
-    input logic       [     NUM_LINKS-1:0]               ram_re,
-    input logic       [        ADDR_W-1:0]               ram_raddr,
-    input logic                                          read_word,
-    input sideband_t                                     sb,
-    input raw_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic          [     NUM_LINKS-1:0]               link_valid,
+    input logic          [     NUM_LINKS-1:0]               link_start,
+    input logic          [     NUM_LINKS-1:0][  LINK_W-1:0] link_data,
+    input logic          [     NUM_LINKS-1:0]               link_locked,
+    input logic          [     NUM_LINKS-1:0]               wr_en,
+    input logic          [     NUM_LINKS-1:0][  ADDR_W-1:0] wr_addr,
+    input logic          [     NUM_LINKS-1:0]               ram_re,
+    input logic          [        ADDR_W-1:0]               ram_raddr,
+    input logic                                             read_word,
+    input sideband_t                                        sb,
+    input raw_tower_t    [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows,
+    input group_timing_t                                    timing
 );
 
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
@@ -73,7 +77,7 @@ module ery_link_rx_chk
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    settled > 0 && !sb.valid |-> sb == '0 && rows == '0)
+    settled > 0 && !sb.valid |-> sb == '0 && rows == '0 && timing == '0)
   else $error("raw stream not zero between crossings");
 
   // Read depth
@@ -167,6 +171,50 @@ module ery_link_rx_chk
       |-> rows[0][link] == '0 && rows[1][link] == '0 && rows[2][link] == '0
           && rows[3][link] == '0)
     else $error("bad link %0d carries towers", link);
+
+    // Keep the header timing bits of the frame written to each slot
+    logic [NUM_ROWS-1:0] header_timing_q;
+    logic [NUM_ROWS-1:0] slot_timing_q[SLOTS];
+    logic [NUM_ROWS-1:0] read_timing_q;
+    logic [ROWS_PER_GROUP-1:0] group_timing;
+    logic [ROWS_PER_GROUP-1:0] stored_timing;
+
+    always_ff @(posedge clk) begin
+      if (link_valid[link] && link_start[link]) begin
+        header_timing_q <= link_data[link][HDR_TIMING_LSB+:NUM_ROWS];
+      end
+      if (frame_write) begin
+        slot_timing_q[write_slot] <= header_timing_q;
+      end
+      if (read_word && ram_raddr[WORD_W-1:0] == FIRST_WORD) begin
+        read_timing_q <= slot_timing_q[ram_raddr[ADDR_W-1:WORD_W]];
+      end
+    end
+
+    always_comb begin
+      for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+        group_timing[row] = timing[row][link];
+      end
+    end
+
+    assign stored_timing = read_timing_q[ROWS_PER_GROUP*sb.group+:ROWS_PER_GROUP];
+
+    a_bad_timing_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sb.valid && sb.bad_links[link] |-> group_timing == '0)
+    else $error("bad link %0d carries timing bits", link);
+
+    a_good_timing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sb.valid && !sb.bad_links[link] |-> group_timing == stored_timing)
+    else
+      $error(
+          "link %0d group %0d timing bits %b, header of its stored frame %b",
+          link,
+          sb.group,
+          group_timing,
+          stored_timing
+      );
   end
 
 endmodule
@@ -174,6 +222,9 @@ endmodule
 bind ery_link_rx ery_link_rx_chk u_link_rx_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .link_valid(link_valid),
+    .link_start(link_start),
+    .link_data(link_data),
     .link_locked(ctrl.link_locked),
     .wr_en(wr_en),
     .wr_addr(wr_addr),
@@ -181,5 +232,6 @@ bind ery_link_rx ery_link_rx_chk u_link_rx_chk (
     .ram_raddr(ram_raddr),
     .read_word(u_read.accept || u_read.reading_q),
     .sb(raw.sb),
-    .rows(raw.rows)
+    .rows(raw.rows),
+    .timing(raw.timing)
 );
