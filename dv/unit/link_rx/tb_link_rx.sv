@@ -69,7 +69,8 @@ module tb_link_rx;
       .bc0_err(ctrl.bc0_err),
       .menu_marker_sent(ctrl.menu_marker_sent),
       .sb(raw.sb),
-      .rows(raw.rows)
+      .rows(raw.rows),
+      .timing(raw.timing)
   );
 
   always #1 clk = !clk;
@@ -106,6 +107,7 @@ module tb_link_rx;
   bit frame_valid[NUM_LINKS][FRAME_WORDS];
   bit frame_start[NUM_LINKS][FRAME_WORDS];
   logic [PAYLOAD_WORDS*LINK_W-1:0] sent_payload[int];
+  logic [NUM_ROWS-1:0] sent_timing[int];
 
   // Intent checks
   bit intent_on = 1'b0;
@@ -165,7 +167,7 @@ module tb_link_rx;
     if (kind == F_LINK_ID) link_id = (link + 1 + $urandom_range(30)) % 32;
     if (kind == F_SOURCE) source_error = 1'b1;
 
-    // Reserved header bits and the trailer's upper bits carry noise
+    // Timing bits, reserved header bits and the trailer's upper bits are random
     words[0] = random_word();
     words[0][11:0] = 12'(bunch);
     words[0][20:16] = 5'(link_id);
@@ -180,6 +182,7 @@ module tb_link_rx;
     for (int word = 0; word < PAYLOAD_WORDS; word++) begin
       sent_payload[key(xing, link)][word*LINK_W+:LINK_W] = words[word+1];
     end
+    sent_timing[key(xing, link)] = words[0][HDR_TIMING_LSB+:NUM_ROWS];
 
     for (int word = 0; word < FRAME_WORDS; word++) begin
       frame_word[link][word]  = words[word];
@@ -317,6 +320,7 @@ module tb_link_rx;
     int xing;
     bit expect_bad;
     logic [LINK_W-1:0] payload_word;
+    logic [NUM_ROWS-1:0] timing_bits;
 
     if (rst_n && raw.sb.valid === 1'b1 && raw.sb.menu_switch === 1'b1) begin
       markers_seen++;
@@ -359,11 +363,26 @@ module tb_link_rx;
                    raw.sb.bad_links[link], expect_bad);
           end else if (!expect_bad) begin
             payload_word = sent_payload[key(xing, link)][int'(raw.sb.group)*LINK_W+:LINK_W];
+            timing_bits  = sent_timing[key(xing, link)];
             for (int row = 0; row < ROWS_PER_GROUP; row++) begin
               if (raw.rows[row][link] !== payload_word[16*row+:16]) begin
                 errors++;
                 $error("crossing %0d link %0d row %0d tower %h, sent %h", xing, link,
                        4 * int'(raw.sb.group) + row, raw.rows[row][link], payload_word[16*row+:16]);
+              end
+              if (raw.timing[row][link] !== timing_bits[ROWS_PER_GROUP*int'(raw.sb.group)+row]) begin
+                errors++;
+                $error("crossing %0d link %0d row %0d timing bit %b, sent %b", xing, link,
+                       4 * int'(raw.sb.group) + row, raw.timing[row][link],
+                       timing_bits[ROWS_PER_GROUP*int'(raw.sb.group)+row]);
+              end
+            end
+          end else begin
+            for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+              if (raw.timing[row][link] !== 1'b0) begin
+                errors++;
+                $error("crossing %0d bad link %0d row %0d carries a timing bit", xing, link,
+                       4 * int'(raw.sb.group) + row);
               end
             end
           end

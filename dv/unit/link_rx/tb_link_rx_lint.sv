@@ -3,31 +3,32 @@
 module tb_link_rx_lint
   import ery_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                bx_strobe,
-    input  logic                                                bc0,
-    input  logic       [     NUM_LINKS-1:0]                     link_valid,
-    input  logic       [     NUM_LINKS-1:0]                     link_start,
-    input  logic       [     NUM_LINKS-1:0][        LINK_W-1:0] link_data,
-    input  logic       [        BCID_W-1:0]                     orbit_length,
-    input  logic       [ ALIGN_DELAY_W-1:0]                     align_delay,
-    input  logic       [     NUM_LINKS-1:0]                     link_enable,
-    input  logic                                                resync,
-    input  logic                                                realign,
-    input  logic                                                menu_armed,
-    output logic                                                menu_marker_sent,
-    output logic                                                phase_locked,
-    output logic                                                bcid_locked,
-    output logic       [     NUM_LINKS-1:0]                     link_locked,
-    output logic                                                xing_start,
-    output logic       [         SEQ_W-1:0]                     xing_seq,
-    output logic       [        BCID_W-1:0]                     xing_bcid,
-    output logic       [     NUM_LINKS-1:0][LINK_ERR_KINDS-1:0] link_err,
-    output logic                                                strobe_err,
-    output logic                                                bc0_err,
-    output sideband_t                                           sb,
-    output raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] rows
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   bx_strobe,
+    input  logic                                                   bc0,
+    input  logic          [     NUM_LINKS-1:0]                     link_valid,
+    input  logic          [     NUM_LINKS-1:0]                     link_start,
+    input  logic          [     NUM_LINKS-1:0][        LINK_W-1:0] link_data,
+    input  logic          [        BCID_W-1:0]                     orbit_length,
+    input  logic          [ ALIGN_DELAY_W-1:0]                     align_delay,
+    input  logic          [     NUM_LINKS-1:0]                     link_enable,
+    input  logic                                                   resync,
+    input  logic                                                   realign,
+    input  logic                                                   menu_armed,
+    output logic                                                   menu_marker_sent,
+    output logic                                                   phase_locked,
+    output logic                                                   bcid_locked,
+    output logic          [     NUM_LINKS-1:0]                     link_locked,
+    output logic                                                   xing_start,
+    output logic          [         SEQ_W-1:0]                     xing_seq,
+    output logic          [        BCID_W-1:0]                     xing_bcid,
+    output logic          [     NUM_LINKS-1:0][LINK_ERR_KINDS-1:0] link_err,
+    output logic                                                   strobe_err,
+    output logic                                                   bc0_err,
+    output sideband_t                                              sb,
+    output raw_tower_t    [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] rows,
+    output group_timing_t                                          timing
 );
 
   ery_ctrl_if ctrl ();
@@ -65,5 +66,6 @@ module tb_link_rx_lint
   assign bc0_err = ctrl.bc0_err;
   assign sb = raw.sb;
   assign rows = raw.rows;
+  assign timing = raw.timing;
 
 endmodule

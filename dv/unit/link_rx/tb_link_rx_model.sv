@@ -20,17 +20,18 @@ module tb_link_rx_model
     input logic                                 menu_armed,
 
     // Outputs of the unit
-    input logic                                                phase_locked,
-    input logic                                                bcid_locked,
-    input logic                                                xing_start,
-    input logic       [         SEQ_W-1:0]                     xing_seq,
-    input logic       [        BCID_W-1:0]                     xing_bcid,
-    input logic       [     NUM_LINKS-1:0][LINK_ERR_KINDS-1:0] link_err,
-    input logic                                                strobe_err,
-    input logic                                                bc0_err,
-    input logic                                                menu_marker_sent,
-    input sideband_t                                           sb,
-    input raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] rows
+    input logic                                                   phase_locked,
+    input logic                                                   bcid_locked,
+    input logic                                                   xing_start,
+    input logic          [         SEQ_W-1:0]                     xing_seq,
+    input logic          [        BCID_W-1:0]                     xing_bcid,
+    input logic          [     NUM_LINKS-1:0][LINK_ERR_KINDS-1:0] link_err,
+    input logic                                                   strobe_err,
+    input logic                                                   bc0_err,
+    input logic                                                   menu_marker_sent,
+    input sideband_t                                              sb,
+    input raw_tower_t    [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] rows,
+    input group_timing_t                                          timing
 );
 
   typedef enum int {
@@ -43,6 +44,7 @@ module tb_link_rx_model
     int unsigned due;
     sideband_t sb;
     raw_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows;
+    group_timing_t timing;
   } beat_t;
 
   typedef struct {
@@ -70,6 +72,7 @@ module tb_link_rx_model
   // Timer
   int unsigned cycle = 0;
   bit reset_seen = 1'b0;
+  bit data_settled = 1'b0;
   bit m_phase_locked;
   bit m_bcid_locked;
   int m_last_start;
@@ -108,6 +111,7 @@ module tb_link_rx_model
   int slot_seq[NUM_LINKS][SLOTS];
   int slot_trailer[NUM_LINKS][SLOTS];
   logic [LINK_W-1:0] slot_data[NUM_LINKS][SLOTS][PAYLOAD_WORDS];
+  logic [NUM_ROWS-1:0] slot_timing[NUM_LINKS][SLOTS];
 
   // CRC-16-CCITT, bit by bit
   function automatic logic [CRC_W-1:0] frame_crc(input logic [LINK_W-1:0] words[FRAME_WORDS]);
@@ -182,6 +186,7 @@ module tb_link_rx_model
     slot_unread[link][slot] = 1'b1;
     slot_seq[link][slot] = target;
     slot_trailer[link][slot] = now;
+    slot_timing[link][slot] = frame_words[link][0][HDR_TIMING_LSB+:NUM_ROWS];
     for (int word = 0; word < PAYLOAD_WORDS; word++) begin
       slot_data[link][slot][word] = frame_words[link][word+1];
     end
@@ -228,6 +233,7 @@ module tb_link_rx_model
         for (int link = 0; link < NUM_LINKS; link++) begin
           for (int row = 0; row < ROWS_PER_GROUP; row++) begin
             beat.rows[row][link] = good[link] ? slot_data[link][slot][group][16*row+:16] : '0;
+            beat.timing[row][link] = good[link] && slot_timing[link][slot][ROWS_PER_GROUP*group+row];
           end
         end
         beats.push_back(beat);
@@ -383,9 +389,23 @@ module tb_link_rx_model
           end
         end
       end
+      if (timing !== beat.timing) begin
+        mismatches++;
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+            if (timing[row][link] !== beat.timing[row][link]) begin
+              $error("model: cycle %0d group %0d link %0d row %0d timing bit %b, expected %b", now,
+                     beat.sb.group, link, row, timing[row][link], beat.timing[row][link]);
+            end
+          end
+        end
+      end
     end else if (sb.valid !== 1'b0) begin
       mismatches++;
       $error("model: cycle %0d unexpected raw group %0d", now, sb.group);
+    end else if (rst_n && data_settled && timing !== '0) begin
+      mismatches++;
+      $error("model: cycle %0d timing bits %h between crossings", now, timing);
     end
 
     if (xing_start !== expect_start) begin
@@ -440,9 +460,11 @@ module tb_link_rx_model
     bit id_locked;
 
     // Outputs are defined from the cycle after the first reset
+    // Unreset data flops settle one cycle later
     if (reset_seen) begin
       compare_outputs(now);
       count_pulses();
+      data_settled = 1'b1;
     end
     commit_errors();
     expect_start = 1'b0;
