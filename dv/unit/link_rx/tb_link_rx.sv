@@ -19,6 +19,7 @@ module tb_link_rx;
     F_GAP,
     F_SPURIOUS,
     F_HEADER_LAG,
+    F_TIMING_BIT,
     F_KINDS
   } fault_e;
 
@@ -82,6 +83,7 @@ module tb_link_rx;
   int orbit = 3564;
   int delay = 40;
   int xings = 120;
+  int spread = -1;
 
   // Register settings and commands
   logic [NUM_LINKS-1:0] enable_setting = '1;
@@ -195,6 +197,10 @@ module tb_link_rx;
       F_CRC: frame_word[link][9][flip] = !frame_word[link][9][flip];
       F_HEADER_BIT: frame_word[link][0][flip] = !frame_word[link][0][flip];
       F_HEADER_LAG: frame_word[link][0][11:0] = 12'((bunch + orbit - 1) % orbit);
+      F_TIMING_BIT: begin
+        flip = HDR_TIMING_LSB + $urandom_range(NUM_ROWS - 1);
+        frame_word[link][0][flip] = !frame_word[link][0][flip];
+      end
       F_DROP: begin
         for (int word = 0; word < FRAME_WORDS; word++) begin
           frame_valid[link][word] = 1'b0;
@@ -220,7 +226,7 @@ module tb_link_rx;
     bit [LINK_ERR_KINDS-1:0] kinds;
     kinds = '0;
     case (kind)
-      F_CRC: kinds[LINK_ERR_CRC] = 1'b1;
+      F_CRC, F_TIMING_BIT: kinds[LINK_ERR_CRC] = 1'b1;
       F_HEADER_BIT, F_HEADER_LAG: begin
         kinds[LINK_ERR_CRC]  = 1'b1;
         kinds[LINK_ERR_BCID] = 1'b1;
@@ -468,7 +474,7 @@ module tb_link_rx;
   task automatic run_faults(input fault_e kind, input int count);
     int first;
     int last;
-    random_offsets(delay - ALIGN_DELAY_MIN);
+    random_offsets(spread < 0 ? delay - ALIGN_DELAY_MIN : spread);
     start_run($urandom_range(9));
     first = first_bc0_xing() + 2;
     last  = xings - 10;
@@ -767,6 +773,7 @@ module tb_link_rx;
     void'($value$plusargs("orbit=%d", orbit));
     void'($value$plusargs("delay=%d", delay));
     void'($value$plusargs("xings=%d", xings));
+    void'($value$plusargs("spread=%d", spread));
     for (int link = 0; link < NUM_LINKS; link++) begin
       offset[link] = 0;
       silent_from[link] = -1;
