@@ -70,6 +70,93 @@ bind ery_link_rx ery_link_rx_cov u_link_rx_cov (
     .link_err(ctrl.link_err)
 );
 
+// Timing bits on good and bad links
+module ery_link_timing_cov
+  import ery_pkg::*;
+#(
+    localparam int WORD_W = $clog2(PAYLOAD_WORDS),
+    localparam int ADDR_W = SLOT_W + WORD_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [ALIGN_DELAY_W-1:0] align_delay,
+    input logic [NUM_LINKS-1:0] link_valid,
+    input logic [NUM_LINKS-1:0] link_start,
+    input logic [NUM_LINKS-1:0][LINK_W-1:0] link_data,
+    input logic [NUM_LINKS-1:0] wr_en,
+    input logic [NUM_LINKS-1:0][ADDR_W-1:0] wr_addr,
+    input logic read_start,
+    input logic [SLOT_W-1:0] read_slot,
+    input logic [NUM_LINKS-1:0] read_good,
+    input sideband_t sb,
+    input group_timing_t timing
+);
+
+  logic [NUM_LINKS-1:0] good_timing;
+  logic [NUM_LINKS-1:0] bad_timing;
+
+  // Fold the rows of each good link
+  always_comb begin
+    good_timing = '0;
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      good_timing |= timing[row] & ~sb.bad_links;
+    end
+  end
+
+  // Mark slots written by a frame whose header had timing bits set
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic [NUM_ROWS-1:0] header_timing_q;
+    logic [   SLOTS-1:0] fresh_q;
+    logic                frame_write;
+
+    assign frame_write = wr_en[link] && wr_addr[link][WORD_W-1:0] == '0;
+
+    always_ff @(posedge clk) begin
+      if (link_valid[link] && link_start[link]) begin
+        header_timing_q <= link_data[link][HDR_TIMING_LSB+:NUM_ROWS];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fresh_q <= '0;
+      end else begin
+        if (read_start) begin
+          fresh_q[read_slot] <= 1'b0;
+        end
+        if (frame_write) begin
+          fresh_q[wr_addr[link][ADDR_W-1:WORD_W]] <= |header_timing_q;
+        end
+      end
+    end
+
+    assign bad_timing[link] = read_start && !read_good[link] && fresh_q[read_slot];
+  end
+
+  link_timing_good_delay_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sb.valid && align_delay == ALIGN_DELAY_W'(ALIGN_DELAY_MAX) && good_timing != '0);
+  link_timing_bad_link :
+  cover property (@(posedge clk) disable iff (!rst_n) bad_timing != '0);
+
+endmodule
+
+bind ery_link_rx ery_link_timing_cov u_link_timing_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .align_delay(ctrl.align_delay),
+    .link_valid (link_valid),
+    .link_start (link_start),
+    .link_data  (link_data),
+    .wr_en      (wr_en),
+    .wr_addr    (wr_addr),
+    .read_start (u_read.accept),
+    .read_slot  (rd_slot),
+    .read_good  (rd_good),
+    .sb         (raw.sb),
+    .timing     (raw.timing)
+);
+
 // Fully equal row seeded by instance 0
 module ery_seed_cov
   import ery_pkg::*;
