@@ -88,6 +88,13 @@ testbench both count them.
        ``link_err_framing``, ``link_err_missing``, ``link_err_overflow``
      - ``ery_link_rx``
      - Each link error kind reported on some link
+   * - ``link_timing_good_delay_max``
+     - ``ery_link_rx``
+     - A timing bit set on a good link in a row group read at an ``ALIGN_DELAY`` of 63
+   * - ``link_timing_bad_link``
+     - ``ery_link_rx``
+     - A read start at which a link is bad although its slot was written, since its last read,
+       by a frame whose header had timing bits set
    * - ``seed_equal_row_instance0``
      - ``ery_seed``
      - Instance 0 with a fully equal, non-zero row

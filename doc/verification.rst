@@ -281,7 +281,9 @@ the testbench from the specification.
      - ``dv/unit/link_rx``
      - Every link error alone and mixed, skew across orbit wraps, silent links, dropped
        frames and stray starts, the first-header bit error, realign, reset at every strobe
-       phase, phase steps, the menu marker and random faults.
+       phase, phase steps, the menu marker and random faults. Every header carries random
+       timing bits, which are checked in every row group, and flipped timing bits make a
+       frame bad, also with every link at the smallest offset and the largest delay.
    * - ``ery_sort``
      - ``dv/unit/sort``
      - Random keys, equal ET, ties, fewer candidates than K, none, exactly K, every slot full,
