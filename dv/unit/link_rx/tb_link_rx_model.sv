@@ -459,8 +459,8 @@ module tb_link_rx_model
     int phase;
     bit id_locked;
 
-    // Outputs are defined from the cycle after the first reset
-    // Unreset data flops settle one cycle later
+    // Outputs are defined from the cycle after the first reset, and the data flops without a
+    // reset one cycle later
     if (reset_seen) begin
       compare_outputs(now);
       count_pulses();
