@@ -99,6 +99,7 @@ module ery_readout
   logic l1a_dropped;
   logic event_sent;
   logic busy_cycle;
+  logic [OOT_COUNT_W-1:0] oot_rejected;
   logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count;
   logic [COUNTER_W-1:0] strobe_err_count;
   logic [COUNTER_W-1:0] bc0_err_count;
@@ -106,6 +107,7 @@ module ery_readout
   logic [COUNTER_W-1:0] l1a_dropped_count;
   logic [COUNTER_W-1:0] event_count;
   logic [COUNTER_W-1:0] busy_cycle_count;
+  logic [COUNTER_W-1:0] oot_rejected_count;
 
   // Tower spy
   logic [BCID_W-1:0] spy_bcid;
@@ -179,6 +181,7 @@ module ery_readout
       .l1a_dropped_count(l1a_dropped_count),
       .event_count(event_count),
       .busy_cycle_count(busy_cycle_count),
+      .oot_rejected_count(oot_rejected_count),
       .spy_bcid(spy_bcid),
       .spy_arm(spy_arm),
       .spy_armed(spy_armed),
@@ -210,13 +213,15 @@ module ery_readout
       .l1a_dropped(l1a_dropped),
       .event_sent(event_sent),
       .busy_cycle(busy_cycle),
+      .oot_rejected(oot_rejected),
       .link_err_count(link_err_count),
       .strobe_err_count(strobe_err_count),
       .bc0_err_count(bc0_err_count),
       .l1a_count(l1a_count),
       .l1a_dropped_count(l1a_dropped_count),
       .event_count(event_count),
-      .busy_cycle_count(busy_cycle_count)
+      .busy_cycle_count(busy_cycle_count),
+      .oot_rejected_count(oot_rejected_count)
   );
 
   ery_ro_tau_hold u_tau_hold (
@@ -246,6 +251,7 @@ module ery_readout
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),
+      .oot_rejected(oot_rejected),
       .lat_we(lat_we),
       .lat_addr(lat_addr),
       .lat_wdata(lat_wdata),

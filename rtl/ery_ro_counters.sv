@@ -15,6 +15,7 @@ module ery_ro_counters
     input logic                                     l1a_dropped,
     input logic                                     event_sent,
     input logic                                     busy_cycle,
+    input logic [OOT_COUNT_W-1:0]                   oot_rejected,
 
     // Counts
     output logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count,
@@ -23,7 +24,8 @@ module ery_ro_counters
     output logic [     COUNTER_W-1:0]                                    l1a_count,
     output logic [     COUNTER_W-1:0]                                    l1a_dropped_count,
     output logic [     COUNTER_W-1:0]                                    event_count,
-    output logic [     COUNTER_W-1:0]                                    busy_cycle_count
+    output logic [     COUNTER_W-1:0]                                    busy_cycle_count,
+    output logic [     COUNTER_W-1:0]                                    oot_rejected_count
 );
 
   // Link error counters, one per kind and link
@@ -35,7 +37,7 @@ module ery_ro_counters
           .clk(clk),
           .rst_n(rst_n),
           .clear(clear),
-          .increment(link_err[link][kind]),
+          .amount(link_err[link][kind]),
           .count(link_err_count[kind][link])
       );
     end
@@ -48,7 +50,7 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(strobe_err),
+      .amount(strobe_err),
       .count(strobe_err_count)
   );
 
@@ -58,7 +60,7 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(bc0_err),
+      .amount(bc0_err),
       .count(bc0_err_count)
   );
 
@@ -68,7 +70,7 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(l1a_received),
+      .amount(l1a_received),
       .count(l1a_count)
   );
 
@@ -78,7 +80,7 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(l1a_dropped),
+      .amount(l1a_dropped),
       .count(l1a_dropped_count)
   );
 
@@ -88,7 +90,7 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(event_sent),
+      .amount(event_sent),
       .count(event_count)
   );
 
@@ -98,8 +100,20 @@ module ery_ro_counters
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .increment(busy_cycle),
+      .amount(busy_cycle),
       .count(busy_cycle_count)
+  );
+
+  // Rejected towers, a whole frame's count at once
+  ery_ro_counter #(
+      .WIDTH(COUNTER_W),
+      .AMOUNT_W(OOT_COUNT_W)
+  ) u_oot_rejected (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .amount(oot_rejected),
+      .count(oot_rejected_count)
   );
 
 endmodule

@@ -35,6 +35,9 @@ module ery_ro_frame
     output logic              trig_sof,
     output logic [TRIG_W-1:0] trig_data,
 
+    // Rejected towers of the frame whose beat 9 is on trig_data
+    output logic [OOT_COUNT_W-1:0] oot_rejected,
+
     // Latency buffer write, two beats a line
     output logic                  lat_we,
     output logic [LAT_ADDR_W-1:0] lat_addr,
@@ -57,6 +60,9 @@ module ery_ro_frame
   localparam int FRAME_EGS_LSB = 68;
   localparam int FRAME_SEQ_LSB = 72;
   localparam int FRAME_TAUS_LSB = 80;
+  localparam int FRAME_OOT_FLAGGED_LSB = 0;
+  localparam int FRAME_OOT_REJECTED_LSB = 16;
+  localparam int FRAME_OOT_ET_LSB = 32;
   localparam int SUM_LANE_SAT = OBJ_SLOT_W - 1;
   localparam int SUM_XY_EXT_W = OBJ_SLOT_W - 1;
   localparam int MENU_ID_W = 16;
@@ -68,6 +74,11 @@ module ery_ro_frame
         LRJET_DEPTH,
         BEAT_LRJETS
     );
+  end
+
+  // The rejected count is taken from the last beat on the output
+  if (BEAT_MONITOR != FRAME_BEATS - 1) begin : g_monitor_not_last
+    $error("BEAT_MONITOR (%0d) is not the last beat of the frame", BEAT_MONITOR);
   end
 
   // Active copies of the menu fields
@@ -88,6 +99,8 @@ module ery_ro_frame
   tau_t [OUT_TAUS-1:0] hold_taus;
   sums_t hold_sums;
   sums_t last_sums;
+  oot_counts_t hold_oot;
+  oot_counts_t last_oot;
   logic [BCID_W-1:0] hold_bcid;
   logic [SEQ_W-1:0] hold_seq;
   logic [NUM_LINKS-1:0] hold_bad_links;
@@ -140,8 +153,10 @@ module ery_ro_frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_sums <= '0;
+      last_oot  <= '0;
     end else if (sums.sb.valid) begin
       last_sums <= sums.sums;
+      last_oot  <= sums.oot;
     end
   end
 
@@ -152,6 +167,7 @@ module ery_ro_frame
       hold_egs         <= '0;
       hold_taus        <= '0;
       hold_sums        <= '0;
+      hold_oot         <= '0;
       hold_bcid        <= '0;
       hold_seq         <= '0;
       hold_bad_links   <= '0;
@@ -169,6 +185,7 @@ module ery_ro_frame
         hold_taus[slot] <= taus_valid && slot < use_tau_count ? taus[slot] : '0;
       end
       hold_sums        <= sums.sb.valid ? sums.sums : last_sums;
+      hold_oot         <= sums.sb.valid ? sums.oot : last_oot;
       hold_bcid        <= objects.sb.bcid;
       hold_seq         <= objects.sb.seq;
       hold_bad_links   <= objects.sb.bad_links;
@@ -243,6 +260,11 @@ module ery_ro_frame
         };
         beat[3*OBJ_SLOT_W+SUM_LANE_SAT] = hold_sums.ey_sat;
       end
+      BEAT_W'(BEAT_MONITOR): begin
+        beat[FRAME_OOT_FLAGGED_LSB+:OOT_COUNT_W] = hold_oot.flagged;
+        beat[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] = hold_oot.rejected;
+        beat[FRAME_OOT_ET_LSB+:OOT_ET_W] = hold_oot.rejected_et;
+      end
       default: begin
         for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
           for (int jet_beat = 0; jet_beat < OUT_JETS / SLOTS_PER_BEAT; jet_beat++) begin
@@ -302,6 +324,9 @@ module ery_ro_frame
       end
     end
   end
+
+  // Count the rejected towers as beat 9 leaves
+  assign oot_rejected = out_last ? trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] : '0;
 
   // Write each odd beat with the one before it
   assign lat_we = building && beat_index[0];

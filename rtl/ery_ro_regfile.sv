@@ -57,6 +57,7 @@ module ery_ro_regfile
     input logic [     COUNTER_W-1:0]                                    l1a_dropped_count,
     input logic [     COUNTER_W-1:0]                                    event_count,
     input logic [     COUNTER_W-1:0]                                    busy_cycle_count,
+    input logic [     COUNTER_W-1:0]                                    oot_rejected_count,
 
     // Tower spy
     output logic [     BCID_W-1:0] spy_bcid,
@@ -232,6 +233,7 @@ module ery_ro_regfile
       REG_L1A_DROPPED: read_value = l1a_dropped_count;
       REG_STROBE_ERRORS: read_value = strobe_err_count;
       REG_BC0_ERRORS: read_value = bc0_err_count;
+      REG_OOT_REJECTED: read_value = oot_rejected_count;
       REG_MENU_ID: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.menu_id);
@@ -337,6 +339,15 @@ module ery_ro_regfile
       REG_LRJ_CUT: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.lrj_cut);
+      end
+      REG_OOT_CFG: begin
+        menu_hit = 1'b1;
+        legal = pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W] <= OOT_MODE_W'(OOT_ALL);
+        read_value[OOT_CFG_MODE_LSB+:OOT_MODE_W] = shadow.oot_mode;
+      end
+      REG_OOT_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.oot_thr);
       end
       default: begin
         mapped = 1'b0;
@@ -569,6 +580,8 @@ module ery_ro_regfile
         REG_LRJ_SEED_THR:   shadow.lrj_seed_thr <= pwdata[WSUM_W-1:0];
         REG_LRJ_THR:        shadow.lrj_thr <= pwdata[WSUM_W-1:0];
         REG_LRJ_CUT:        shadow.lrj_cut <= pwdata[DR2_W-1:0];
+        REG_OOT_CFG:        shadow.oot_mode <= pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W];
+        REG_OOT_THR:        shadow.oot_thr <= pwdata[TOWER_ET_W-1:0];
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin

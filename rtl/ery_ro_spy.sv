@@ -29,6 +29,7 @@ module ery_ro_spy
   localparam int GROUP_WORDS = GROUP_W_BITS / APB_DATA_W;
   localparam int SUB_W = $clog2(GROUP_WORDS);
   localparam int AGE_W = $clog2(LINK_RX_READ_DEPTH + 1);
+  localparam int COLUMN_W = $clog2(SPY_TIMING_WORDS);
 
   // Reciprocal of GROUP_WORDS, exact for every word index
   localparam int RECIP_SHIFT = 15;
@@ -48,6 +49,13 @@ module ery_ro_spy
   logic read_valid;
   logic read_issued;
   logic [GROUP_W_BITS-1:0] ram_rdata;
+
+  // Timing bits of the captured crossing
+  group_timing_t [NUM_GROUPS-1:0] timing_q;
+  logic [COLUMN_W-1:0] column;
+  logic [APB_DATA_W-1:0] column_bits;
+  logic timing_read;
+  logic [APB_DATA_W-1:0] timing_word;
 
   // Wait out crossings whose read started before the arm
   always_ff @(posedge clk) begin
@@ -96,9 +104,32 @@ module ery_ro_spy
       .rdata(ram_rdata)
   );
 
+  // Keep the timing bits in flops, because a column word gathers bits of every group
+  always_ff @(posedge clk) begin
+    if (write) begin
+      timing_q[raw.sb.group] <= raw.timing;
+    end
+  end
+
   // Split the word index into row group and word
   assign group_next = GROUP_W'((PRODUCT_W'(rd_index) * PRODUCT_W'(RECIP)) >> RECIP_SHIFT);
   assign group_base = SPY_INDEX_W'(group_q) * SPY_INDEX_W'(GROUP_WORDS);
+
+  // Gather the timing bits of one column, eta row r in bit r
+  assign column = COLUMN_W'(index_q - SPY_INDEX_W'(SPY_TOWER_WORDS));
+
+  always_comb begin
+    column_bits = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+        for (int col = 0; col < NUM_COLS; col++) begin
+          if (column == COLUMN_W'(col)) begin
+            column_bits[ROWS_PER_GROUP*group+row] = timing_q[group][row][col];
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,6 +138,8 @@ module ery_ro_spy
       read_issued <= 1'b0;
       sub_q       <= '0;
       read_valid  <= 1'b0;
+      timing_read <= 1'b0;
+      timing_word <= '0;
     end else begin
       read_issued <= rd_req;
       read_valid  <= read_issued;
@@ -115,12 +148,14 @@ module ery_ro_spy
         group_q <= group_next;
       end
       if (read_issued) begin
-        sub_q <= SUB_W'(index_q - group_base);
+        sub_q       <= SUB_W'(index_q - group_base);
+        timing_read <= index_q >= SPY_INDEX_W'(SPY_TOWER_WORDS);
+        timing_word <= column_bits;
       end
     end
   end
 
-  // Select the word of the group
+  // Select the word of the group or the timing word
   assign rd_valid = read_valid;
   always_comb begin
     rd_data = '0;
@@ -128,6 +163,9 @@ module ery_ro_spy
       if (sub_q == SUB_W'(word)) begin
         rd_data = ram_rdata[APB_DATA_W*word+:APB_DATA_W];
       end
+    end
+    if (timing_read) begin
+      rd_data = timing_word;
     end
   end
 
