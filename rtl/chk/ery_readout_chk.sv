@@ -61,6 +61,12 @@ module ery_readout_chk
     input logic [COUNTER_W-1:0] busy_cycle_count,
     input logic [COUNTER_W-1:0] strobe_err_count,
     input logic [COUNTER_W-1:0] bc0_err_count,
+    input logic [COUNTER_W-1:0] oot_rejected_count,
+
+    // Out-of-time counts delivered with the sums
+    input logic                sums_valid,
+    input logic [   SEQ_W-1:0] sums_seq,
+    input oot_counts_t         sums_oot,
 
     // Tau lists and the frame builder
     input logic                                 taus_valid,
@@ -92,6 +98,12 @@ module ery_readout_chk
   localparam int STALL_LIMIT = 2 * XING_CYCLES;
   localparam int FRAME_SEQ_LSB = 72;
   localparam int FRAME_HEADER_USED = 84;
+  localparam int FRAME_OOT_FLAGGED_LSB = 0;
+  localparam int FRAME_OOT_REJECTED_LSB = 16;
+  localparam int FRAME_OOT_ET_LSB = 32;
+  localparam logic [TRIG_W-1:0] MONITOR_FIELDS = (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_FLAGGED_LSB)
+      | (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_REJECTED_LSB)
+      | (TRIG_W'({OOT_ET_W{1'b1}}) << FRAME_OOT_ET_LSB);
   localparam int OWED_W = 4;
   localparam int REGISTER_WAITS = 0;
   localparam int TABLE_WAITS = 24;
@@ -159,6 +171,15 @@ module ery_readout_chk
   logic [OBJ_COUNT_W-1:0] lrj_shown_count;
   lrjet_t [OUT_LRJETS-1:0] lrj_shown_list;
   logic lrj_beat_selected;
+
+  // Out-of-time counts by crossing, and the checker's own rejected-tower counter
+  oot_counts_t oot_delivered[2**SEQ_W];
+  logic [2**SEQ_W-1:0] oot_waiting;
+  logic [SEQ_W-1:0] monitor_seq;
+  logic monitor_beat;
+  oot_counts_t monitor_expected;
+  logic [COUNTER_W:0] oot_total;
+  logic [COUNTER_W-1:0] oot_model;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -413,6 +434,44 @@ module ery_readout_chk
     end
   end
 
+  // Keep the counts of each crossing until beat 9 of its frame
+  assign monitor_beat = trig_valid && !trig_sof && beat_index == BEAT_MONITOR;
+  assign monitor_expected = oot_delivered[monitor_seq];
+
+  always_ff @(posedge clk) begin
+    if (sums_valid) begin
+      oot_delivered[sums_seq] <= sums_oot;
+    end
+    if (trig_sof) begin
+      monitor_seq <= trig_data[FRAME_SEQ_LSB+:SEQ_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oot_waiting <= '0;
+    end else begin
+      if (monitor_beat) begin
+        oot_waiting[monitor_seq] <= 1'b0;
+      end
+      if (sums_valid) begin
+        oot_waiting[sums_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // Add each beat 9's rejected count, losing one in a clearing cycle
+  assign oot_total = {1'b0, oot_model}
+      + (COUNTER_W + 1)'(trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      oot_model <= '0;
+    end else if (monitor_beat) begin
+      oot_model <= oot_total[COUNTER_W] ? '1 : oot_total[COUNTER_W-1:0];
+    end
+  end
+
   // APB4
   a_reset_outputs :
   assert property (@(posedge clk) started && $past(!rst_n) |-> !pready && !pslverr && prdata == '0)
@@ -588,10 +647,41 @@ module ery_readout_chk
         "beat 0 bits %0d and up are %h", FRAME_HEADER_USED, trig_data[TRIG_W-1:FRAME_HEADER_USED]
     );
 
-  a_last_beat_zero :
+  // Beat 9
+  a_monitor_spare_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   trig_valid && !trig_sof && beat_index == FRAME_BEATS - 1 |-> trig_data == '0)
-  else $error("beat %0d is %h", FRAME_BEATS - 1, trig_data);
+                   monitor_beat |-> (trig_data & ~MONITOR_FIELDS) == '0)
+  else
+    $error(
+        "beat %0d bits outside its fields are %h",
+        BEAT_MONITOR,
+        $sampled(trig_data) & ~MONITOR_FIELDS
+    );
+
+  a_monitor_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   monitor_beat && oot_waiting[monitor_seq]
+                   |-> trig_data[FRAME_OOT_FLAGGED_LSB+:OOT_COUNT_W] == monitor_expected.flagged
+                   && trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] == monitor_expected.rejected
+                   && trig_data[FRAME_OOT_ET_LSB+:OOT_ET_W] == monitor_expected.rejected_et)
+  else
+    $error(
+        "beat %0d of crossing %0d is %h, expected flagged %0d, rejected %0d, rejected ET %0d",
+        BEAT_MONITOR,
+        $sampled(monitor_seq),
+        $sampled(trig_data),
+        $sampled(monitor_expected.flagged),
+        $sampled(monitor_expected.rejected),
+        $sampled(monitor_expected.rejected_et)
+    );
+
+  a_oot_rejected_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid |-> oot_rejected_count == oot_model)
+  else
+    $error(
+        "OOT_REJECTED is %0d, expected %0d", $sampled(oot_rejected_count), $sampled(oot_model)
+    );
 
   for (genvar lane = 0; lane < OUT_LRJETS; lane++) begin : g_lrj_lane
     a_lrj_lane_cut :
@@ -659,6 +749,10 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .busy_cycle_count(busy_cycle_count),
     .strobe_err_count(strobe_err_count),
     .bc0_err_count(bc0_err_count),
+    .oot_rejected_count(oot_rejected_count),
+    .sums_valid(sums.sb.valid),
+    .sums_seq(sums.sb.seq),
+    .sums_oot(sums.oot),
     .taus_valid(taus.sb.valid),
     .taus_seq(taus.sb.seq),
     .taus_items(taus.item),
