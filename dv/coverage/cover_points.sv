@@ -560,3 +560,33 @@ bind ery_ro_frame ery_ro_frame_lrj_cov u_ro_frame_lrj_cov (
     .lrjets   (lrjets.jets),
     .lrj_count(hold_lrj_count)
 );
+
+// Out-of-time counts on beat 9, their counter and the spy's timing words
+module ery_readout_oot_cov
+  import ery_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [OOT_COUNT_W-1:0] oot_rejected,
+    input logic                   counter_clear,
+    input logic                   spy_timing_valid,
+    input logic [ APB_DATA_W-1:0] spy_timing_word
+);
+
+  oot_beat_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) oot_rejected != '0);
+  oot_count_at_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) oot_rejected != '0 && counter_clear);
+  spy_timing_set :
+  cover property (@(posedge clk) disable iff (!rst_n) spy_timing_valid && spy_timing_word != '0);
+
+endmodule
+
+bind ery_readout ery_readout_oot_cov u_readout_oot_cov (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .oot_rejected    (oot_rejected),
+    .counter_clear   (counter_clear),
+    .spy_timing_valid(u_spy.rd_valid && u_spy.timing_read),
+    .spy_timing_word (u_spy.rd_data)
+);

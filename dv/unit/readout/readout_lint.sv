@@ -35,6 +35,7 @@ module readout_lint
     input logic active_bank,
     input sideband_t raw_sb,
     input raw_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] raw_rows,
+    input group_timing_t raw_timing,
     input sideband_t obj_sb,
     input jet_t [OUT_JETS-1:0] jets,
     input eg_t [OUT_EGS-1:0] egs,
@@ -45,6 +46,7 @@ module readout_lint
     input lrjet_t [OUT_LRJETS-1:0] lrj_jets,
     input sideband_t sums_sb,
     input sums_t sums_in,
+    input oot_counts_t oot_in,
     output logic trig_valid,
     output logic trig_sof,
     output logic [TRIG_W-1:0] trig_data,
@@ -106,6 +108,7 @@ module readout_lint
   assign table_access.active_bank = active_bank;
   assign raw.sb = raw_sb;
   assign raw.rows = raw_rows;
+  assign raw.timing = raw_timing;
   assign objects.sb = obj_sb;
   assign objects.jets = jets;
   assign objects.egs = egs;
@@ -116,6 +119,7 @@ module readout_lint
   assign lrjets.jets = lrj_jets;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_in;
+  assign sums.oot = oot_in;
 
   ery_readout u_readout (
       .clk(clk),

@@ -10,6 +10,9 @@ module tb_readout;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_TABLE_WAIT = 24;
   localparam int MAX_SPY_WAIT = 4;
+  localparam int SUMS_LEAD_MAX = 3;
+  localparam logic [31:0] VERSION_SPEC = 32'h0001_0300;
+  localparam logic [15:0] REG_SPY_TIMING_BASE = 16'h2600;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -202,7 +205,8 @@ module tb_readout;
   // Build the expected frame from the spec's frame table
   function automatic frame_t model_frame(
       input int frame_xing, input jet_t [OUT_JETS-1:0] jets, input eg_t [OUT_EGS-1:0] egs,
-      input sums_t s, input logic [NUM_LINKS-1:0] bad, input logic switch_bit,
+      input sums_t s, input oot_counts_t oot, input logic [NUM_LINKS-1:0] bad,
+      input logic switch_bit,
       input logic [15:0] menu_id, input int jet_count, input int eg_count,
       input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count,
       input lrjet_t [OUT_LRJETS-1:0] lrj_list, input int lrj_count);
@@ -262,6 +266,10 @@ module tb_readout;
     frame[6][95] = s.ex_sat;
     frame[6][126:96] = 31'(signed'(s.ey));
     frame[6][127] = s.ey_sat;
+    // Beat 9: flagged, rejected and rejected ET of the core towers
+    frame[9][9:0] = oot.flagged;
+    frame[9][25:16] = oot.rejected;
+    frame[9][54:32] = oot.rejected_et;
     return frame;
   endfunction
 
@@ -315,15 +323,55 @@ module tb_readout;
     end
   end
 
+  // Out-of-time counts of a crossing, zero in about one crossing of eight
+  function automatic oot_counts_t random_oot();
+    oot_counts_t oot;
+    oot = '0;
+    if ($urandom_range(0, 7) != 0) begin
+      oot.rejected = OOT_COUNT_W'($urandom_range(1, NUM_ROWS * CORE_COLS));
+      oot.flagged = OOT_COUNT_W'($urandom_range(oot.rejected, NUM_ROWS * CORE_COLS));
+      oot.rejected_et = OOT_ET_W'($urandom);
+    end
+    return oot;
+  endfunction
+
+  // Sums of the next crossing, sent up to SUMS_LEAD_MAX cycles ahead of its objects
+  sums_t next_sums;
+  oot_counts_t next_oot;
+  int sums_lead = 0;
+
+  always @(posedge clk) begin
+    // Fill the payload with noise while the sums are not valid
+    sums.sb   <= '0;
+    sums.sums <= sums_t'({$urandom, $urandom, $urandom, $urandom});
+    sums.oot  <= oot_counts_t'({$urandom, $urandom});
+    if (running && xing - OBJ_DELAY_XINGS >= 0) begin
+      if (phase == OBJ_PHASE - 1 - SUMS_LEAD_MAX) begin
+        next_sums = sums_t'({$urandom, $urandom, $urandom, $urandom});
+        next_oot  = random_oot();
+        sums_lead = $urandom_range(0, SUMS_LEAD_MAX);
+      end
+      if (phase == OBJ_PHASE - 1 - sums_lead) begin
+        sideband_t sb;
+        sb = '0;
+        sb.valid = 1'b1;
+        sb.bcid = BCID_W'((xing - OBJ_DELAY_XINGS) % ORBIT_LENGTH_RESET);
+        sb.seq = SEQ_W'(xing - OBJ_DELAY_XINGS);
+        sb.bcid_locked = 1'b1;
+        sums.sb   <= sb;
+        sums.sums <= next_sums;
+        sums.oot  <= next_oot;
+      end
+    end
+  end
+
   // Drive the objects of crossing xing - OBJ_DELAY_XINGS
   always @(posedge clk) begin
     objects.sb <= '0;
-    sums.sb <= '0;
     if (running && phase == OBJ_PHASE - 1 && xing - OBJ_DELAY_XINGS >= 0) begin
       int frame_xing;
       jet_t [OUT_JETS-1:0] jets;
       eg_t [OUT_EGS-1:0] egs;
-      sums_t s;
       logic [NUM_LINKS-1:0] bad;
       sideband_t sb;
       logic switch_bit;
@@ -336,7 +384,6 @@ module tb_readout;
       for (int i = 0; i < OUT_EGS; i++) begin
         egs[i] = eg_t'(random_eg(i, eg_fill));
       end
-      s = sums_t'({$urandom, $urandom, $urandom, $urandom});
       bad = NUM_LINKS'($urandom) & NUM_LINKS'($urandom);
       switch_bit = frame_xing == switch_xing;
       if (switch_bit) begin
@@ -359,8 +406,6 @@ module tb_readout;
       objects.sb <= sb;
       objects.jets <= jets;
       objects.egs <= egs;
-      sums.sb <= sb;
-      sums.sums <= s;
       lrj_fill = $urandom_range(0, lrj_fill_max);
       for (int i = 0; i < OUT_LRJETS; i++) begin
         lrj_send.list[i] = lrjet_t'(random_lrjet(i, lrj_fill));
@@ -372,7 +417,8 @@ module tb_readout;
         frame_xing,
         jets,
         egs,
-        s,
+        next_sums,
+        next_oot,
         bad,
         switch_bit,
         model_menu_id,
@@ -387,11 +433,25 @@ module tb_readout;
     end
   end
 
-  // Check every trigger beat
+  // Check every trigger beat and follow OOT_REJECTED: a frame's rejected count is added in the
+  // cycle its beat 9 is on trig_data, and a COUNTER_CLEAR access phase in the same cycle wins
   int frames_checked = 0;
   int beat_of_frame = -1;
   int out_xing = -1;
+  int accepts_received = 0;
+  int accepts_dropped = 0;
+  int accepts_taken = 0;
+  longint oot_expected = 0;
+  longint oot_at_setup = 0;
+  int oot_frames = 0;
+  longint monitor_cycles[$];
+  int monitor_amounts[$];
+  int monitor_phase = -1;
+  longint clear_cycles[$];
+  logic clear_now;
   always @(posedge clk) begin
+    int oot_add;
+    oot_add = 0;
     if (!rst_n) begin
       if (trig_valid !== 1'b0 || trig_sof !== 1'b0 || trig_data !== '0) begin
         if (cycle > 2) fail("trigger output not low in reset");
@@ -418,6 +478,17 @@ module tb_readout;
       end else begin
         expect_equal($sformatf("crossing %0d beat %0d", out_xing, beat_of_frame), trig_data,
                      expected_frame[out_xing][beat_of_frame]);
+        if (beat_of_frame == BEAT_MONITOR) begin
+          oot_add = int'(expected_frame[out_xing][BEAT_MONITOR][25:16]);
+          monitor_cycles.push_back(cycle);
+          monitor_amounts.push_back(oot_add);
+          monitor_phase = phase;
+          if (monitor_cycles.size() > 8) begin
+            void'(monitor_cycles.pop_front());
+            void'(monitor_amounts.pop_front());
+          end
+          oot_frames++;
+        end
         if (beat_of_frame == FRAME_BEATS - 1) begin
           frames_checked++;
         end
@@ -430,6 +501,21 @@ module tb_readout;
       if (beat_of_frame > 0 && beat_of_frame < FRAME_BEATS) begin
         fail("frame cut short");
       end
+    end
+    clear_now = rst_n && psel && penable && pwrite && pready && !pslverr && paddr == REG_CTRL
+             && pwdata[CTRL_COUNTER_CLEAR];
+    if (psel && !penable) begin
+      oot_at_setup = oot_expected;
+    end
+    if (clear_now) begin
+      accepts_received = 0;
+      accepts_taken = 0;
+      accepts_dropped = 0;
+      oot_expected = 0;
+      clear_cycles.push_back(cycle);
+      if (clear_cycles.size() > 8) void'(clear_cycles.pop_front());
+    end else begin
+      oot_expected = oot_expected + oot_add;
     end
   end
 
@@ -448,9 +534,6 @@ module tb_readout;
   // Level-1 accept model and readout scoreboard
   // ------------------------------------------------------------------
   int   l1_latency = L1_LATENCY_RESET;
-  int   accepts_received = 0;
-  int   accepts_dropped = 0;
-  int   accepts_taken = 0;
   int   occupancy = 0;
   int   last_accept_xing = -1;
   logic pending_accept = 1'b0;
@@ -590,6 +673,7 @@ module tb_readout;
   // Raw stream and link events
   // ------------------------------------------------------------------
   logic [RAW_W-1:0] raw_sent[longint];
+  logic timing_sent[longint];
 
   function automatic longint raw_key(input int at_xing, input int row, input int col);
     return (longint'(at_xing) * NUM_ROWS + row) * NUM_COLS + col;
@@ -601,6 +685,7 @@ module tb_readout;
     if (running && xing >= 0 && phase >= RAW_PHASE - 1 && phase < RAW_PHASE - 1 + NUM_GROUPS) begin
       sideband_t sb;
       raw_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows;
+      group_timing_t timing;
       int group;
       group = phase - (RAW_PHASE - 1);
       for (int r = 0; r < ROWS_PER_GROUP; r++) begin
@@ -608,6 +693,7 @@ module tb_readout;
           rows[r][c] = raw_tower_t'($urandom);
         end
       end
+      timing = group_timing_t'({$urandom, $urandom, $urandom}) & group_timing_t'({$urandom, $urandom, $urandom});
       sb = '0;
       sb.valid = 1'b1;
       sb.group = GROUP_W'(group);
@@ -615,9 +701,11 @@ module tb_readout;
       sb.seq = SEQ_W'(xing);
       raw.sb   <= sb;
       raw.rows <= rows;
+      raw.timing <= timing;
       for (int r = 0; r < ROWS_PER_GROUP; r++) begin
         for (int c = 0; c < NUM_COLS; c++) begin
           raw_sent[raw_key(xing, ROWS_PER_GROUP*group+r, c)] = rows[r][c];
+          timing_sent[raw_key(xing, ROWS_PER_GROUP*group+r, c)] = timing[r][c];
         end
       end
       if (group == 0) begin
@@ -743,7 +831,7 @@ module tb_readout;
   task automatic test_reset_values();
     $display("[%0t] register reset values", $time);
     reg_check(REG_IDENT, IDENT_VALUE);
-    reg_check(REG_VERSION, VERSION_VALUE);
+    reg_check(REG_VERSION, VERSION_SPEC);
     reg_check(REG_CTRL, 32'h0);
     reg_check(REG_INSTANCE, 32'(instance_id));
     reg_check(REG_ORBIT_LENGTH, 32'd3564);
@@ -769,6 +857,9 @@ module tb_readout;
     reg_check(REG_CAL_BASE + 16'h4, 32'h200);
     reg_check(REG_CAL_BASE + 16'hFC, 32'h200);
     reg_check(REG_HOT_MASK_BASE + 16'h5C, 32'h0);
+    reg_check(REG_OOT_CFG, 32'h0);
+    reg_check(REG_OOT_THR, 32'h0);
+    reg_check(REG_OOT_REJECTED, 32'h0);
     for (int k = 0; k < LINK_ERR_KINDS; k++) begin
       reg_check(REG_LINK_ERR_BASE + 16'(k * 128), 32'h0);
     end
@@ -816,8 +907,8 @@ module tb_readout;
     expect_equal("partial strobe write of LRJ_DETA2", err, 1'b1);
     reg_check(REG_LRJ_THR, 32'h10_0001);
     reg_check(REG_LRJ_DETA_BASE + 16'h8, words[2]);
-    apb(1'b0, REG_LRJ_DETA_BASE + 16'h20, '0, 4'h0, data, err);
-    expect_equal("read past the large-radius delta-eta table", {err, data}, {1'b1, 32'h0});
+    // Check that the word after the table is OOT_CFG
+    reg_check(REG_LRJ_DETA_BASE + 16'h20, 32'h0);
     reg_write(REG_LRJ_SUBJET_THR, 32'h0, 1'b0);
     reg_write(REG_LRJ_SEED_THR, 32'h0, 1'b0);
     reg_write(REG_LRJ_THR, 32'h0, 1'b0);
@@ -825,6 +916,35 @@ module tb_readout;
     for (int w = 0; w < 8; w++) begin
       reg_write(REG_LRJ_DETA_BASE + 16'(4 * w), 32'h0, 1'b0);
     end
+  endtask
+
+  task automatic test_oot_registers();
+    logic [31:0] data;
+    logic err;
+    $display("[%0t] out-of-time registers", $time);
+    for (int mode = 0; mode <= 2; mode++) begin
+      reg_write(REG_OOT_CFG, 32'(mode), 1'b0);
+      reg_check(REG_OOT_CFG, 32'(mode));
+      expect_equal("shadow out-of-time mode", 32'(menu.shadow.oot_mode), 32'(mode));
+    end
+    reg_write(REG_OOT_CFG, 32'h3, 1'b1);
+    reg_write(REG_OOT_CFG, 32'hFFFF_FFFF, 1'b1);
+    reg_check(REG_OOT_CFG, 32'h2);
+    reg_write(REG_OOT_CFG, 32'hFFFF_FFFD, 1'b0);
+    reg_check(REG_OOT_CFG, 32'h1);
+    apb(1'b1, REG_OOT_CFG, 32'h2, 4'b0001, data, err);
+    expect_equal("partial strobe write of OOT_CFG", err, 1'b1);
+    reg_check(REG_OOT_CFG, 32'h1);
+    reg_write(REG_OOT_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_OOT_THR, 32'h3FFF);
+    reg_write(REG_OOT_THR, 32'h0000_1234, 1'b0);
+    reg_check(REG_OOT_THR, 32'h1234);
+    expect_equal("shadow out-of-time threshold", menu.shadow.oot_thr, 14'h1234);
+    apb(1'b1, REG_OOT_THR, 32'h5, 4'b1110, data, err);
+    expect_equal("partial strobe write of OOT_THR", err, 1'b1);
+    reg_check(REG_OOT_THR, 32'h1234);
+    reg_write(REG_OOT_CFG, 32'h0, 1'b0);
+    reg_write(REG_OOT_THR, 32'h0, 1'b0);
   endtask
 
   task automatic test_registers();
@@ -858,9 +978,12 @@ module tb_readout;
     reg_write(REG_STATUS, 32'd1, 1'b1);
     reg_write(REG_L1A_COUNT, 32'd1, 1'b1);
     reg_write(REG_LINK_ERR_BASE, 32'd1, 1'b1);
-    reg_write(16'h0058, 32'd1, 1'b1);
-    apb(1'b0, 16'h0058, '0, 4'h0, data, err);
+    reg_write(REG_OOT_REJECTED, 32'd1, 1'b1);
+    reg_write(16'h005C, 32'd1, 1'b1);
+    apb(1'b0, 16'h005C, '0, 4'h0, data, err);
     expect_equal("read unmapped", {err, data}, {1'b1, 32'h0});
+    apb(1'b0, 16'h08C8, '0, 4'h0, data, err);
+    expect_equal("read past OOT_THR", {err, data}, {1'b1, 32'h0});
     apb(1'b0, REG_LINK_ERR_BASE + 16'h60, '0, 4'h0, data, err);
     expect_equal("read past the link counters", err, 1'b1);
     apb(1'b0, REG_HOT_MASK_BASE + 16'h60, '0, 4'h0, data, err);
@@ -889,6 +1012,7 @@ module tb_readout;
     end
     reg_write(REG_OBJ_COUNTS, 32'h448C, 1'b0);
     test_lrj_registers();
+    test_oot_registers();
     reg_write(REG_TAU_CFG, 32'h0, 1'b1);
     reg_write(REG_TAU_CFG, 32'hFFFF_FFFC, 1'b1);
     reg_check(REG_TAU_CFG, 32'h1);
@@ -994,6 +1118,8 @@ module tb_readout;
     reg_write(REG_LRJ_THR, 32'h1, 1'b1);
     reg_write(REG_LRJ_CUT, 32'h1, 1'b1);
     reg_write(REG_LRJ_DETA_BASE + 16'h1C, 32'h1, 1'b1);
+    reg_write(REG_OOT_CFG, 32'h1, 1'b1);
+    reg_write(REG_OOT_THR, 32'h1, 1'b1);
     reg_write(REG_CTRL, 32'h4, 1'b1);
     apb(1'b1, REG_DETA_BASE + REG_DETA_BANK_STRIDE, 32'h1, 4'hF, data, err);
     expect_equal("write to the bank the shadow selects", err, 1'b1);
@@ -1009,6 +1135,8 @@ module tb_readout;
     reg_write(REG_TAU_THR, 32'h1, 1'b1);
     reg_write(REG_LRJ_THR, 32'h1, 1'b1);
     reg_write(REG_OBJ_COUNTS, 32'h0235, 1'b1);
+    reg_write(REG_OOT_CFG, 32'h2, 1'b1);
+    reg_write(REG_OOT_THR, 32'h2, 1'b1);
     wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
     wait_cycles(2);
     reg_check(REG_STATUS, 32'h3);
@@ -1021,6 +1149,11 @@ module tb_readout;
     reg_check(REG_LRJ_THR, 32'h0);
     reg_check(REG_LRJ_CUT, 32'h0);
     reg_check(REG_LRJ_DETA_BASE + 16'h1C, 32'h0);
+    reg_check(REG_OOT_CFG, 32'h0);
+    reg_check(REG_OOT_THR, 32'h0);
+    reg_write(REG_OOT_CFG, 32'h2, 1'b0);
+    reg_check(REG_OOT_CFG, 32'h2);
+    reg_write(REG_OOT_CFG, 32'h0, 1'b0);
     reg_write(REG_OLR_CFG, 32'h0, 1'b0);
   endtask
 
@@ -1096,6 +1229,10 @@ module tb_readout;
     $display("[%0t] tower spy", $time);
     apb(1'b0, REG_SPY_BASE, '0, 4'h0, data, err);
     expect_equal("spy read before any capture", {err, data}, {1'b0, 32'h0});
+    apb(1'b0, REG_SPY_TIMING_BASE, '0, 4'h0, data, err);
+    expect_equal("SPY_TIMING read before any capture", {err, data}, {1'b0, 32'h0});
+    apb(1'b0, REG_SPY_TIMING_BASE + 16'h5C, '0, 4'h0, data, err);
+    expect_equal("last SPY_TIMING read before any capture", {err, data}, {1'b0, 32'h0});
     target = xing + 3;
     reg_write(REG_SPY_BCID, 32'(target % ORBIT_LENGTH_RESET), 1'b0);
     reg_write(REG_CTRL, 32'h10, 1'b0);
@@ -1103,6 +1240,8 @@ module tb_readout;
     expect_equal("spy armed", data[STATUS_SPY_ARMED], 1'b1);
     apb(1'b0, REG_SPY_BASE + 16'h10, '0, 4'h0, data, err);
     expect_equal("spy read while armed", err, 1'b1);
+    apb(1'b0, REG_SPY_TIMING_BASE + 16'h8, '0, 4'h0, data, err);
+    expect_equal("SPY_TIMING read while armed", err, 1'b1);
     apb(1'b1, REG_SPY_BASE + 16'h10, 32'h0, 4'hF, data, err);
     expect_equal("spy write", err, 1'b1);
     do begin
@@ -1119,8 +1258,69 @@ module tb_readout;
             1'b0, raw_sent[raw_key(captured, r, 2*w+1)], raw_sent[raw_key(captured, r, 2*w)]});
       end
     end
-    apb(1'b0, REG_SPY_BASE + 16'h600, '0, 4'h0, data, err);
-    expect_equal("spy read past the end", err, 1'b1);
+    for (int c = 0; c < NUM_COLS; c++) begin
+      logic [31:0] want;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        want[r] = timing_sent[raw_key(captured, r, c)];
+      end
+      apb(1'b0, REG_SPY_TIMING_BASE + 16'(4 * c), '0, 4'h0, data, err);
+      if (last_wait > MAX_SPY_WAIT) fail("SPY_TIMING read too slow");
+      expect_equal($sformatf("SPY_TIMING[%0d]", c), {err, data}, {1'b0, want});
+    end
+    apb(1'b1, REG_SPY_TIMING_BASE, 32'h0, 4'hF, data, err);
+    expect_equal("SPY_TIMING write", err, 1'b1);
+    apb(1'b0, REG_SPY_TIMING_BASE + 16'h60, '0, 4'h0, data, err);
+    expect_equal("spy read past the end", {err, data}, {1'b1, 32'h0});
+    apb(1'b0, REG_SPY_BASE + 16'h7FC, '0, 4'h0, data, err);
+    expect_equal("spy read at the end of the window", err, 1'b1);
+  endtask
+
+  task automatic oot_check(input string what);
+    logic [31:0] data;
+    reg_read(REG_OOT_REJECTED, data);
+    expect_equal(what, data, 32'(oot_at_setup));
+  endtask
+
+  // Clear the counters with the access phase offset cycles from a beat 9 that rejects towers
+  task automatic clear_near_monitor(input int offset);
+    logic [31:0] data;
+    int amount;
+    int found;
+    amount = 0;
+    for (int attempt = 0; attempt < 8 && amount == 0; attempt++) begin
+      wait_xings(1);
+      while (phase != (monitor_phase + offset - 2 + 2 * XING_CYCLES) % XING_CYCLES) begin
+        @(negedge clk);
+      end
+      reg_write(REG_CTRL, 32'(1 << CTRL_COUNTER_CLEAR), 1'b0);
+      wait_cycles(2);
+      found = -1;
+      foreach (monitor_cycles[index]) begin
+        if (monitor_cycles[index] == clear_cycles[$] - offset) found = index;
+      end
+      if (found < 0) begin
+        fail($sformatf("no beat 9 %0d cycles from the clear in cycle %0d", offset, clear_cycles[$]));
+        return;
+      end
+      amount = monitor_amounts[found];
+    end
+    if (amount == 0) fail("no frame with rejected towers next to the clear");
+    reg_read(REG_OOT_REJECTED, data);
+    expect_equal($sformatf("OOT_REJECTED with a clear %0d cycles from beat 9", offset), data,
+                 offset < 0 ? 32'(amount) : 32'h0);
+    expect_equal("OOT_REJECTED against the model", data, 32'(oot_at_setup));
+  endtask
+
+  task automatic test_oot_counter();
+    $display("[%0t] OOT_REJECTED and COUNTER_CLEAR", $time);
+    wait_xings(5);
+    oot_check("OOT_REJECTED after running");
+    for (int offset = -1; offset <= 1; offset++) begin
+      clear_near_monitor(offset);
+    end
+    wait_xings(7);
+    oot_check("OOT_REJECTED after the clears");
+    expect_equal("frames with beat 9", oot_frames > 0, 1'b1);
   endtask
 
   task automatic send_l1a_at(input int at_phase);
@@ -1236,15 +1436,20 @@ module tb_readout;
     if (test_name == "all" || test_name == "spy") begin
       test_spy();
     end
+    if (test_name == "all" || test_name == "oot") begin
+      test_oot_counter();
+    end
     if (test_name == "all" || test_name == "lrjets") begin
       test_lrjets();
     end
     reg_check(REG_L1A_COUNT, 32'(accepts_received));
     reg_check(REG_EVENT_COUNT, 32'(accepts_taken));
     reg_check(REG_L1A_DROPPED, 32'(accepts_dropped));
+    oot_check("OOT_REJECTED at the end");
     $display("checks %0d, frames %0d, events %0d, accepts %0d, dropped %0d, large-radius lists %0d",
              check_count, frames_checked, events_checked, accepts_received, accepts_dropped,
              lrj_lists_sent);
+    $display("beat 9 frames %0d, OOT_REJECTED %0d", oot_frames, oot_expected);
     if (frames_checked == 0) fail("no frame checked");
     if (errors == 0) begin
       $display("TEST PASSED");
