@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00010200u
+#define ERY_VERSION_VALUE               0x00010300u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u
@@ -74,6 +74,7 @@
 #define ERY_REG_L1A_DROPPED             0x004Cu
 #define ERY_REG_STROBE_ERRORS           0x0050u
 #define ERY_REG_BC0_ERRORS              0x0054u
+#define ERY_REG_OOT_REJECTED            0x0058u
 
 /* Link error counters, 16 bits, saturating, reset 0 */
 #define ERY_REG_LINK_ERR_BASE           0x0100u
@@ -118,6 +119,8 @@
 #define ERY_REG_LRJ_DETA_BASE           0x08A0u
 #define ERY_REG_LRJ_DETA2(w)            (ERY_REG_LRJ_DETA_BASE + 4u * (w))
 #define ERY_LRJ_DETA_WORDS              8u
+#define ERY_REG_OOT_CFG                 0x08C0u
+#define ERY_REG_OOT_THR                 0x08C4u
 #define ERY_REG_CAL_BASE                0x0900u
 #define ERY_REG_CAL_EM(row)             (ERY_REG_CAL_BASE + 8u * (row))
 #define ERY_REG_CAL_HAD(row)            (ERY_REG_CAL_BASE + 8u * (row) + 4u)
@@ -178,6 +181,13 @@
 #define ERY_LRJ_SEED_THR_MASK           0x1FFFFFu
 #define ERY_LRJ_THR_MASK                0x1FFFFFu
 #define ERY_LRJ_CUT_MASK                0x1FFu
+#define ERY_OOT_CFG_MODE_SHIFT          0u
+#define ERY_OOT_CFG_MODE_MASK           (0x3u << ERY_OOT_CFG_MODE_SHIFT)
+#define ERY_OOT_CFG_MODE_MAX            2u
+#define ERY_OOT_MODE_OFF                0u
+#define ERY_OOT_MODE_BELOW              1u
+#define ERY_OOT_MODE_ALL                2u
+#define ERY_OOT_THR_MASK                0x3FFFu
 #define ERY_CAL_GAIN_SHIFT              0u
 #define ERY_CAL_GAIN_MASK               (0x7FFu << ERY_CAL_GAIN_SHIFT)
 #define ERY_CAL_OFFSET_SHIFT            16u
@@ -197,9 +207,13 @@
 
 /* Tower spy, read only */
 #define ERY_REG_SPY_BASE                0x2000u
-#define ERY_SPY_WORDS                   384u
+#define ERY_SPY_TOWER_WORDS             384u
+#define ERY_SPY_TIMING_WORDS            24u
+#define ERY_SPY_WORDS                   408u
 #define ERY_REG_SPY(row, w)             (ERY_REG_SPY_BASE + 4u * (12u * (row) + (w)))
 #define ERY_SPY_LOW_SHIFT               0u
 #define ERY_SPY_HIGH_SHIFT              16u
+#define ERY_REG_SPY_TIMING_BASE         0x2600u
+#define ERY_REG_SPY_TIMING(col)         (ERY_REG_SPY_TIMING_BASE + 4u * (col))
 
 #endif

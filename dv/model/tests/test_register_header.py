@@ -17,11 +17,14 @@ def package_constants():
     constants = {}
     pattern = re.compile(r"localparam\s+(?:logic\s*\[[^\]]*\]|int)\s+(\w+)\s*=\s*([^;]+);")
     for name, value in pattern.findall(PACKAGE.read_text()):
-        value = value.strip().replace("_", "")
+        value = value.strip()
         if "'h" in value:
-            constants[name] = int(value.split("'h")[1], 16)
+            constants[name] = int(value.split("'h")[1].replace("_", ""), 16)
         else:
-            constants[name] = int(value)
+            # A derived constant is a sum of numbers and earlier constants
+            terms = [term.strip() for term in value.split("+")]
+            constants[name] = sum(constants[term] if term in constants else int(term.replace("_", ""))
+                                  for term in terms)
     return constants
 
 
@@ -87,6 +90,27 @@ def test_object_counts_match_the_model():
     reset = MENU_RESET.registers()[REG_OBJ_COUNTS]
     found = header.get("OBJ_COUNTS_RESET")
     assert found == ("value", reset), f"OBJ_COUNTS_RESET: header {found}, model {reset:#x}"
+
+
+def test_out_of_time_registers_match():
+    package = package_constants()
+    header = header_constants()
+    assert header.get("OOT_CFG_MODE_SHIFT") == ("value", package["OOT_CFG_MODE_LSB"])
+    # OOT_CFG modes 0 to 2 and OOT_THR bits 13:0, from the register map
+    assert header.get("OOT_CFG_MODE_MAX") == ("value", 2)
+    assert header.get("OOT_THR_MASK") == ("value", (1 << 14) - 1)
+
+
+def test_spy_window_matches():
+    package = package_constants()
+    header = header_constants()
+    for name in ("SPY_WORDS", "SPY_TOWER_WORDS", "SPY_TIMING_WORDS"):
+        assert header.get(name) == ("value", package[name]), f"{name}: header {header.get(name)}"
+    assert package["SPY_WORDS"] == package["SPY_TOWER_WORDS"] + package["SPY_TIMING_WORDS"]
+    # SPY_TIMING[c] at 0x2600 + 4c, column c = 0 to 23, follows the tower words
+    assert header.get("REG_SPY_TIMING_BASE") == ("value", 0x2600)
+    assert package["REG_SPY_BASE"] + 4 * package["SPY_TOWER_WORDS"] == 0x2600
+    assert package["SPY_TIMING_WORDS"] == spec.NUM_COLS
 
 
 def test_header_compiles(tmp_path):
