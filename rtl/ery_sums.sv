@@ -8,6 +8,7 @@ module ery_sums
     input logic [INSTANCE_W-1:0] instance_id,
     ery_menu_if.unit menu,
     ery_cal_if.dst cal,
+    ery_oot_if.dst oot,
     ery_cand_if.dst jets,
     ery_sums_if.src sums
 );
@@ -258,6 +259,38 @@ module ery_sums
   assign write_pulse = done_delay[WRITE_LAG];
   assign read_pulse  = done_delay[READ_LAG];
 
+  // Out-of-time totals of each crossing
+  // The next crossing's group 0 follows the last group by 3 cycles, so the total is written
+  // to its crossing's slot with the last group rather than kept in the running sum.
+  oot_counts_t oot_running;
+  oot_counts_t oot_total;
+  oot_counts_t [SIDEBAND_SLOTS-1:0] oot_slot;
+  logic [SLOT_INDEX_W-1:0] oot_write;
+
+  always_comb begin
+    oot_total = oot.sb.group == '0 ? '0 : oot_running;
+    oot_total.flagged += OOT_COUNT_W'(oot.counts.flagged);
+    oot_total.rejected += OOT_COUNT_W'(oot.counts.rejected);
+    oot_total.rejected_et += OOT_ET_W'(oot.counts.rejected_et);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oot_write <= '0;
+    end else if (oot.sb.valid && oot.sb.group == LAST_GROUP) begin
+      oot_write <= oot_write + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (oot.sb.valid) begin
+      oot_running <= oot_total;
+    end
+    if (oot.sb.valid && oot.sb.group == LAST_GROUP) begin
+      oot_slot[oot_write] <= oot_total;
+    end
+  end
+
   // Crossings in flight
   sideband_t [SIDEBAND_SLOTS-1:0] sideband_slot;
   sums_t [RESULT_SLOTS-1:0] result_slot;
@@ -300,12 +333,15 @@ module ery_sums
     if (!rst_n) begin
       sums.sb   <= '0;
       sums.sums <= '0;
+      sums.oot  <= '0;
     end else if (read_pulse) begin
       sums.sb   <= sideband_slot[slot_read];
       sums.sums <= result_slot[slot_read[RESULT_INDEX_W-1:0]];
+      sums.oot  <= oot_slot[slot_read];
     end else begin
       sums.sb   <= '0;
       sums.sums <= '0;
+      sums.oot  <= '0;
     end
   end
 

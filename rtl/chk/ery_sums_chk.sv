@@ -11,8 +11,11 @@ module ery_sums_chk
     input cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_rows,
     input sideband_t cand_sb,
     input logic [POSITIONS-1:0][JET_W-1:0] cand_item,
+    input sideband_t oot_sb,
+    input oot_group_t oot_counts,
     input sideband_t sums_sb,
-    input sums_t sums_value
+    input sums_t sums_value,
+    input oot_counts_t sums_oot
 );
 
   localparam int CHECK_DEPTH = SUMS_DEPTH;
@@ -42,6 +45,11 @@ module ery_sums_chk
   sums_t expected;
   sideband_t expected_sb;
   logic output_expected;
+  longint oot_flagged;
+  longint oot_rejected;
+  longint oot_rejected_et;
+  oot_counts_t oot_queue[$];
+  oot_counts_t oot_expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -52,6 +60,7 @@ module ery_sums_chk
       expected_queue.delete();
       sideband_queue.delete();
       ht_queue.delete();
+      oot_queue.delete();
     end else begin
       automatic logic [TOWER_ET_W-1:0] tower_thr_now = tower_thr;
       automatic logic [WSUM_W-1:0] ht_thr_now = ht_thr;
@@ -134,14 +143,36 @@ module ery_sums_chk
         end
       end
 
+      // Out-of-time totals of the crossing
+      if (oot_sb.valid) begin
+        if (oot_sb.group == '0) begin
+          oot_flagged = 0;
+          oot_rejected = 0;
+          oot_rejected_et = 0;
+        end
+        oot_flagged += longint'(oot_counts.flagged);
+        oot_rejected += longint'(oot_counts.rejected);
+        oot_rejected_et += longint'(oot_counts.rejected_et);
+        if (oot_sb.group == 3'(NUM_GROUPS - 1)) begin
+          oot_counts_t value;
+          value.flagged = OOT_COUNT_W'(oot_flagged);
+          value.rejected = OOT_COUNT_W'(oot_rejected);
+          value.rejected_et = OOT_ET_W'(oot_rejected_et);
+          oot_queue.push_back(value);
+        end
+      end
+
       // Reference of the crossing that leaves in the next cycle
       output_expected <= 1'b0;
       if (last_delay[SUMS_DEPTH-2]) begin
-        if (expected_queue.size() > 0 && sideband_queue.size() > 0 && ht_queue.size() > 0) begin
+        if (expected_queue.size() > 0 && sideband_queue.size() > 0 && ht_queue.size() > 0
+            && oot_queue.size() > 0) begin
           expected <= expected_queue[0];
           expected.ht <= ht_queue[0].ht;
           expected.ht_sat <= ht_queue[0].ht_sat;
           expected_sb <= sideband_queue[0];
+          oot_expected <= oot_queue[0];
+          void'(oot_queue.pop_front());
           void'(expected_queue.pop_front());
           void'(ht_queue.pop_front());
           void'(sideband_queue.pop_front());
@@ -162,13 +193,17 @@ module ery_sums_chk
   a_values :
   assert property (@(posedge clk) disable iff (!rst_n) output_expected |-> sums_value == expected);
 
+  a_oot_totals :
+  assert property (@(posedge clk) disable iff (!rst_n) output_expected |-> sums_oot == oot_expected)
+  else $error("out-of-time totals differ from the sum of the crossing's group counts");
+
   a_sideband :
   assert property (@(posedge clk) disable iff (!rst_n) output_expected |-> sums_sb == expected_sb);
 
   // Nothing on the interface between results
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !sums_sb.valid |-> sums_value == '0 && sums_sb == '0);
+    !sums_sb.valid |-> sums_value == '0 && sums_sb == '0 && sums_oot == '0);
 
   a_saturation :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,6 +221,9 @@ bind ery_sums ery_sums_chk u_sums_chk (
     .cal_rows(cal.rows),
     .cand_sb(jets.sb),
     .cand_item(jets.item),
+    .oot_sb(oot.sb),
+    .oot_counts(oot.counts),
     .sums_sb(sums.sb),
-    .sums_value(sums.sums)
+    .sums_value(sums.sums),
+    .sums_oot(sums.oot)
 );
