@@ -28,6 +28,101 @@ bind ery_win_sum ery_win_sum_cov u_win_sum_cov (
     .size (size_now)
 );
 
+// Out-of-time rejection
+module ery_tower_cal_cov
+  import ery_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input sideband_t raw_sb,
+    input group_timing_t raw_timing,
+    input logic [NUM_COLS-1:0][NUM_ROWS-1:0] hot_now,
+    input logic menu_load,
+    input logic [OOT_MODE_W-1:0] oot_mode_now,
+    input logic [OOT_MODE_W-1:0] active_oot_mode,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0][CAL_ET_W+CAL_EXACT_FRAC-1:0] em_exact,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0][CAL_ET_W+CAL_EXACT_FRAC-1:0] had_exact,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] sat_exact,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] flagged_exact,
+    input logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rejected_next,
+    input logic [OOT_MODE_W-1:0] oot_mode_exact,
+    input logic [TOWER_ET_W-1:0] oot_thr_exact,
+    input logic [TOWER_ET_W-1:0] pu_thr_exact
+);
+
+  logic flagged_any;
+  logic rejected_any;
+  logic kept_on_threshold;
+  logic saturated_kept;
+  logic halo_rejected;
+  logic hot_timing;
+
+  // Fold the towers of the beat
+  always_comb begin
+    flagged_any = |flagged_exact;
+    rejected_any = |rejected_next;
+    kept_on_threshold = 1'b0;
+    saturated_kept = 1'b0;
+    halo_rejected = 1'b0;
+    hot_timing = 1'b0;
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      for (int col = 0; col < NUM_COLS; col++) begin
+        if (flagged_exact[row][col] && !sat_exact[row][col] && !rejected_next[row][col]
+            && int'(em_exact[row][col]) + int'(had_exact[row][col]) == 32 * int'(oot_thr_exact))
+          kept_on_threshold = 1'b1;
+        if (flagged_exact[row][col] && sat_exact[row][col] && !rejected_next[row][col])
+          saturated_kept = 1'b1;
+        if (rejected_next[row][col] && (col < CORE_COL_FIRST || col >= CORE_COL_FIRST + CORE_COLS))
+          halo_rejected = 1'b1;
+        if (raw_sb.valid && raw_timing[row][col] && hot_now[col][{raw_sb.group, 2'(row)}])
+          hot_timing = 1'b1;
+      end
+    end
+  end
+
+  oot_off_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) flagged_any && oot_mode_exact == OOT_OFF);
+  oot_below_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected_any && oot_mode_exact == OOT_BELOW);
+  oot_below_kept_on_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    kept_on_threshold && oot_mode_exact == OOT_BELOW);
+  oot_all_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected_any && oot_mode_exact == OOT_ALL);
+  oot_saturated_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    saturated_kept && (oot_mode_exact == OOT_BELOW || oot_mode_exact == OOT_ALL));
+  oot_hot_timing :
+  cover property (@(posedge clk) disable iff (!rst_n) hot_timing);
+  oot_rejected_pu_thr :
+  cover property (@(posedge clk) disable iff (!rst_n) rejected_any && pu_thr_exact != '0);
+  oot_halo_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) halo_rejected);
+  oot_mode_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    menu_load && oot_mode_now != active_oot_mode);
+
+endmodule
+
+bind ery_tower_cal ery_tower_cal_cov u_tower_cal_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .raw_sb         (raw.sb),
+    .raw_timing     (raw.timing),
+    .hot_now        (hot_now),
+    .menu_load      (menu_load),
+    .oot_mode_now   (oot_mode_now),
+    .active_oot_mode(active_oot_mode),
+    .em_exact       (em_exact),
+    .had_exact      (had_exact),
+    .sat_exact      (sat_exact),
+    .flagged_exact  (flagged_exact),
+    .rejected_next  (rejected_next),
+    .oot_mode_exact (oot_mode_exact),
+    .oot_thr_exact  (oot_thr_exact),
+    .pu_thr_exact   (pu_thr_exact)
+);
+
 // Link error kinds
 module ery_link_rx_cov
   import ery_pkg::*;
