@@ -1087,6 +1087,10 @@ cycle includes it.
      - The rejected core towers of a crossing, all at once, by the count in beat 9 of its frame
      - The cycle in which beat 9 of that frame is on ``trig_data``
 
+A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED``. After a frame whose
+content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` is undefined
+until the next ``COUNTER_CLEAR``.
+
 The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
 so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of
 a resync's access phase is not.

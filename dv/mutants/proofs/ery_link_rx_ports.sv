@@ -27,7 +27,8 @@ module ery_link_rx_ports
     output logic                                                strobe_err,
     output logic                                                bc0_err,
     output sideband_t                                           raw_sb,
-    output raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] raw_rows
+    output raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] raw_rows,
+    output group_timing_t                                       raw_timing
 );
 
   ery_ctrl_if ctrl ();
@@ -63,6 +64,7 @@ module ery_link_rx_ports
   assign bc0_err          = ctrl.bc0_err;
   assign raw_sb           = raw.sb;
   assign raw_rows         = raw.rows;
+  assign raw_timing       = raw.timing;
 
   // Register the crossing start so that the timer's tm_start stays unmatched
   always_ff @(posedge clk) begin

@@ -35,6 +35,7 @@ module ery_readout_ports
     input  logic                                                table_active_bank,
     input  sideband_t                                           raw_sb,
     input  raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] raw_rows,
+    input  group_timing_t                                       raw_timing,
     input  sideband_t                                           objects_sb,
     input  jet_t       [      OUT_JETS-1:0]                     objects_jets,
     input  eg_t        [       OUT_EGS-1:0]                     objects_egs,
@@ -45,6 +46,7 @@ module ery_readout_ports
     input  lrjet_t     [    OUT_LRJETS-1:0]                     lrjets_jets,
     input  sideband_t                                           sums_sb,
     input  sums_t                                               sums_sums,
+    input  oot_counts_t                                         sums_oot,
     output logic                                                trig_valid,
     output logic                                                trig_sof,
     output logic       [        TRIG_W-1:0]                     trig_data,
@@ -93,6 +95,7 @@ module ery_readout_ports
   assign table_access.active_bank = table_active_bank;
   assign raw.sb = raw_sb;
   assign raw.rows = raw_rows;
+  assign raw.timing = raw_timing;
   assign objects.sb = objects_sb;
   assign objects.jets = objects_jets;
   assign objects.egs = objects_egs;
@@ -103,6 +106,7 @@ module ery_readout_ports
   assign lrjets.jets = lrjets_jets;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_sums;
+  assign sums.oot = sums_oot;
 
   ery_readout u_readout (
       .clk(clk),
