@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had only the
 requirements and the plan, and the plan was then fixed. A second reading of the fixed plan
 added four more cases (rows 12 to 15). The plan of tau identification was reviewed the same way
-before its design work (rows 16 to 18), and so was the plan of large-radius jets (rows 19 to
-21). Row 22 is a case that a later reading of the tau path found untested. Each row gives the
+before its design work (rows 16 to 18), and so was the plan of large-radius jets and
+out-of-time rejection (rows 19 to 21, and rows 23 and 24). Row 22 is a case that a later
+reading of the tau path found untested. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test that covers it. Top-level tests are named by their case
 file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
 
@@ -204,3 +205,25 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        the older one. The specification now states which crossing a short lock loses and the
        cycle in which a resync acts.
      - ``tau_resync_sweep``, ``tau_resync_meet``, ``tau_resync_strobe``, ``tau_resync_short``
+   * - 23
+     - The timing bits arrive in the header, but the alignment buffer of each link keeps payload
+       words only and its 64 x 64 register file is full. Up to 8 crossings of a link wait
+       there, so the bits of a crossing have nowhere to wait for its read.
+     - Medium
+     - Each link keeps a side array of 8 slots of 32 bits in registers. A good frame writes its
+       header's bits into its slot when it marks the slot good, and the read side takes them
+       with the slot, zero for a bad link. The link receiver checker asserts the bits of a good
+       link against the header of the frame written to the slot being read.
+     - ``oot_skew_max`` (``ALIGN_DELAY`` 63, arrival offsets 1 to 52, bits that differ on every
+       link in every crossing), ``oot_bad_links``, ``link_rx_timing_full``,
+       ``link_rx_err_timing_bit`` and every ``link_rx`` unit test, which check the timing bits of
+       every group
+   * - 24
+     - ``ery_tower_cal`` forms the pileup flag ``below`` from the unrejected ET. A rejected tower
+       above ``PU_THR`` would be left out of its row's density, while a zero tower is below the
+       threshold and counts.
+     - Medium
+     - A rejected tower is a zero tower for every flag. Its ``below`` flag is ``PU_THR > 0``,
+       and the tower calibration checker asserts every field of a rejected tower.
+     - ``oot_pileup_zero``, and ``test_oot_fixed.py``, which compares the density and jets of a
+       rejected tower with those of a raw zero tower

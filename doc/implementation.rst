@@ -212,6 +212,46 @@ keeps the large-radius count with the other counts, clears its held list when th
 new crossing arrive, and holds the list that arrives before beat 8 with the slots past the
 count cleared.
 
+Out-of-time rejection
+~~~~~~~~~~~~~~~~~~~~~
+
+The alignment buffer of each link is a ``fakeregfile_64x64`` macro that holds payload words
+only, so each lane keeps the 32 timing bits of its headers in a side array of ``SLOTS`` x 32
+registers beside the slot tags. A lane holds the bits of the header it is checking until the
+frame ends and writes them into the frame's slot in the cycle that marks the slot good and
+sets its tag, after a good frame or a lock attempt that passes. The side array has no reset,
+because its bits leave the lane only while the slot's good flag is set. At the read start the
+read side copies the 32 bits of every link from the slot being read, and each row group drives
+four of them per link in the cycle of its towers, with zeros for a bad link. The side arrays
+take 6,144 registers, the header holds 768, the read-side copy 768 and the registered timing
+bits of the raw stream 96.
+
+``ery_tower_cal`` carries the timing bit of every tower through its gain and exact stages,
+cleared by the same hot mask, bad link and idle kill as the tower, so a masked tower is never
+flagged. The last stage compares ``e_EM + e_HAD`` with ``32 * OOT_THR`` through one carry-save
+level and one add, beside the pileup compare and with the same function, and the mode then
+picks the rejected towers. A rejected tower leaves as a zero tower whose ``below`` flag is
+``PU_THR > 0``. The flag, the decision and the ET before rejection of the 64 core towers are
+registered with the calibrated beat. In the next cycle carry-save trees of 64 operands reduce
+them to a registered sum and carry, and one add in the cycle after that gives the group counts
+on ``ery_oot_if``, ``OOT_COUNT_DEPTH`` = 2 cycles after the beat. The latency does not change.
+
+``ery_sums`` adds the group counts into a running total of the crossing. The next crossing's
+group 0 arrives three cycles after the last group, so the last group writes its total straight
+into one of eight slots with a write pointer of its own. The output register reads the slot with
+the pointer that already selects the sideband, so the counts leave in the same cycle as the sums
+of their crossing.
+
+The frame builder holds the counts with the sums, so beat 9 is selected exactly as beat 6 is.
+``OOT_REJECTED`` takes the rejected count from beat 9 as it leaves on ``trig_data``, so a frame
+cut short before its last beat adds nothing. The counter adds up to 1,023 in one cycle and
+saturates on the carry of a 33-bit sum, and a ``COUNTER_CLEAR`` in the same cycle wins. The
+timing bits of the spy are kept in 768 registers, 96 for each row group, and not in the group
+RAM. A ``SPY_TIMING`` word gathers one bit from every group, so the RAM would need eight reads
+for one word, and its register-file macros have no write mask to hold the bits by column. The
+column is selected in the cycle the RAM is read, so timing words take the same wait states as
+tower words.
+
 Constraints
 -----------
 

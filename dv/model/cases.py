@@ -13,7 +13,7 @@ DEFAULT_DPHI2 = [min(255, 2 * d * d) for d in range(spec.CORE_COLS)]
 DEFAULT_LRJ_DETA2 = [min(255, 2 * d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
 REGISTER_OPS_PER_XING = 3
 TIMING_STREAM = 1
-COUNTER_READS = (0x0040, 0x0044, 0x004C, 0x0050, 0x0054, 0x0058, 0x0020, 0x0030, 0x000C)
+COUNTER_READS = (0x0040, 0x0044, 0x004C, 0x0050, 0x0054, 0x0020, 0x0030, 0x000C)
 
 
 def default_deta(bank):
