@@ -84,6 +84,27 @@ testbench both count them.
    * - ``window_n3``, ``window_n5``, ``window_n7``, ``window_n9``
      - ``ery_win_sum``
      - A valid row group summed with each window size
+   * - ``oot_off_kept``
+     - ``ery_tower_cal``
+     - A flagged tower kept because rejection is off
+   * - ``oot_below_rejected``, ``oot_below_kept_on_threshold``
+     - ``ery_tower_cal``
+     - In mode 1, a flagged tower rejected below the threshold, and one kept exactly on it
+   * - ``oot_all_rejected``
+     - ``ery_tower_cal``
+     - A flagged tower rejected in mode 2
+   * - ``oot_saturated_kept``
+     - ``ery_tower_cal``
+     - A saturated flagged tower kept while rejection is on
+   * - ``oot_hot_timing``
+     - ``ery_tower_cal``
+     - A hot-masked tower whose timing bit is set
+   * - ``oot_rejected_pu_thr``, ``oot_halo_rejected``
+     - ``ery_tower_cal``
+     - A tower rejected while ``PU_THR`` is above zero, and a rejected halo tower
+   * - ``oot_mode_switch``
+     - ``ery_tower_cal``
+     - A marker that changes the rejection mode
    * - ``link_err_crc``, ``link_err_bcid``, ``link_err_link_id``, ``link_err_source``,
        ``link_err_framing``, ``link_err_missing``, ``link_err_overflow``
      - ``ery_link_rx``
@@ -160,6 +181,12 @@ testbench both count them.
      - ``ery_ro_frame``
      - A list with valid entries and a large-radius count of 0, four valid entries and a count
        of 4, and more valid entries than a count of 1 or 2
+   * - ``oot_beat_rejected``, ``oot_count_at_clear``
+     - ``ery_readout``
+     - Beat 9 with rejected towers, and such a beat in the cycle of a ``COUNTER_CLEAR``
+   * - ``spy_timing_set``
+     - ``ery_readout``
+     - A ``SPY_TIMING`` read that returns a non-zero word
 
 Exclusions
 ----------

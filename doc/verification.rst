@@ -355,7 +355,11 @@ the testbench from the specification.
      - Registers and refusals, the menu switch, every frame beat, the readout stream with
        random ready, the full derandomizer, counters and the spy. The tau list hold against a
        record of the crossings sent, over resyncs, short locks and sequence wrap. Beat 8
-       with large-radius counts of 0 to 4 and a count switch.
+       with large-radius counts of 0 to 4 and a count switch. Beat 9 from random counts, the
+       out-of-time registers and their refusals, ``OOT_REJECTED`` with a ``COUNTER_CLEAR``
+       one cycle before, in and after an addition, and the ``SPY_TIMING`` words. The
+       saturating counter at 4 and 6 bits, which reach their largest value within the run,
+       with random additions, clears and a reset (``readout_counter``).
    * - ``ery_lrjet``
      - ``dv/unit/lrjet``
      - The cut edges, the chain, all 12 jets in one large-radius jet, list order and cut, a
