@@ -103,6 +103,17 @@ Verification limits
        by them. A seed left out of the list is not seen by them either. The bound checker of
        ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
        unit testbench's loop reference and the model judge the membership itself.
+   * - ``OOT_REJECTED`` in the top-level cases
+     - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
+       beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
+       after a frame of undefined content (the ``ALIGN_DELAY`` write of a case's setup) the
+       model holds the counter undefined until a clear. Every other case checks the counter
+       through the readout checker's own copy, which follows beat 9.
+   * - Raw stream after a reset of one cycle
+     - The tower and timing registers of the raw stream have no reset. After a reset of a
+       single cycle in the middle of a crossing they can be non-zero for one cycle while the
+       sideband is idle. Tower calibration clears every idle beat, so nothing reaches a later
+       unit, and no test resets for a single cycle.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
