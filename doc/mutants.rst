@@ -9,7 +9,7 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 39 mutants, one a row, from four draws of
+The table ``dv/mutants/mutants.tsv`` holds 43 mutants, one a row, from five draws of
 ``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
 mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
 fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
@@ -23,7 +23,11 @@ same density. The draw therefore took the least of 4 rows, 2 of each class
 feature alone, that is the new unit ``ery_lrjet`` (unit ``lrjet``, caught by ``lrjet_seed1``)
 and the large-radius lines of the frame builder and register file. The feature has 121
 candidate lines, which gives 2.2 rows at the first draw's density, so this draw also took 4
-rows, 2 of each class.
+rows, 2 of each class. The fifth draw added M45 to M48 from the lines of out-of-time rejection
+alone: the timing bits of the link receiver, the rejection and group counts of
+``ery_tower_cal``, the crossing totals of ``ery_sums``, and beat 9, the counter and the spy's
+timing words in the readout. The feature has 97 candidate lines, which gives 1.8 rows at the
+first draw's density, so this draw took 4 rows, 2 of each class, as well.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +35,7 @@ rows, 2 of each class.
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M44``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M48``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -51,12 +55,13 @@ The draw works as follows:
    conditions outside port lists, declarations, loop headers and reset conditions.
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
-   ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third and
-   ``erinys-jet-mutants-4`` for the fourth), so each draw can be repeated exactly.
+   ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third,
+   ``erinys-jet-mutants-4`` for the fourth and ``erinys-jet-mutants-5`` for the fifth), so
+   each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
    two in the second, until the draw has its number of control and datapath lines: 15 of
    each in the first draw, 3 of each in the second (``--per-class 3``) and 2 of each in the
-   third and fourth. Lines that carry a row already are skipped, and new rows are numbered
+   third, fourth and fifth. Lines that carry a row already are skipped, and new rows are numbered
    after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
@@ -303,7 +308,7 @@ survivor.
      - M03
      -
    * - tower_cal
-     - M04, M05
+     - M04, M05, M45
      -
      -
      -
@@ -353,12 +358,12 @@ survivor.
      -
      -
    * - sums
-     - M23, M24, M26, M34
+     - M23, M24, M26, M34, M46, M47
      - M25
      - M33
      -
    * - readout
-     - M27, M29, M30, M35, M36, M39, M40, M44
+     - M27, M29, M30, M35, M36, M39, M40, M44, M48
      -
      - M28, M43
      -
@@ -373,6 +378,10 @@ M34 changes one sine value of instance 3. The test that the draw named for the s
 instance 0, so the row names ``saturated_inst3``, which runs instance 3 with full column sums.
 M38 moves the tau seed of a fully equal row in instance 0 away from core phi 0. The test that
 the draw named for the tau unit has no such row, so the row names ``tau_saturated_inst0``.
+The draw names ``basic_n3_chk`` for the tower calibration and sums units, and that case sends
+no timing bits, so M45 to M47 name ``oot_random_all``, which rejects towers in every crossing.
+M48 breaks the saturation of the counters, which no simulation reaches at 32 bits, so the row
+names ``readout_counter``, which runs the counter at 4 and 6 bits until it saturates.
 
 M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
 The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until

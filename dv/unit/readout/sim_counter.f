@@ -1,2 +1,3 @@
+rtl/ery_pkg.sv
 rtl/ery_ro_counter.sv
 dv/unit/readout/tb_ro_counter.sv
