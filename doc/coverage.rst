@@ -238,7 +238,7 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-149 tests of the lists named above, every one of them passing.
+167 tests of the lists named above, every one of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -248,12 +248,12 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - Branches
      - Excluded lines / branches
    * - Link receiver
-     - 287 / 287 (100.0%)
-     - 108 / 108 (100.0%)
+     - 293 / 293 (100.0%)
+     - 112 / 112 (100.0%)
      - 0 / 0
    * - Tower calibration
-     - 94 / 94 (100.0%)
-     - 20 / 20 (100.0%)
+     - 150 / 150 (100.0%)
+     - 32 / 32 (100.0%)
      - 6 / 0
    * - Line buffer
      - 11 / 11 (100.0%)
@@ -292,27 +292,27 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 58 / 58 (100.0%)
      - 2 / 0
    * - Energy sums
-     - 554 / 557 (99.5%)
-     - 82 / 82 (100.0%)
+     - 572 / 575 (99.5%)
+     - 90 / 90 (100.0%)
      - 0 / 0
    * - Large-radius jets
      - 132 / 132 (100.0%)
      - 18 / 18 (100.0%)
      - 0 / 0
    * - Readout
-     - 704 / 704 (100.0%)
-     - 205 / 206 (99.5%)
+     - 740 / 740 (100.0%)
+     - 214 / 214 (100.0%)
      - 0 / 0
    * - RAM models
      - 12 / 12 (100.0%)
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2633 / 2636 (99.9%)
-     - 647 / 648 (99.8%)
+     - 2749 / 2752 (99.9%)
+     - 680 / 680 (100.0%)
      - 34 / 2
 
-All 50 cover points were hit.
+All 64 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
@@ -331,7 +331,3 @@ Uncovered items
        zero. No case uses these values.
      - A top-level case with ``instance_id`` 6 or 7 and energy in the region, with Ex and Ey
        of zero expected from the model
-   * - ``ery_ro_frame.sv``, ``last_sums`` arm of ``hold_sums``
-     - In the full design the sums arrive in the same cycle as the objects, and the readout
-       testbench drives them together.
-     - A readout unit test that sends the sums of a crossing some cycles before its objects
