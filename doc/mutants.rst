@@ -253,7 +253,9 @@ cycle of it.
      - Result
    * - M03
      - ``M03.eqy``, ``ery_link_rx`` with plain ports (``ery_link_rx_ports.sv``)
-     - Proved, 999 of 999 partitions, in 266 s by ``run.sh`` with 4 parallel jobs.
+     - Proved, 1025 of 1025 partitions, in 867 s by ``run.sh M03 M28 M43`` with 4 parallel
+       jobs, on the link receiver with the timing bits. The read side's copy of the timing bits
+       is the longest partition, at about 11 minutes.
    * - M25
      - ``M25.eqy``, ``ery_sums_xy``
      - Not proved. With the lane multiply in two stages, 70 of 93 partitions are proved,
@@ -262,17 +264,18 @@ cycle of it.
        was stopped after 15 minutes.
    * - M28
      - ``M28.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
-     - Proved, 378 of 378 partitions, in 760 s by ``run.sh`` with 2 parallel jobs on a
-       loaded machine. The eight partitions of the spy RAM words take the longest.
+     - Proved, 383 of 383 partitions, in 420 s by ``run.sh M03 M28 M43`` with 4 parallel
+       jobs, on the readout with beat 9 and the spy's timing bits. The eight partitions of the
+       spy RAM words take the longest.
    * - M33
      - ``M33.eqy``, ``ery_sums_xy``
      - Proved, 109 of 109 partitions, in 109 s by ``run.sh`` with 2 parallel jobs. The
        longest partitions are ``lane_sum_x`` and ``lane_sum_y``, at about 9 s each.
    * - M43
      - ``M43.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
-     - Proved, 385 of 385 partitions, in 306 s by ``run.sh M43`` with 6 parallel jobs on a
-       loaded machine. The held list lies in the partition of the latency buffer's write data,
-       which carries ``trig_data`` as well.
+     - Proved, 387 of 387 partitions, in 406 s by ``run.sh M03 M28 M43`` with 4 parallel
+       jobs, on the readout with beat 9 and the spy's timing bits. The held list lies in the
+       partition of the latency buffer's write data, which carries ``trig_data`` as well.
 
 M03 and M28 are reset values of registers that are ports of their own module, so neither is
 equivalent at that module's ports. An earlier proof of M03 at the link timer's ports proved
@@ -285,14 +288,15 @@ Results
 -------
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
-``make mutants`` on the present RTL, with large-radius jets. That run closed with ``33 passed,
-0 failed``: 33 killed, M03, M28, M33 and M43 proved equivalent, and M17 and M25 waived. The
-rows of the fourth draw were first run alone with ``scripts/run_mutants.py --only M41 M42 M43
-M44 --record``. M41 and M42 were killed by ``lrjet_seed1`` and M44 by ``readout_all_1``. M43
-survived and was then proved equivalent by ``dv/mutants/proofs/run.sh M43``. M28 was proved
-again on the readout with the large-radius list (``dv/mutants/proofs/run.sh M28``), and M33
-had been proved by ``dv/mutants/proofs/run.sh M33`` after an earlier run listed it as a
-survivor.
+``scripts/run_mutants.py --record`` (the script of ``make mutants``) on the present RTL, with
+out-of-time rejection. Its run first dropped M01 and M02, whose lines in
+``rtl/ery_link_lane.sv`` had moved with the timing bits, so their line numbers were updated
+and the two rows run again with ``--only M01 M02``. Together the runs give 37 killed, M03,
+M28, M33 and M43 proved equivalent, and M17 and M25 waived. The rows of the fifth draw were
+all killed: M45 by the count assertion of the tower calibration checker, M46 and M47 by the
+total assertion of the energy sums checker, and M48 by ``readout_counter``. The link
+receiver and the readout both changed, so M03, M28 and M43 were proved again
+(``dv/mutants/proofs/run.sh M03 M28 M43``).
 
 .. list-table::
    :header-rows: 1
