@@ -549,8 +549,10 @@ its last stage when the disk filled up, and it passed with ``make pnr-ery_line_b
 ``ery_tau`` changed after the run (one candidate per quad after the seed stage), and its row
 is that of ``make pnr-ery_tau`` on the present RTL. Large-radius jets added ``ery_lrjet`` and
 changed ``ery_readout``, and their rows are those of ``make pnr-ery_lrjet`` and ``make
-pnr-ery_readout`` on the present RTL, each on 4 cores with other work beside it. No other top
-changed. ``make gate-sim`` then ran the netlist tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
+pnr-ery_readout`` at that time. Out-of-time rejection then changed ``ery_link_rx``,
+``ery_tower_cal``, ``ery_sums`` and ``ery_readout``, and their rows are those of ``make
+pnr-ery_link_rx pnr-ery_sums`` (2 cores each) and ``make pnr-ery_tower_cal pnr-ery_readout``
+(3 cores each) on the present RTL, two layouts side by side. No other top changed. ``make gate-sim`` then ran the netlist tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
 layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
 the synthesis of each top, and the routed cells those of the routed netlist without fill,
 decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
@@ -630,17 +632,17 @@ layouts of its round running beside it.
      - pass
      - equivalent
    * - ery_tower_cal
-     - 87010
-     - 11833
-     - 13120
-     - 101553
-     - 322.9 / 0.0
-     - 36.4 / 0.0
-     - 1140.2 / 0.0
-     - 12.6 / 0.0
+     - 96954
+     - 13459
+     - 14579
+     - 112053
+     - 329.3 / 0.0
+     - 21.5 / 0.0
+     - 1147.5 / 0.0
+     - 12.3 / 0.0
      - 0
      - 0
-     - 408
+     - 334
      - pass
      - equivalent
    * - ery_win_sum
@@ -672,17 +674,17 @@ layouts of its round running beside it.
      - pass
      - equivalent
    * - ery_readout
-     - 42113
-     - 20474
-     - 9183
-     - 55000
-     - 805.6 / 0.0
-     - 17.0 / 0.0
-     - 1142.2 / 0.0
-     - 13.7 / 0.0
+     - 43156
+     - 20707
+     - 10120
+     - 56756
+     - 624.1 / 0.0
+     - 20.3 / 0.0
+     - 1185.2 / 0.0
+     - 15.3 / 0.0
      - 0
      - 0
-     - 113
+     - 263
      - pass
      - equivalent
    * - ery_lrjet
@@ -700,17 +702,17 @@ layouts of its round running beside it.
      - pass
      - equivalent
    * - ery_link_rx
-     - 33039
-     - 10443
-     - 8831
-     - 53140
-     - 834.9 / 0.0
-     - 28.0 / 0.0
-     - 1373.2 / 0.0
-     - 13.6 / 0.0
+     - 59663
+     - 14444
+     - 16627
+     - 74971
+     - 867.7 / 0.0
+     - 15.0 / 0.0
+     - 1349.3 / 0.0
+     - 10.1 / 0.0
      - 0
      - 0
-     - 170
+     - 267
      - pass
      - equivalent
    * - ery_sort_eg
@@ -742,17 +744,17 @@ layouts of its round running beside it.
      - pass
      - equivalent
    * - ery_sums
-     - 30691
-     - 4712
-     - 6930
-     - 36529
-     - 270.2 / 0.0
-     - 13.7 / 0.0
-     - 1257.3 / 0.0
-     - 12.3 / 0.0
+     - 32302
+     - 4944
+     - 7363
+     - 38134
+     - 301.2 / 0.0
+     - 20.6 / 0.0
+     - 1239.5 / 0.0
+     - 9.9 / 0.0
      - 0
      - 0
-     - 185
+     - 207
      - pass
      - equivalent
    * - ery_pileup
@@ -815,8 +817,10 @@ the cone size of the tau path. The two differ only in the menu field that sets t
 Every top passes: every net is routed, the router reports no violation, setup and hold slack
 are positive at both corners, and the routed netlist is proved equal to the RTL of the top
 (the file list in ``syn/top`` for the three wrappers). The least setup slack at the slow
-corner is that of ``ery_pileup``, 268 ps, and the least hold slack is 10.9 ps, in
-``ery_seed`` at the fast corner. ``ery_lrjet`` meets the clock by 1,006 ps at the slow corner,
+corner is that of ``ery_pileup``, 268 ps, and the least hold slack is 9.9 ps, in
+``ery_sums`` at the fast corner. ``ery_tower_cal`` meets the clock by 329 ps at the slow
+corner with the rejection compare in its last stage. ``ery_lrjet`` meets the clock by 1,006 ps
+at the slow corner,
 so its stages have room to spare. Its latest path runs from the seed flags through the
 membership and the carry-save tree of stage 5.
 
