@@ -319,9 +319,10 @@ Synthesis
 
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
 from registers. The first column is the block before the pipeline registers were narrowed,
-the second the first release after it, the third the block with the tau path and the fourth
-the block with large-radius jets, all measured by ``make synth`` (the third by the synthesis
-step of ``make gate-sim``, which runs ``make synth``).
+the second the first release after it, the third the block with the tau path, the fourth the
+block with large-radius jets and the fifth the block with out-of-time rejection, all
+measured by ``make synth`` (the third and the fifth by the synthesis step of ``make gate-sim``,
+which runs ``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -330,24 +331,29 @@ step of ``make gate-sim``, which runs ``make synth``).
      - Before
      - Without taus
      - With taus
+     - With large-radius jets
      - Now
    * - Cells
      - 751,762
      - 581,007
      - 697,937
      - 748,031
+     - 790,157
    * - Registers
      - 163,680
      - 85,107
      - 101,943
      - 108,536
+     - 119,406
    * - Area
      - 132,389 um2
      - 103,962 um2
      - 120,852 um2
      - 127,937 um2
+     - 134,325 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+     - The same
      - The same
      - The same
      - The same
@@ -356,12 +362,20 @@ step of ``make gate-sim``, which runs ``make synth``).
      - 20 ps
      - 10 ps
      - 6 ps
+     - 4 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
      - -149 ps (total -5,701 ps)
      - -245 ps (total -5,097 ps)
+     - -190 ps (total -4,386 ps)
 
+Out-of-time rejection adds 10,870 registers to the block. ``u_link_rx`` has 7,776 more for
+the side arrays of the timing bits, the header holds, the read-side copy and the timing bits of
+the raw stream, ``u_tower_cal`` 1,715 more for the flags, the menu copies and the count
+pipeline, ``u_readout`` 937 more, mostly the 768 timing bits of the spy, and ``u_sums`` 434
+more for the totals and their eight slots. The other instances move by a few hundred with
+their RTL unchanged, as synthesis merges registers differently across the larger block.
 Large-radius jets add 6,593 registers to the block. ``u_lrjet`` has 5,709 and ``u_readout``
 468 more for the large-radius registers and the held list of the frame builder.
 ``u_jet_sort`` counts 416 more with its RTL unchanged, as it counted 97 more when the tau path
@@ -391,15 +405,18 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - Registers before
      - Without taus
      - With taus
+     - With large-radius jets
      - Now
    * - ``u_seed``
      - 55,325
      - 7,776
      - 7,124
      - 7,124
+     - 6,924
    * - ``u_egamma``
      - 28,256
      - 4,427
+     - 3,911
      - 3,911
      - 3,911
    * - ``u_tower_cal``
@@ -407,33 +424,40 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 12,832
      - 12,832
      - 12,832
+     - 14,547
    * - ``u_jet_sort``
      - 11,858
      - 11,233
      - 11,330
      - 11,746
+     - 11,848
    * - ``u_win_sum``
      - 9,774
      - 5,557
      - 5,557
      - 5,557
+     - 5,555
    * - ``u_link_rx``
      - 8,851
      - 8,851
      - 8,851
      - 8,851
+     - 16,627
    * - ``u_readout``
      - 8,019
      - 8,017
      - 8,710
      - 9,178
+     - 10,115
    * - ``u_line_buf``
      - 7,748
      - 7,748
      - 7,750
      - 7,750
+     - 7,650
    * - ``u_eg_sort``
      - 6,750
+     - 6,521
      - 6,521
      - 6,521
      - 6,521
@@ -442,8 +466,10 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 6,474
      - 6,474
      - 6,474
+     - 6,908
    * - ``u_pileup``
      - 5,040
+     - 1,925
      - 1,925
      - 1,925
      - 1,925
@@ -452,31 +478,37 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 3,746
      - 3,746
      - 3,746
+     - 3,746
    * - ``u_tau``
      -
      -
      - 7,435
      - 7,435
+     - 7,615
    * - ``u_tau_sort``
      -
      -
      - 4,958
      - 4,958
+     - 4,984
    * - ``u_cone_sum``
      -
      -
      - 4,819
      - 4,819
+     - 4,821
    * - ``u_lrjet``
      -
      -
      -
+     - 5,709
      - 5,709
    * - Total
      - 163,680
      - 85,107
      - 101,943
      - 108,536
+     - 119,406
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
@@ -507,8 +539,8 @@ the sums schedule of ``ery_sums`` takes.
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
 tree and the buffering of large fan-outs. Its latest path runs from the merged tower ET
 registers to ``u_seed.seed``, the one-stage compare of the seed finder, and meets the clock
-with 6 ps to spare (10 ps with taus, 20 ps without). The seed finder did not change, so the
-difference is that of synthesis across a larger block. The routed ``ery_seed`` meets it by 304 ps at the
+with 4 ps to spare (6 ps with large-radius jets, 10 ps with taus, 20 ps without). The seed
+finder did not change, so the difference is that of synthesis across a larger block. The routed ``ery_seed`` meets it by 304 ps at the
 slow corner (see Layout).
 
 The gain stage of ``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a
@@ -518,14 +550,16 @@ the menu that the beat uses without a menu-switch marker (``gain_active``) and o
 shadow menu (``gain_shadow``), which cannot change while a switch is armed or in flight. The
 marker then picks one of the two registers (``gain_now``) for the 24 multipliers of each row.
 The paths into ``em_product`` and ``had_product``, which held the latest path with 3 ps to
-spare before, are no longer among the latest paths of ``make synth``. The routed
-``ery_tower_cal`` meets the clock by 297 ps at the slow corner.
+spare before, are no longer among the latest paths of ``make synth``. In the synthesis of
+the unit alone (``make pnr-ery_tower_cal``) the estimate still puts its latest path on the
+marker select of these gains, with 0 ps to spare, and the routed ``ery_tower_cal`` meets the
+clock by 329 ps at the slow corner, with the rejection compare in its last stage.
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
 from its fan-out alone, before any buffering. Its worst path is now the ring pileup of
-``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -245 ps, whose row weights
-fan out to the carry-save trees of the four centre rows. It was -149 ps on the same RTL before
-large-radius jets were added. The routed ``ery_tau`` meets the
+``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -190 ps, whose row weights
+fan out to the carry-save trees of the four centre rows. It was -245 ps with large-radius
+jets and -149 ps before them, on the same RTL of ``ery_tau``. The routed ``ery_tau`` meets the
 clock by 299 ps at the slow corner. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
@@ -858,7 +892,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 748,031 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 790,157 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 6 ps.
+       estimate by 4 ps.
