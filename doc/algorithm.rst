@@ -68,6 +68,11 @@ Boundary table
      - 25-bit sum, 4-bit subjet count, 17-bit ET at 1/8 GeV
      - exact sum of up to 12 jet ETs, rounded once and clipped
      - none
+   * - Jet merging
+     - 2 boundaries per crossing, up to 12 pieces a side
+     - 26-bit sum, 4-bit subjet count clipped at 15
+     - exact sum of up to 24 jet ETs, 24 x (2^21 - 1) < 2^26
+     - none
    * - Energy sums
      - 512 core towers per crossing
      - 23-bit ET, 30-bit HT, 24-bit signed Ex and Ey
@@ -274,7 +279,9 @@ For two jets ``i`` and ``j`` the distance is
 ``DR2(i, j) = LRJ_DETA2[|eta(i) - eta(j)|] + DPHI2[|phi(i) - phi(j)|]``, 9 bits,
 
 with ``DPHI2`` the table of overlap removal. Two jets are *within R* when ``DR2 <= LRJ_CUT``.
-The cut is inclusive. The rule is:
+The cut is inclusive. When ``LRJ_MERGE`` is set, two jets whose phi distance is 9 or more are
+never within R, whatever ``DR2`` is, so the reach of a large-radius jet is ``LRM_REACH`` = 8
+columns. With ``LRJ_MERGE`` clear the reach is the whole instance. The rule is:
 
 * Jet ``j`` is a *subjet* when ``ET(j) >= LRJ_SUBJET_THR``, and a *seed candidate* when it is a
   subjet and ``ET(j) >= LRJ_SEED_THR``.
@@ -286,18 +293,82 @@ The cut is inclusive. The rule is:
 * For seed ``s``, ``SUM(s)`` is the exact sum of the ET of its members (25 bits), and
   ``SUBJETS(s)`` the number of members (1 to 12). The large-radius jet is saturated when a member
   is saturated.
-* Seed ``s`` gives a large-radius candidate when ``SUM(s) >= LRJ_THR``.
 
-The candidates are ordered by ``SUM`` descending, and candidates of equal ``SUM`` by seed rank,
-the lower index first. The first four form the list of the crossing, and the first
+The seeds and the subjets that joined no seed are the *pieces* of the crossing, which the
+boundaries of the ring then resolve (next section). With merging off, each seed keeps its
+``SUM``, ``SUBJETS`` and saturation.
+
+A large-radius jet that is reported gives a candidate when its final ``SUM >= LRJ_THR``. The
+candidates are ordered by final ``SUM`` descending, and candidates of equal ``SUM`` by seed
+rank, the lower index first. The first four form the list of the crossing, and the first
 ``min(4, OBJ_COUNTS.lrjets)`` of it are sent. The large-radius ET of the slot is
 ``min(2^17 - 1, round(SUM / 2^2))``, 17 bits at 1/8 GeV, rounded half up once. When the
 rounded value exceeds ``2^17 - 1`` it is clipped and the saturated bit is set as well. The slot
-carries the seed's eta and core phi.
+carries the seed's eta and core phi, and ``SUBJETS``.
 
-Only this instance's jets are seen, so a large-radius jet near phi 0 or 15 of the instance is
-cut at the instance's edge. Its members in the neighbouring sector are not counted, and the
-neighbour may report an overlapping large-radius jet of its own.
+Jet merging across instances
+----------------------------
+
+The six instances of a ring (instance IDs 0 to 5, instance ``k + 1`` at the high phi edge of
+instance ``k``, and instance 0 after instance 5) exchange their large-radius pieces at each
+shared boundary. A large-radius jet that straddles a boundary is then reported once, by the
+instance that holds its leading seed, and no subjet of the ring is counted twice. Merging is on
+when ``LRJ_MERGE`` is set. *Interface specification*, "Neighbour ports", gives the exchange.
+
+**Pieces.** After the local rule every jet ``j`` of the list has a kind:
+
+* a *local seed*, with ``SUM(j)``, ``SUBJETS(j)`` and its saturation from the local rule,
+* an *unassigned subjet*, a subjet that joined no seed, with ``SUM(j) = ET(j)``,
+  ``SUBJETS(j) = 1`` and the jet's own saturation,
+* none of these (a member of a seed, a jet below ``LRJ_SUBJET_THR``, or no jet).
+
+**Halves.** A piece whose jet has core phi 0 to 7 takes part at the low boundary of its
+instance ``k``, shared with instance ``(k - 1) mod 6``. A piece with core phi 8 to 15 takes part
+at the high boundary, shared with ``(k + 1) mod 6``. Each piece takes part at exactly one
+boundary, so every decision involves two instances only.
+
+**Distance across a boundary.** For a piece of instance ``k`` at core phi ``p`` (8 to 15) and a
+piece of instance ``k + 1`` at core phi ``q`` (0 to 7) the phi distance is ``d = 16 + q - p``, and
+the two are within R when ``d <= 8`` and
+``LRJ_DETA2[|eta - eta'|] + DPHI2[d] <= LRJ_CUT``. Because the reach is 8 columns, every pair of
+jets of two neighbouring instances that is within R lies between their facing halves.
+
+**Ring order.** The global phi of a jet is ``g = 16 k + p``. Piece ``a`` comes *before* piece
+``b`` when ``ET(a) > ET(b)``, or the ETs are equal and ``eta(a) < eta(b)``, or both are equal and
+``g(a) < g(b)``. ``ET`` is the jet's own ``JET_ET``, the seed jet's for a local seed. Within one
+instance this is the rank order. At the boundary between instances 5 and 0 the pieces of
+instance 0 have the lower ``g``.
+
+**Boundary rule.** At one boundary, with both sides present:
+
+1. The local seeds of both sides are taken in ring order. A local seed is *kept* unless a kept
+   local seed of the other side that comes before it is within R of it. Local seeds of one side
+   are never within R of each other, so they never block each other.
+2. Every piece that is not kept (a local seed that is not kept, or an unassigned subjet) merges
+   whole into the first kept local seed of the other side, in ring order, that is within R of
+   it. An unassigned subjet with no such seed stays out, as without merging.
+3. The final ``SUM`` of a kept seed is its own ``SUM`` plus the ``SUM`` of every piece merged into
+   it, exact in 26 bits. Its ``SUBJETS`` is the sum of their ``SUBJETS``, clipped at 15. It is
+   saturated when any of them is.
+
+Each instance reports its own kept seeds only. Both instances of a boundary compute it from the
+same words with the same rule, so they agree on every piece. A member of a merged piece can lie
+up to 16 columns from the kept seed.
+
+**Absent side.** A side is absent for a crossing when ``LRJ_MERGE`` is clear in the instance's
+own menu for that crossing, or when the neighbour's words for the crossing were not taken
+(*Interface specification*, "Neighbour ports"). At a boundary whose other side is absent, every
+local seed of the facing half is kept with its own ``SUM``, ``SUBJETS`` and saturation, and
+nothing merges. An instance with merging off therefore gives exactly the results of the local
+rule alone.
+
+**Whole pieces.** Across a boundary, whole pieces merge, so a set of jets can split differently
+than it would inside one instance. Take A (100 GeV, instance ``k``, core phi 14), B (90 GeV,
+instance ``k + 1``, core phi 2) and C (80 GeV, instance ``k + 1``, core phi 8), with a cut that
+admits pairs up to 6 columns apart at equal eta. B is a local seed with C as its member. A comes
+before B and is within R of it, so B merges whole into A, which reports 270 GeV with 3 subjets,
+and C is not reported on its own. Inside one instance the same jets would give A with B
+(190 GeV) and C as a seed of its own, because C is 10 columns from A.
 
 Energy sums
 -----------
@@ -327,8 +398,9 @@ fixed-point model, so both models report the same jets. The accuracy target comp
 ``JET_ET`` at every jet candidate whose float ET is above 20 GeV (640 LSB): at least 99.5 % of
 them must be within 2 %.
 
-For large-radius jets the float model takes the seeds and members of the fixed-point model,
-and the float ET is the sum of the members' float ``JET_ET``. The accuracy target of jets applies
+For large-radius jets the float model takes the seeds, members and merges of the fixed-point
+model, and the float ET is the sum of the float ``JET_ET`` of every member of every piece that
+the jet reports, merged pieces included. The accuracy target of jets applies
 to every large-radius jet that is not clipped and whose float ET is above 20 GeV: at least
 99.5 % of them must have the 17-bit ET, in GeV, within 2 % of the float ET.
 

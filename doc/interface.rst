@@ -66,6 +66,22 @@ Every port is synchronous to the rising edge of ``clk``. Vectors are little-endi
      - out
      - 128
      - Trigger frame beat. Zero when ``trig_valid`` is low.
+   * - ``nb_low_out``
+     - out
+     - 416
+     - Words to the previous instance of the ring (section *Neighbour ports*).
+   * - ``nb_high_out``
+     - out
+     - 416
+     - Words to the next instance of the ring.
+   * - ``nb_low_in``
+     - in
+     - 416
+     - Words from the previous instance (its ``nb_high_out``).
+   * - ``nb_high_in``
+     - in
+     - 416
+     - Words from the next instance (its ``nb_low_out``).
    * - ``l1a``
      - in
      - 1
@@ -127,8 +143,10 @@ included, and the ports behave as follows.
 
    * - Port
      - During reset
-   * - Links, ``bx_strobe``, ``bc0``, ``l1a``
+   * - Links, ``bx_strobe``, ``bc0``, ``l1a``, ``nb_low_in``, ``nb_high_in``
      - Ignored.
+   * - ``nb_low_out``, ``nb_high_out``
+     - Zero, so no valid word is sent.
    * - ``trig_valid``, ``trig_sof``, ``trig_data``
      - Low.
    * - ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tdata``
@@ -422,11 +440,17 @@ Latency
 -------
 
 The first beat of the frame of crossing ``n`` is on ``trig_data`` in cycle
-``S(n) + ALIGN_DELAY + FRAME_OFFSET``, ``FRAME_OFFSET`` = 60. Measured from the last payload
-word of the latest link with ``ALIGN_DELAY`` at its smallest good value (``a + 11``), the
-latency is ``LATENCY`` = 63 cycles. It is the same for every menu, every occupancy and every
-link error. A frame is sent for every crossing that starts while the phase is locked, so
-frames follow each other every 10 cycles with no gap.
+``F(n) = S(n) + ALIGN_DELAY + FRAME_OFFSET``, ``FRAME_OFFSET`` = 69. Measured from the last
+payload word of the latest link with ``ALIGN_DELAY`` at its smallest good value (``a + 11``), the
+latency is ``LATENCY`` = 72 cycles. It is the same for every menu, every occupancy and every
+link error, merging on or off. A frame is sent for every crossing that starts while the phase
+is locked, so frames follow each other every 10 cycles with no gap.
+
+In a ring with merging on, every instance uses the same ``ALIGN_DELAY``, set for the ring's
+latest link, and the latency of 72 cycles is counted from that link. An instance whose own
+latest link arrives ``d`` cycles earlier sees its frames ``72 + d`` cycles after that link. The
+80-cycle limit therefore leaves an arrival spread of up to 8 cycles between the latest links of
+the instances of a ring.
 
 Trigger frame
 -------------
@@ -506,6 +530,12 @@ and slots without an object, are zero.
    * -
      - 54:32
      - Calibrated ET of the rejected core towers, 1/32 GeV.
+   * -
+     - 96
+     - The low side was absent for merging (merging on).
+   * -
+     - 97
+     - The high side was absent for merging (merging on).
    * -
      - others
      - Zero.
@@ -587,9 +617,122 @@ only, so each tower is counted by exactly one instance of the ring. *Algorithm s
    * - 26:22
      - Eta of the seed jet.
    * - 30:27
-     - Number of subjets, 1 to 12.
+     - Number of subjets, 1 to 15, clipped at 15 after merging.
    * - 31
      - Saturated: a subjet is saturated or the ET is clipped.
+
+Neighbour ports
+---------------
+
+Six instances on one chip form a ring for the merging of large-radius jets (*Algorithm
+specification*, "Jet merging across instances"). Instance ``k + 1`` lies at the high phi edge of
+instance ``k``, and instance 0 at the high edge of instance 5. Wire the ports as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of instance ``k``
+     - Input it drives
+   * - ``nb_high_out``
+     - ``nb_low_in`` of instance ``(k + 1) mod 6``
+   * - ``nb_low_out``
+     - ``nb_high_in`` of instance ``(k - 1) mod 6``
+
+Every instance of the ring must share ``clk``, ``bx_strobe`` and ``bc0``, take each instance ID
+0 to 5 once, and run with the same ``ORBIT_LENGTH`` and ``ALIGN_DELAY``. The outputs come from
+flops and the inputs go straight into flops, so the wire between two instances has the whole
+cycle.
+
+Words
+~~~~~
+
+Each port carries one word of ``NB_W`` = 416 bits per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Valid.
+   * - 1
+     - Kind: 0 jet word, 1 piece word.
+   * - 13:2
+     - Crossing ID.
+   * - 29:14
+     - Check word.
+   * - 31:30
+     - Zero.
+   * - 32j+63:32j+32
+     - Slot ``j``, ``j`` = 0 to 11.
+
+Slot ``j`` belongs to jet ``j`` of the crossing's list after overlap removal (the list that
+large-radius jets read, rank ``j``). It is filled only when that jet is valid and its core phi
+lies in the half that faces the port: 0 to 7 on ``nb_low_out``, 8 to 15 on ``nb_high_out``.
+Otherwise it is zero. In a jet word a filled slot holds the jet in the jet slot format. In a
+piece word it holds the jet's piece.
+
+.. list-table:: Piece slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - Kind: 0 none, 1 local seed, 2 unassigned subjet.
+   * - 26:2
+     - ``SUM``, 1/32 GeV.
+   * - 30:27
+     - ``SUBJETS``.
+   * - 31
+     - Saturated.
+
+For crossing ``n``, whose frame starts in cycle ``F(n)`` (section *Latency*), the jet word is on
+both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Both are sent for
+every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
+
+Check word
+~~~~~~~~~~
+
+The check word is a CRC-16 with polynomial 0x1021 and initial value 0xFFFF, with no final
+inversion, over 338 bits of the instance's own menu for the crossing, each field most
+significant bit first: ``LRJ_MERGE`` bit 0, ``LRJ_CUT`` (9 bits), ``LRJ_DETA2`` entries 0 to 31
+(8 bits each, entry 0 first), then ``DPHI2`` entries 0 to 8 (8 bits each, entry 0 first). These
+are the fields that the boundary rule reads. The menu ID is left out, because software can reuse
+it for different contents. The reset menu gives 0xD8A6.
+
+Taking a side
+~~~~~~~~~~~~~
+
+An instance samples ``nb_low_in`` and ``nb_high_in`` in cycles ``F(n) - 10`` and ``F(n) - 4`` of
+its own crossing ``n``, the cycles in which it drives its own words. It takes a side for crossing
+``n`` when all of the following hold, and otherwise that side is absent for the crossing:
+
+* ``LRJ_MERGE`` is set in its own menu for crossing ``n``.
+* The word sampled in cycle ``F(n) - 10`` is valid and a jet word, and the word sampled in cycle
+  ``F(n) - 4`` is valid and a piece word.
+* Both carry the crossing ID of its own crossing ``n``.
+* Both carry its own check word of crossing ``n``.
+
+With ``LRJ_MERGE`` set, an absent low side sets bit 96 of beat 9 and an absent high side bit 97,
+and each such frame adds one to ``MERGE_LOW_ABSENT`` or ``MERGE_HIGH_ABSENT``. With
+``LRJ_MERGE`` clear, both bits are zero, the counters do not count and the inputs are ignored.
+Both instances of a boundary see the same mismatch, so both treat the boundary as absent and no
+piece is counted twice.
+
+Reset and menu switches in a ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An instance in reset sends no valid word and ignores its inputs. Its neighbours see that side as
+absent, flag it and count it. After reset its menu has ``LRJ_MERGE`` clear, so it merges again
+from the first crossing of a menu switch that brings it a menu whose check word equals its
+neighbours'.
+
+Software arms the six instances one after another, so an orbit boundary can fall between two
+arms. For up to one orbit two neighbours then compute with different menus. When their check
+words differ, the boundary between them is absent on both sides, flagged and counted, for those
+crossings, and merges again from the first crossing that both compute with equal check words.
+When a switch changes none of the fields of the check word, merging goes on across it, because
+each of the other fields is applied by one side alone.
 
 Level-1 accept and readout
 --------------------------
@@ -696,7 +839,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010300
+     - 0x00010400
      - Register map version.
    * - 0x0008
      - ``CTRL``
@@ -791,6 +934,16 @@ Register map
      - RO
      - 0
      - Out-of-time rejected core towers, summed over the frames sent.
+   * - 0x005C
+     - ``MERGE_LOW_ABSENT``
+     - RO
+     - 0
+     - Frames sent with beat 9 bit 96 set.
+   * - 0x0060
+     - ``MERGE_HIGH_ABSENT``
+     - RO
+     - 0
+     - Frames sent with beat 9 bit 97 set.
    * - 0x0100 + 0x80 k + 4 i
      - ``LINK_ERR[k][i]``
      - RO
@@ -930,6 +1083,11 @@ Register map
      - RW menu
      - 0
      - Bits 13:0, tower ET.
+   * - 0x08C8
+     - ``LRJ_MERGE``
+     - RW menu
+     - 0
+     - Bit 0, merging of large-radius jets with the neighbour instances.
    * - 0x0900 + 8 r
      - ``CAL_EM[r]``
      - RW menu
@@ -1086,8 +1244,11 @@ cycle includes it.
    * - ``OOT_REJECTED``
      - The rejected core towers of a crossing, all at once, by the count in beat 9 of its frame
      - The cycle in which beat 9 of that frame is on ``trig_data``
+   * - ``MERGE_LOW_ABSENT``, ``MERGE_HIGH_ABSENT``
+     - A frame with beat 9 bit 96 or 97 set
+     - The cycle in which beat 9 of that frame is on ``trig_data``
 
-A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED``. After a frame whose
+A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED`` or the merge counters. After a frame whose
 content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` is undefined
 until the next ``COUNTER_CLEAR``.
 

@@ -7,6 +7,7 @@ rtl/ery_ctrl_if.sv
 rtl/ery_hood_if.sv
 rtl/ery_menu_if.sv
 rtl/ery_olr_if.sv
+rtl/ery_lrpiece_if.sv
 rtl/ery_lrjet_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_sorted_if.sv
@@ -41,6 +42,7 @@ rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv
 rtl/ery_lrjet.sv
+rtl/ery_lrmerge.sv
 rtl/ery_trig_rom.sv
 rtl/ery_sums_xy.sv
 rtl/ery_sums_ht.sv

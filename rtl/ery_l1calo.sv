@@ -21,6 +21,12 @@ module ery_l1calo
     output logic              trig_sof,
     output logic [TRIG_W-1:0] trig_data,
 
+    // Neighbour instances of the ring
+    output logic [NB_W-1:0] nb_low_out,
+    output logic [NB_W-1:0] nb_high_out,
+    input  logic [NB_W-1:0] nb_low_in,
+    input  logic [NB_W-1:0] nb_high_in,
+
     // Level-1 accept
     input  logic l1a,
     output logic busy,
@@ -72,6 +78,7 @@ module ery_l1calo
       .ITEM_W(TAU_W)
   ) tau_sorted ();
   ery_olr_if objects ();
+  ery_lrpiece_if lrpieces ();
   ery_lrjet_if lrjets ();
   ery_sums_if energy_sums ();
 
@@ -211,7 +218,21 @@ module ery_l1calo
       .rst_n(rst_n),
       .menu(menu.unit),
       .objects(objects.dst),
-      .lrjets(lrjets.src)
+      .pieces(lrpieces.src)
+  );
+
+  ery_lrmerge u_lrmerge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .instance_id(instance_id),
+      .menu(menu.unit),
+      .objects(objects.dst),
+      .pieces(lrpieces.dst),
+      .lrjets(lrjets.src),
+      .nb_low_out(nb_low_out),
+      .nb_high_out(nb_high_out),
+      .nb_low_in(nb_low_in),
+      .nb_high_in(nb_high_in)
   );
 
   // Energy sums

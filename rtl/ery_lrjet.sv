@@ -7,7 +7,7 @@ module ery_lrjet
     input logic            rst_n,
           ery_menu_if.unit menu,
           ery_olr_if.dst   objects,
-          ery_lrjet_if.src lrjets
+          ery_lrpiece_if.src pieces
 );
 
   localparam int JETS = OUT_JETS;

@@ -6,7 +6,9 @@ interface ery_lrjet_if;
   // Entry 0 is the best; sb.valid marks the one cycle of the list
   sideband_t sb;
   lrjet_t [OUT_LRJETS-1:0] jets;
+  // Neighbour sides absent for the crossing, bit SIDE_LOW and bit SIDE_HIGH
+  logic [LRM_SIDES-1:0] absent;
 
-  modport src(output sb, output jets);
-  modport dst(input sb, input jets);
+  modport src(output sb, output jets, output absent);
+  modport dst(input sb, input jets, input absent);
 endinterface

@@ -215,6 +215,57 @@ package ery_pkg;
   localparam int OUT_LRJETS = 4;
   localparam int OBJ_COUNT_W = 4;
 
+  // Jet merging across instance boundaries
+  localparam int HALF_COLS = CORE_COLS / 2;
+  localparam int LRM_REACH = 8;
+  localparam int LRM_SUM_W = LRJ_SUM_W + 1;
+  localparam int LRM_SUBJETS_MAX = 2 ** LRJ_SUBJETS_W - 1;
+  localparam int LRM_CHECK_W = 16;
+  localparam logic [LRM_CHECK_W-1:0] LRM_CHECK_POLY = 16'h1021;
+  localparam logic [LRM_CHECK_W-1:0] LRM_CHECK_INIT = 16'hFFFF;
+  localparam int LRM_SIDES = 2;
+  localparam int SIDE_LOW = 0;
+  localparam int SIDE_HIGH = 1;
+
+  typedef enum logic [1:0] {
+    PIECE_NONE   = 2'd0,
+    PIECE_SEED   = 2'd1,
+    PIECE_SUBJET = 2'd2
+  } piece_kind_e;
+
+  // Piece of one jet after the local rule: its members' sum, count and saturation
+  typedef struct packed {
+    logic                     sat;
+    logic [LRJ_SUBJETS_W-1:0] subjets;
+    logic [LRJ_SUM_W-1:0]     sum;
+    piece_kind_e              kind;
+  } piece_t;
+
+  // Local entry of one jet rank, from ery_lrjet to ery_lrmerge
+  typedef struct packed {
+    piece_t piece;
+    jet_t   jet;
+  } lrpiece_t;
+
+  // Neighbour word, one port of the ring
+  typedef enum logic {
+    NB_JETS   = 1'b0,
+    NB_PIECES = 1'b1
+  } nb_kind_e;
+
+  localparam int NB_SLOT_W = 32;
+
+  typedef struct packed {
+    logic [OUT_JETS-1:0][NB_SLOT_W-1:0] slots;
+    logic [1:0]                               zero;
+    logic [LRM_CHECK_W-1:0]                   check;
+    logic [BCID_W-1:0]                        bcid;
+    nb_kind_e                                 kind;
+    logic                                     valid;
+  } nb_word_t;
+
+  localparam int NB_W = $bits(nb_word_t);
+
   // Energy sums
   localparam int SUM_ET_W = 23;
   localparam int SUM_HT_W = 30;
@@ -290,6 +341,7 @@ package ery_pkg;
     logic [WSUM_W-1:0]                 lrj_thr;
     logic [DR2_W-1:0]                  lrj_cut;
     lrj_deta2_t                        lrj_deta2;
+    logic                              lrj_merge;
     // frame
     logic [OBJ_COUNT_W-1:0]            jet_count;
     logic [OBJ_COUNT_W-1:0]            eg_count;
@@ -373,16 +425,23 @@ package ery_pkg;
   localparam int SORT_DEPTH = 16;
   localparam int OLR_DEPTH = 16;
   localparam int FRAME_DEPTH = 2;
+  // Large-radius path after the objects of a crossing: the local entries of ery_lrjet, then
+  // the list of ery_lrmerge
+  localparam int LRJET_DEPTH = 6;
+  localparam int LRMERGE_DEPTH = 11;
+  // Neighbour words on the output ports, cycles after the objects reach ery_lrmerge
+  localparam int NB_JETS_STAGE = 1;
+  localparam int NB_PIECES_STAGE = LRJET_DEPTH + 1;
+  // Wait of the objects and sums in ery_readout for the large-radius list. The frame builder
+  // selects beat 8 in the cycle after the list arrives.
+  localparam int FRAME_WAIT = LRJET_DEPTH + LRMERGE_DEPTH - BEAT_LRJETS;
   // Wait of the sorted tau list for the objects of its crossing, and the lists it holds
-  localparam int TAU_LIST_WAIT = SEED_DEPTH + OLR_DEPTH - TAU_DEPTH;
-  localparam int TAU_HOLD_DEPTH = 4;
-  // Large-radius list after the objects of its crossing; the frame builder selects beat 8 in
-  // the cycle after the list arrives, so LRJET_DEPTH may be at most BEAT_LRJETS
-  localparam int LRJET_DEPTH = 8;
+  localparam int TAU_LIST_WAIT = SEED_DEPTH + OLR_DEPTH - TAU_DEPTH + FRAME_WAIT;
+  localparam int TAU_HOLD_DEPTH = 8;
   localparam int SUMS_DEPTH = LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH;
   localparam int FRAME_OFFSET = LINK_RX_READ_DEPTH + TOWER_CAL_DEPTH + LINE_BUF_DEPTH
                               + SEED_DEPTH + (NUM_GROUPS - 1) + SORT_DEPTH + OLR_DEPTH
-                              + FRAME_DEPTH;
+                              + FRAME_WAIT + FRAME_DEPTH;
   localparam int LATENCY = FRAME_OFFSET + (ALIGN_DELAY_MIN - PAYLOAD_WORDS);
 
 endpackage

@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0400;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;
@@ -44,6 +44,8 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_STROBE_ERRORS = 16'h0050;
   localparam logic [15:0] REG_BC0_ERRORS = 16'h0054;
   localparam logic [15:0] REG_OOT_REJECTED = 16'h0058;
+  localparam logic [15:0] REG_MERGE_LOW_ABSENT = 16'h005C;
+  localparam logic [15:0] REG_MERGE_HIGH_ABSENT = 16'h0060;
 
   // Link error counters, one block of 24 words per kind
   localparam logic [15:0] REG_LINK_ERR_BASE = 16'h0100;
@@ -76,6 +78,7 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_LRJ_DETA_BASE = 16'h08A0;
   localparam logic [15:0] REG_OOT_CFG = 16'h08C0;
   localparam logic [15:0] REG_OOT_THR = 16'h08C4;
+  localparam logic [15:0] REG_LRJ_MERGE = 16'h08C8;
   localparam logic [15:0] REG_CAL_BASE = 16'h0900;
   localparam logic [15:0] REG_HOT_MASK_BASE = 16'h0A00;
 
