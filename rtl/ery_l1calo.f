@@ -42,6 +42,7 @@ rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv
 rtl/ery_lrjet.sv
+rtl/ery_lrmerge_side.sv
 rtl/ery_lrmerge.sv
 rtl/ery_trig_rom.sv
 rtl/ery_sums_xy.sv

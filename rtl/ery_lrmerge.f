@@ -5,4 +5,5 @@ rtl/ery_lrpiece_if.sv
 rtl/ery_lrjet_if.sv
 rtl/ery_sb_delay.sv
 rtl/ery_wsum_csa.sv
+rtl/ery_lrmerge_side.sv
 rtl/ery_lrmerge.sv
