@@ -52,7 +52,37 @@ module ery_lrmerge
     return first * (2 * JETS - first - 1) / 2 + second - first - 1;
   endfunction
 
+  typedef logic [LRM_CHECK_W-1:0][CHECK_BITS-1:0] check_masks_t;
+
+  // CRC of a message, one bit at a time, for the constants below
+  function automatic logic [LRM_CHECK_W-1:0] serial_check(input logic [CHECK_BITS-1:0] message,
+                                                          input logic [LRM_CHECK_W-1:0] start);
+    logic [LRM_CHECK_W-1:0] crc;
+    crc = start;
+    for (int position = CHECK_BITS - 1; position >= 0; position--) begin
+      automatic logic feedback = crc[LRM_CHECK_W-1] ^ message[position];
+      crc = {crc[LRM_CHECK_W-2:0], 1'b0} ^ (feedback ? LRM_CHECK_POLY : '0);
+    end
+    return crc;
+  endfunction
+
+  // Message bits that enter each bit of the check word
+  function automatic check_masks_t check_masks();
+    check_masks_t masks;
+    for (int position = 0; position < CHECK_BITS; position++) begin
+      automatic logic [LRM_CHECK_W-1:0] column = serial_check(CHECK_BITS'(1) << position, '0);
+      for (int bit_index = 0; bit_index < LRM_CHECK_W; bit_index++) begin
+        masks[bit_index][position] = column[bit_index];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [LRM_CHECK_W-1:0] CHECK_START = serial_check('0, LRM_CHECK_INIT);
+  localparam check_masks_t CHECK_MASKS = check_masks();
+
   // CRC of the fields that the boundary rule reads, most significant bit of each first
+  // The CRC is linear in the message, so each bit is one balanced XOR tree.
   function automatic logic [LRM_CHECK_W-1:0] check_word(
       input logic merge_field, input logic [DR2_W-1:0] cut_field, input lrj_deta2_t deta2_field,
       input dphi2_reach_t dphi2_field);
@@ -65,10 +95,8 @@ module ery_lrmerge
     for (int entry = 0; entry <= LRM_REACH; entry++) begin
       message = {message[CHECK_BITS-DPHI2_W-1:0], dphi2_field[entry]};
     end
-    crc = LRM_CHECK_INIT;
-    for (int position = CHECK_BITS - 1; position >= 0; position--) begin
-      automatic logic feedback = crc[LRM_CHECK_W-1] ^ message[position];
-      crc = {crc[LRM_CHECK_W-2:0], 1'b0} ^ (feedback ? LRM_CHECK_POLY : '0);
+    for (int bit_index = 0; bit_index < LRM_CHECK_W; bit_index++) begin
+      crc[bit_index] = CHECK_START[bit_index] ^ ^(message & CHECK_MASKS[bit_index]);
     end
     return crc;
   endfunction

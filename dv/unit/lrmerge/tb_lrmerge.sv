@@ -463,6 +463,12 @@ module tb_lrmerge;
   // Present the entries of each crossing, then check every list in its cycle
   always @(negedge clk) begin
     for (int unit = 0; unit < RING; unit++) begin
+      if (low_out[unit].valid && (low_out[unit].check !== menu_check(active[unit])
+                                  || high_out[unit].check !== menu_check(active[unit]))) begin
+        errors++;
+        $error("unit %0d cycle %0d: check words %h and %h, expected %h", unit, cycle,
+               low_out[unit].check, high_out[unit].check, menu_check(active[unit]));
+      end
       pieces_sb[unit] = '0;
       pieces_entries[unit] = '0;
       if (pieces_queue[unit].size() > 0 && pieces_queue[unit][0].cycle == cycle) begin
@@ -625,6 +631,9 @@ module tb_lrmerge;
     repeat (4) @(negedge clk);
     rst_n = '1;
     repeat (2) @(negedge clk);
+
+    // One crossing on the reset menu, which does not merge
+    send_crossing(XING_CYCLES, '0);
 
     // Run the longest chains of blocking seeds at every boundary
     for (int unit = 0; unit < RING; unit++) shadow[unit] = chain_menu();
