@@ -12,3 +12,4 @@ rtl/chk/ery_tower_cal_chk.sv
 rtl/chk/ery_win_sum_chk.sv
 rtl/chk/ery_tau_chk.sv
 rtl/chk/ery_lrjet_chk.sv
+rtl/chk/ery_lrmerge_chk.sv

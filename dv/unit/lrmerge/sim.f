@@ -7,5 +7,6 @@ rtl/ery_sb_delay.sv
 rtl/ery_wsum_csa.sv
 rtl/ery_lrmerge_side.sv
 rtl/ery_lrmerge.sv
+rtl/chk/ery_lrmerge_chk.sv
 dv/tb/tb_watchdog.sv
 dv/unit/lrmerge/tb_lrmerge.sv
