@@ -772,3 +772,182 @@ bind ery_readout ery_readout_oot_cov u_readout_oot_cov (
     .spy_timing_valid(u_spy.rd_valid && u_spy.timing_read),
     .spy_timing_word (u_spy.rd_data)
 );
+
+// Large-radius merging at the two boundaries
+module ery_lrmerge_cov
+  import ery_pkg::*;
+(
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic      [  INSTANCE_W-1:0]                          instance_id,
+    input sideband_t                                             jets_sb,
+    input sideband_t                                             pieces_sb,
+    input logic      [ LRM_CHECK_W-1:0]                          jets_check,
+    input logic      [ LRM_CHECK_W-1:0]                          pieces_check,
+    input nb_word_t  [   LRM_SIDES-1:0]                          nb_in,
+    input logic                                                  order_valid,
+    input jet_t      [   LRM_SIDES-1:0][OUT_JETS-1:0]            own_jets,
+    input jet_t      [   LRM_SIDES-1:0][OUT_JETS-1:0]            other_jets,
+    input logic                                                  take_valid,
+    input logic      [   LRM_SIDES-1:0]                          absent,
+    input logic                                                  kept_valid,
+    input logic      [   LRM_SIDES-1:0][OUT_JETS-1:0]            own_seed,
+    input logic      [   LRM_SIDES-1:0][OUT_JETS-1:0]            other_seed,
+    input logic      [   LRM_SIDES-1:0][OUT_JETS-1:0]            other_subjet,
+    input logic      [   LRM_SIDES-1:0][OUT_JETS-1:0][OUT_JETS-1:0] near,
+    input logic      [   LRM_SIDES-1:0][OUT_JETS-1:0][OUT_JETS-1:0] merged,
+    input logic                                                  merge_valid,
+    input logic      [    OUT_JETS-1:0]                          kept_merge,
+    input logic      [    OUT_JETS-1:0][$clog2((OUT_JETS + 1) * LRM_SUBJETS_MAX + 1)-1:0] count,
+    input logic      [    OUT_JETS-1:0][$clog2((OUT_JETS + 1) * LRM_SUBJETS_MAX + 1)-1:0] count_carry,
+    input logic                                                  sum_valid,
+    input logic      [    OUT_JETS-1:0]                          kept_sum,
+    input logic      [    OUT_JETS-1:0][LRM_SUM_W-1:0]           sum
+);
+
+  localparam int JETS = OUT_JETS;
+  localparam int STAGE_KEPT = NB_PIECES_STAGE + 6;
+  localparam int TIE_WAIT = STAGE_KEPT - NB_JETS_STAGE - 1;
+  localparam logic [LRM_SUM_W-1:0] CLIP_SUM = LRM_SUM_W'(((1 << LRJ_ET_W) << LRJ_ET_SHIFT) - 2);
+
+  logic [LRM_SIDES-1:0] id_mismatch;
+  logic [LRM_SIDES-1:0] check_mismatch;
+  logic [LRM_SIDES-1:0] straddle;
+  logic [LRM_SIDES-1:0] seed_merged;
+  logic [LRM_SIDES-1:0] subjet_merged;
+  logic [LRM_SIDES-1:0] tie_decided;
+  logic [LRM_SIDES-1:0][JETS-1:0][JETS-1:0] tie_next;
+  logic [LRM_SIDES-1:0][JETS-1:0][JETS-1:0] tie_at[TIE_WAIT];
+  logic count_clipped;
+  logic et_clipped;
+
+  // Fold the headers of the sampled words against the crossing
+  always_comb begin
+    for (int side = 0; side < LRM_SIDES; side++) begin
+      id_mismatch[side] = nb_in[side].valid
+          && (jets_sb.valid && nb_in[side].kind == NB_JETS && nb_in[side].bcid != jets_sb.bcid
+              || pieces_sb.valid && nb_in[side].kind == NB_PIECES
+                 && nb_in[side].bcid != pieces_sb.bcid);
+      check_mismatch[side] = nb_in[side].valid
+          && (jets_sb.valid && nb_in[side].kind == NB_JETS && nb_in[side].bcid == jets_sb.bcid
+              && nb_in[side].check != jets_check
+              || pieces_sb.valid && nb_in[side].kind == NB_PIECES
+                 && nb_in[side].bcid == pieces_sb.bcid && nb_in[side].check != pieces_check);
+    end
+  end
+
+  // Mark the pairs of equal ET and eta, and carry them to the kept seeds
+  always_comb begin
+    for (int side = 0; side < LRM_SIDES; side++) begin
+      for (int own = 0; own < JETS; own++) begin
+        for (int other = 0; other < JETS; other++) begin
+          tie_next[side][own][other] = own_jets[side][own].valid && other_jets[side][other].valid
+              && own_jets[side][own].et == other_jets[side][other].et
+              && own_jets[side][own].eta == other_jets[side][other].eta;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tie_at[0] <= order_valid ? tie_next : '0;
+    for (int stage = 1; stage < TIE_WAIT; stage++) begin
+      tie_at[stage] <= tie_at[stage-1];
+    end
+  end
+
+  // Fold the merges of the kept stage
+  always_comb begin
+    for (int side = 0; side < LRM_SIDES; side++) begin
+      straddle[side] = 1'b0;
+      seed_merged[side] = 1'b0;
+      subjet_merged[side] = 1'b0;
+      tie_decided[side] = 1'b0;
+      for (int own = 0; own < JETS; own++) begin
+        for (int other = 0; other < JETS; other++) begin
+          straddle[side] |= merged[side][own][other];
+          seed_merged[side] |= merged[side][own][other] && other_seed[side][other];
+          subjet_merged[side] |= merged[side][own][other] && other_subjet[side][other];
+          tie_decided[side] |= tie_at[TIE_WAIT-1][side][own][other] && near[side][own][other]
+                            && own_seed[side][own] && other_seed[side][other];
+        end
+      end
+    end
+  end
+
+  // Fold the counts and sums of the kept seeds
+  always_comb begin
+    count_clipped = 1'b0;
+    et_clipped = 1'b0;
+    for (int own = 0; own < JETS; own++) begin
+      count_clipped |= kept_merge[own] && 32'(count[own]) + 32'(count_carry[own]) > LRM_SUBJETS_MAX;
+      et_clipped |= kept_sum[own] && sum[own] >= CLIP_SUM;
+    end
+  end
+
+  lrm_straddle_low :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_valid && straddle[SIDE_LOW]);
+  lrm_straddle_high :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_valid && straddle[SIDE_HIGH]);
+  lrm_seed_merged_whole :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_valid && |seed_merged);
+  lrm_subjet_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_valid && |subjet_merged);
+  lrm_tie_by_phi :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_valid && |tie_decided);
+  lrm_count_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_valid && count_clipped);
+  lrm_et_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_valid && et_clipped);
+  lrm_low_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) take_valid && absent[SIDE_LOW]);
+  lrm_high_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) take_valid && absent[SIDE_HIGH]);
+  lrm_id_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) |id_mismatch);
+  lrm_check_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) |check_mismatch);
+  lrm_ring_closing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  kept_valid && (instance_id == INSTANCE_W'(NUM_INSTANCES - 1) && straddle[SIDE_HIGH]
+                                 || instance_id == '0 && straddle[SIDE_LOW]));
+
+endmodule
+
+bind ery_lrmerge ery_lrmerge_cov u_lrmerge_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .instance_id (instance_id),
+    .jets_sb     (sideband[NB_JETS_STAGE]),
+    .pieces_sb   (sideband[NB_PIECES_STAGE]),
+    .jets_check  (check_at[NB_JETS_STAGE]),
+    .pieces_check(check_at[NB_PIECES_STAGE]),
+    .nb_in       (nb_in),
+    .order_valid (sideband[STAGE_JETS].valid),
+    .own_jets    ({g_side[SIDE_HIGH].u_side.own_jets_at, g_side[SIDE_LOW].u_side.own_jets_at}),
+    .other_jets  ({g_side[SIDE_HIGH].u_side.other_jets, g_side[SIDE_LOW].u_side.other_jets}),
+    .take_valid  (sideband[STAGE_TAKE].valid),
+    .absent      (absent_take),
+    .kept_valid  (sideband[STAGE_KEPT].valid),
+    .own_seed    ({
+      g_side[SIDE_HIGH].u_side.own_seed_at[STAGE_KEPT],
+      g_side[SIDE_LOW].u_side.own_seed_at[STAGE_KEPT]
+    }),
+    .other_seed  ({
+      g_side[SIDE_HIGH].u_side.other_seed_at[STAGE_KEPT],
+      g_side[SIDE_LOW].u_side.other_seed_at[STAGE_KEPT]
+    }),
+    .other_subjet({
+      g_side[SIDE_HIGH].u_side.other_subjet_at[STAGE_KEPT],
+      g_side[SIDE_LOW].u_side.other_subjet_at[STAGE_KEPT]
+    }),
+    .near        ({g_side[SIDE_HIGH].u_side.near_kept, g_side[SIDE_LOW].u_side.near_kept}),
+    .merged      ({g_side[SIDE_HIGH].u_side.merged, g_side[SIDE_LOW].u_side.merged}),
+    .merge_valid (sideband[STAGE_MERGE].valid),
+    .kept_merge  (kept_merge),
+    .count       (partial_count),
+    .count_carry (partial_count_carry),
+    .sum_valid   (sideband[STAGE_SUM].valid),
+    .kept_sum    (kept_sum),
+    .sum         (sum)
+);
