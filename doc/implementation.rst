@@ -252,6 +252,61 @@ for one word, and its register-file macros have no write mask to hold the bits b
 column is selected in the cycle the RAM is read, so timing words take the same wait states as
 tower words.
 
+Jet merging
+~~~~~~~~~~~
+
+``ery_lrmerge`` reads the objects of a crossing in cycle 0 and the 12 local entries of
+``ery_lrjet`` in cycle ``LRJET_DEPTH`` = 6, and presents the list of large-radius jets and the
+absent sides in cycle 17. Each boundary is resolved by its own ``ery_lrmerge_side``, which
+compares the own jets of its half with the neighbour's jet word, takes or refuses the side and
+runs the boundary rule. The unit then adds the pieces merged into each kept seed. Like
+``ery_lrjet`` it is a feed-forward pipeline, so crossings closer than 10 cycles after a resync
+keep their own lists. The registers of each stage hold, by the cycle after the objects:
+
+1. The jet words on both output ports.
+2. The own jets of each half and the neighbour's jet word in the input flops.
+3. For the 144 pairs of each boundary, the phi distance across it, the reach of 8 columns, the
+   eta difference and the ring order. The ring order is one compare of ET, inverted eta and a
+   bit that is set when the other side's global phi is lower, which it is at the low boundary
+   except on instance 0 and at the high boundary only on instance 5.
+4. The reads of ``LRJ_DETA2`` and ``DPHI2``.
+5. The 9-bit distance compared with the cut. Each pair is kept as two bits, near with the other
+   side first and near with the own side first, until stage 13.
+6. The pair bits only. The entries of ``ery_lrjet`` arrive in this cycle.
+7. The piece words on both output ports, and the entries.
+8. The neighbour's piece word in the input flops.
+9. The decision to take each side, the seeds of both sides, and the other side's pieces, which
+   are zero when the side is absent.
+10. Rounds 1 to 6 of the boundary rule. Each round computes every seed of both sides from the
+    other side's previous round, starting from the seeds themselves. A chain of seeds that block
+    each other alternates sides and holds at most 24 seeds, so 24 rounds give the result of
+    taking the seeds in ring order.
+11. Rounds 7 to 12.
+12. Rounds 13 to 18.
+13. Rounds 19 to 24, which give the kept seeds of both sides.
+14. The first near kept own seed of every piece left on the other side, and per own seed a
+    carry-save tree of its own sum and the 12 masked sums of the other side, likewise for the
+    counts, with the saturation folded.
+15. The carry-propagate adds, and the counts clipped at 15.
+16. The threshold, the rounding and clip to 17 bits, and the 66 compares of the sums.
+17. The rank of each candidate, the best four and the absent sides.
+
+The menu copies load one cycle before the marker reaches the stage that uses them: the tables
+at stage 4, the cut at stage 5, ``LRJ_MERGE`` at stage 9 and the large-radius threshold at
+stage 16. The jet words leave one cycle after the objects, so the check word of a marked
+crossing is taken from the shadow menu in the marker's own cycle and kept as a copy. The shadow
+menu cannot change while a switch is in flight, so it is the copy of the same menu. The check
+word is linear in the 338 menu bits, so each of its 16 bits is one balanced XOR tree over the
+bits that enter it. Written as the bit-serial CRC it missed the clock by 1.3 ns in synthesis.
+
+A word that arrives while two crossings are fewer than 6 cycles apart, which can only happen
+after a resync, meets the other crossing's word on the same port. The older crossing's piece
+word is sent, and both neighbours see the newer crossing's side as absent.
+
+Alone, ``ery_lrmerge`` has 26,710 registers and 150,585 cells after synthesis
+(``make pnr-ery_lrmerge``). Most of the registers hold the pair bits and the other side's
+pieces until the rule is resolved.
+
 Constraints
 -----------
 
