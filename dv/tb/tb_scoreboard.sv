@@ -25,6 +25,7 @@ module tb_scoreboard
   localparam longint XING = longint'(XING_CYCLES);
   localparam longint OFFSET = longint'(FRAME_OFFSET);
   localparam longint LIMIT = longint'(LATENCY_LIMIT);
+  localparam longint SPECIFIED = longint'(LATENCY);
   localparam longint SMALLEST_SLACK = longint'(ALIGN_DELAY_MIN);
   localparam longint UNKNOWN = -1;
   localparam int NONE = -1;
@@ -473,6 +474,10 @@ module tb_scoreboard
       fail("latency could not be measured on any crossing");
     end else if (latency != UNKNOWN) begin
       // Latency is specified with ALIGN_DELAY at its smallest good value for the latest link
+      if (latency - (align_delay - (max_skew + SMALLEST_SLACK)) != SPECIFIED) begin
+        fail($sformatf("latency %0d cycles with ALIGN_DELAY %0d and latest arrival %0d, specified %0d at ALIGN_DELAY %0d",
+                       latency, align_delay, max_skew, LATENCY, max_skew + SMALLEST_SLACK));
+      end
       if (latency - (align_delay - (max_skew + SMALLEST_SLACK)) > LIMIT) begin
         fail($sformatf("latency %0d cycles is above %0d", latency, LATENCY_LIMIT));
       end

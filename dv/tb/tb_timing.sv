@@ -1,16 +1,14 @@
-// Clock, reset and crossing strobe
+// Reset and crossing strobe
 
 module tb_timing #(
     parameter int POWER_ON_RESET = 16
 ) (
-    output logic   clk,
-    output longint cycle,
+    input  logic   clk,
+    input  longint cycle,
     output logic   rst_n,
     output logic   bx_strobe,
     output logic   bc0
 );
-  localparam int HALF_PERIOD = 1;
-
   typedef struct {
     longint at;
     bit     with_bc0;
@@ -27,17 +25,11 @@ module tb_timing #(
   int      errors = 0;
 
   initial begin
-    clk = 1'b0;
-    cycle = 0;
     rst_n = 1'b0;
     bx_strobe = 1'b0;
     bc0 = 1'b0;
     resets.push_back('{first: 0, last: longint'(POWER_ON_RESET) - 1});
-    forever #HALF_PERIOD clk = ~clk;
   end
-
-  // Count cycles. Cycle n ends at a rising edge, and processes woken by that edge still read n.
-  always @(posedge clk) cycle <= cycle + 1;
 
   function automatic bit in_reset(input longint at);
     foreach (resets[i]) begin

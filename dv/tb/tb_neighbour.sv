@@ -1,0 +1,363 @@
+// Neighbour port model
+
+module tb_neighbour
+  import ery_pkg::*;
+  import tb_vector_pkg::*;
+#(
+    parameter int REPORT_LIMIT = 20
+) (
+    input  logic            clk,
+    input  longint          cycle,
+    input  logic            rst_n,
+    input  logic   [NB_W-1:0] low_out,
+    input  logic   [NB_W-1:0] high_out,
+    output logic   [NB_W-1:0] low_in,
+    output logic   [NB_W-1:0] high_in
+);
+
+  localparam int WORD_DIGITS = NB_W / 4;
+  localparam int CHUNK_DIGITS = WORD_DIGITS / 4;
+  localparam int CHUNK_W = 4 * CHUNK_DIGITS;
+  localparam int WORDS = 8;
+  localparam int IN_LOW_JETS = 0;
+  localparam int IN_LOW_PIECES = 1;
+  localparam int IN_HIGH_JETS = 2;
+  localparam int IN_HIGH_PIECES = 3;
+  localparam int OUT_LOW_JETS = 4;
+  localparam int OUT_HIGH_JETS = 6;
+  localparam longint XING = longint'(XING_CYCLES);
+  localparam longint OFFSET = longint'(FRAME_OFFSET);
+  localparam longint JETS_LEAD = XING;
+  localparam longint PIECES_LEAD = 4;
+  localparam longint UNKNOWN = -1;
+  localparam int NONE = -1;
+
+  typedef logic [NB_W-1:0] word_t;
+
+  typedef struct {
+    longint seq;
+    int     epoch;
+    int     line;
+    word_t  words[WORDS];
+    bit     checked[WORDS];
+    longint frame_cycle;
+    word_t  seen[WORDS];
+  } line_t;
+
+  // Word cycle of one crossing: the listed line it belongs to, or NONE for a crossing without one
+  typedef struct {
+    int     index;
+    bit     pieces;
+    longint start;
+    longint frame_cycle;
+  } slot_t;
+
+  typedef struct {
+    longint base;
+    longint last_seq;
+  } epoch_t;
+
+  typedef struct {
+    int     side;
+    longint at;
+    longint start;
+    longint frame_cycle;
+  } doubt_t;
+
+  line_t  lines           [$];
+  epoch_t epochs          [$];
+  slot_t  slots           [longint];
+  doubt_t doubts          [$];
+  int     next_line = 0;
+  longint align_delay = UNKNOWN;
+  longint window_end = 0;
+  bit     drive = 1;
+  bit     armed = 0;
+  longint last_reset = UNKNOWN;
+  string  label = "neighbour";
+  string  actual_path;
+  string  part_path;
+  int     fd_actual = 0;
+
+  longint words_checked = 0;
+  longint words_wrong = 0;
+  longint words_unchecked = 0;
+  longint words_spurious = 0;
+  longint lines_missed = 0;
+  int     errors = 0;
+  int     reported = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (reported < REPORT_LIMIT) $error("%s: %s", label, message);
+    else if (reported == REPORT_LIMIT) $error("%s: further mismatches not shown", label);
+    reported++;
+  endfunction
+
+  function automatic bit parse_word(input string text, output word_t word);
+    logic [127:0] value;
+    logic [127:0] care;
+    word = '0;
+    if (text.len() != WORD_DIGITS) return 0;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      if (!parse_hex(text.substr(chunk * CHUNK_DIGITS, (chunk + 1) * CHUNK_DIGITS - 1),
+                     CHUNK_DIGITS, value, care))
+        return 0;
+      if (care[CHUNK_W-1:0] != '1) return 0;
+      word = (word << CHUNK_W) | word_t'(value[CHUNK_W-1:0]);
+    end
+    return 1;
+  endfunction
+
+  // Read neighbour.txt and open the record of the words seen
+  task automatic load(input string case_dir, input string name, input bit drive_inputs,
+                      output bit ok);
+    string_q lines_read;
+    string_q fields;
+    bit      read_ok;
+    line_t   entry;
+    longint  number;
+    longint  previous;
+    int      epoch;
+
+    ok = 0;
+    label = name;
+    drive = drive_inputs;
+    read_lines({case_dir, "/neighbour.txt"}, lines_read, read_ok);
+    if (!read_ok) begin
+      fail($sformatf("cannot read %s/neighbour.txt", case_dir));
+      return;
+    end
+    previous = -1;
+    epoch = 0;
+    foreach (lines_read[n]) begin
+      if (is_blank(lines_read[n])) continue;
+      fields = split(lines_read[n]);
+      if (fields.size() != WORDS + 1 || !parse_dec(fields[0], number)) begin
+        fail($sformatf("neighbour.txt line %0d cannot be parsed", n + 1));
+        return;
+      end
+      if (previous >= 0 && number <= previous) epoch++;
+      previous = number;
+      entry.seq = number;
+      entry.epoch = epoch;
+      entry.line = n + 1;
+      entry.frame_cycle = UNKNOWN;
+      for (int word = 0; word < WORDS; word++) begin
+        entry.seen[word] = '0;
+        entry.checked[word] = fields[word+1] != "-";
+        entry.words[word] = '0;
+        if (word < OUT_LOW_JETS && !entry.checked[word]) begin
+          fail($sformatf("neighbour.txt line %0d: input word %0d is not given", n + 1, word));
+          return;
+        end
+        if (entry.checked[word] && !parse_word(fields[word+1], entry.words[word])) begin
+          fail($sformatf("neighbour.txt line %0d: bad word %0d", n + 1, word));
+          return;
+        end
+      end
+      lines.push_back(entry);
+    end
+
+    actual_path = {case_dir, "/neighbour_actual.txt"};
+    part_path = $sformatf("%s.%08h.part", actual_path, $urandom);
+    fd_actual = $fopen(part_path, "w");
+    if (fd_actual == 0) begin
+      fail($sformatf("cannot write %s", part_path));
+      return;
+    end
+    ok = 1;
+  endtask
+
+  function automatic int lines_listed();
+    return lines.size();
+  endfunction
+
+  function automatic longint line_seq(input int index);
+    return lines[index].seq;
+  endfunction
+
+  task automatic configure(input longint align, input longint end_cycle);
+    align_delay = align;
+    window_end  = end_cycle;
+  endtask
+
+  task automatic delay_window(input longint cycles);
+    window_end += cycles;
+  endtask
+
+  // Place the word cycles of a crossing whose strobe the DUT sees. Epochs follow the scoreboard.
+  task automatic add_crossing(input longint seq, input longint start, input bit restart);
+    longint frame_cycle;
+    int     index;
+    if (restart || epochs.size() == 0 || seq != epochs[$].last_seq + 1) begin
+      epochs.push_back('{base: start - XING * seq, last_seq: seq});
+    end else begin
+      epochs[$].last_seq = seq;
+    end
+
+    // Lines of earlier epochs can no longer be played
+    while (next_line < lines.size() && lines[next_line].epoch < epochs.size() - 1) begin
+      lines_missed++;
+      fail($sformatf("crossing %0d (neighbour.txt line %0d) was never played", lines[next_line].seq,
+                     lines[next_line].line));
+      next_line++;
+    end
+
+    frame_cycle = start + align_delay + OFFSET;
+    index = NONE;
+    if (next_line < lines.size() && lines[next_line].epoch == epochs.size() - 1
+        && lines[next_line].seq == seq) begin
+      index = next_line;
+      lines[index].frame_cycle = frame_cycle;
+      next_line++;
+    end
+    for (int pieces = 0; pieces < 2; pieces++) begin
+      longint at;
+      at = frame_cycle - (pieces ? PIECES_LEAD : JETS_LEAD);
+      if (slots.exists(at)) fail($sformatf("crossings share the word cycle %0d", at));
+      slots[at] = '{index: index, pieces: pieces, start: start, frame_cycle: frame_cycle};
+    end
+  endtask
+
+  function automatic string side_name(input int side);
+    return side == SIDE_LOW ? "nb_low_out" : "nb_high_out";
+  endfunction
+
+  // Name the first field of a word that differs
+  function automatic string word_difference(input word_t actual, input word_t expected);
+    nb_word_t a;
+    nb_word_t e;
+    a = actual;
+    e = expected;
+    if (a.valid !== e.valid) return $sformatf("valid %0b, expected %0b", a.valid, e.valid);
+    if (a.kind !== e.kind) return $sformatf("kind %0b, expected %0b", a.kind, e.kind);
+    if (a.bcid !== e.bcid) return $sformatf("crossing ID %03h, expected %03h", a.bcid, e.bcid);
+    if (a.check !== e.check) return $sformatf("check word %04h, expected %04h", a.check, e.check);
+    if (a.zero !== e.zero) return $sformatf("bits 31:30 %b, expected %b", a.zero, e.zero);
+    for (int slot = 0; slot < OUT_JETS; slot++) begin
+      if (a.slots[slot] !== e.slots[slot]) begin
+        return $sformatf("slot %0d %08h, expected %08h", slot, a.slots[slot], e.slots[slot]);
+      end
+    end
+    return "equal";
+  endfunction
+
+  // Judge one output in one cycle
+  function automatic void check_side(input int side, input word_t actual);
+    slot_t slot;
+    int    word;
+    if (!slots.exists(cycle)) begin
+      if (actual !== '0) begin
+        words_spurious++;
+        fail($sformatf("%s is %h at cycle %0d, where no word is due", side_name(side), actual, cycle));
+      end
+      return;
+    end
+    slot = slots[cycle];
+
+    // Judge a word of a crossing without a frame once its frame cycle has passed, because a
+    // reset up to that cycle can have cut it after the word was sent
+    if (slot.index == NONE) begin
+      if (slot.frame_cycle >= window_end) words_unchecked++;
+      else if (actual !== '0)
+        doubts.push_back('{side: side, at: cycle, start: slot.start, frame_cycle: slot.frame_cycle});
+      return;
+    end
+    word = OUT_LOW_JETS + 2 * side + int'(slot.pieces);
+    lines[slot.index].seen[word] = actual;
+    if (!lines[slot.index].checked[word]) begin
+      words_unchecked++;
+      return;
+    end
+    words_checked++;
+    if (actual !== lines[slot.index].words[word]) begin
+      words_wrong++;
+      fail($sformatf(
+           "crossing %0d (neighbour.txt line %0d, cycle %0d) %s %s word: %s",
+           lines[slot.index].seq,
+           lines[slot.index].line,
+           cycle,
+           side_name(side),
+           slot.pieces ? "piece" : "jet",
+           word_difference(
+               actual, lines[slot.index].words[word]
+           )
+           ));
+    end
+  endfunction
+
+  function automatic void settle_doubts(input bit all);
+    while (doubts.size() != 0 && (all || doubts[0].frame_cycle < cycle)) begin
+      if (last_reset >= doubts[0].start) begin
+        words_unchecked++;
+      end else begin
+        words_spurious++;
+        fail($sformatf("%s carries a word at cycle %0d, for a crossing without a frame",
+                       side_name(doubts[0].side), doubts[0].at));
+      end
+      void'(doubts.pop_front());
+    end
+  endfunction
+
+  // Drive the inputs of the next cycle and check the outputs of this one
+  always @(posedge clk) begin
+    longint next;
+    slot_t  slot;
+    next = cycle + 1;
+    low_in  <= '0;
+    high_in <= '0;
+    if (drive && slots.exists(next) && slots[next].index != NONE) begin
+      slot = slots[next];
+      low_in  <= lines[slot.index].words[slot.pieces ? IN_LOW_PIECES : IN_LOW_JETS];
+      high_in <= lines[slot.index].words[slot.pieces ? IN_HIGH_PIECES : IN_HIGH_JETS];
+    end
+
+    if (armed) begin
+      check_side(SIDE_LOW, low_out);
+      check_side(SIDE_HIGH, high_out);
+    end
+    if (rst_n !== 1'b1) begin
+      armed = 1;
+      last_reset = cycle;
+    end
+    settle_doubts(0);
+    if (slots.exists(cycle)) slots.delete(cycle);
+  end
+
+  function automatic string word_text(input word_t word);
+    return $sformatf("%h", word);
+  endfunction
+
+  // Final checks and the record of every listed crossing
+  task automatic finish();
+    settle_doubts(1);
+    for (int index = next_line; index < lines.size(); index++) begin
+      lines_missed++;
+      fail($sformatf("crossing %0d (neighbour.txt line %0d) was never played", lines[index].seq,
+                     lines[index].line));
+    end
+    foreach (lines[index]) begin
+      if (lines[index].frame_cycle == UNKNOWN) continue;
+      $fdisplay(fd_actual, "%0d %s %s %s %s %0d", lines[index].seq,
+                word_text(lines[index].seen[OUT_LOW_JETS]),
+                word_text(lines[index].seen[OUT_LOW_JETS+1]),
+                word_text(lines[index].seen[OUT_HIGH_JETS]),
+                word_text(lines[index].seen[OUT_HIGH_JETS+1]), lines[index].frame_cycle);
+    end
+    $display(
+        "%s: lines %0d, words checked %0d, wrong %0d, not compared %0d, spurious %0d, crossings never played %0d",
+        label, lines.size(), words_checked, words_wrong, words_unchecked, words_spurious,
+        lines_missed);
+  endtask
+
+  task automatic publish();
+    if (fd_actual == 0) return;
+    $fclose(fd_actual);
+    fd_actual = 0;
+    if ($system({"mv -f ", part_path, " ", actual_path}) != 0) begin
+      fail($sformatf("cannot move %s to %s", part_path, actual_path));
+    end
+  endtask
+
+endmodule
