@@ -17,7 +17,9 @@ module tb_harness
     input  logic   [NB_W-1:0] ring_low_in,
     input  logic   [NB_W-1:0] ring_high_in,
     output logic   [NB_W-1:0] nb_low_out,
-    output logic   [NB_W-1:0] nb_high_out
+    output logic   [NB_W-1:0] nb_high_out,
+    input  longint            ring_start,
+    output longint            ring_planned
 );
 
   localparam int POWER_ON_RESET = 16;
@@ -40,6 +42,8 @@ module tb_harness
   localparam int SKEW_MAX = ALIGN_DELAY_MAX - ALIGN_DELAY_MIN;
   localparam int PERCENT = 100;
   localparam longint NO_SEQUENCE = -1;
+
+  initial ring_planned = -1;
 
   // DUT ports
   logic   [INSTANCE_W-1:0]             instance_id = '0;
@@ -638,6 +642,21 @@ module tb_harness
     note($sformatf("%0d setup transfers done before traffic at cycle %0d", pending.size(), cycle));
   endtask
 
+  // Start the traffic of every instance of a ring in the same cycle, the latest one planned
+  task automatic join_ring(inout longint next_start);
+    longint shift;
+    ring_planned = next_start;
+    while (ring_start < 0) @(posedge clk);
+    shift = ring_start - next_start;
+    next_start = ring_start;
+    end_cycle += shift;
+    watchdog_limit += shift;
+    u_scoreboard.delay_window(shift);
+    u_neighbour.delay_window(shift);
+    note($sformatf("traffic of the ring starts at cycle %0d, %0d cycles after this instance's plan",
+                   ring_start, shift));
+  endtask
+
   task automatic play();
     longint next_start;
     int     pending    [$];
@@ -658,6 +677,7 @@ module tb_harness
           pending.push_back(k);
         end
         "X": begin
+          if (RING && crossings == 0) join_ring(next_start);
           play_crossing(script[k], next_start, pending, restart);
           pending = {};
           next_start += XING;

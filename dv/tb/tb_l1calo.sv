@@ -31,7 +31,9 @@ module tb_l1calo;
       .ring_low_in ('0),
       .ring_high_in('0),
       .nb_low_out  (nb_low_out),
-      .nb_high_out (nb_high_out)
+      .nb_high_out (nb_high_out),
+      .ring_start  (-1),
+      .ring_planned()
   );
 
   task automatic finish_run();

@@ -1,0 +1,2 @@
+-f dv/tb/sim.f
+dv/tb/tb_ring.sv

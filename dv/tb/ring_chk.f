@@ -1,0 +1,2 @@
+-f dv/tb/ring.f
+-f rtl/chk/checkers.f
