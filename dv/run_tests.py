@@ -4,7 +4,8 @@
 Runs every line of the given test lists, in parallel, and prints one result line per test
 and a closing 'N passed, N failed' line. A simulation passes only when the simulator exits 0
 and its log holds 'TEST PASSED' and no 'TEST FAILED'. A case simulation (+case=DIR) must also
-pass the model's comparison. Tests named in the known-failures file are reported but do not
+pass the model's comparison, and a ring simulation (+ring=DIR) must pass it on each of the six
+instance folders DIR/inst0 to DIR/inst5. Tests named in the known-failures file are reported but do not
 fail the run.
 """
 
@@ -19,6 +20,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+RING_INSTANCES = 6
 
 
 def read_list(path):
@@ -93,15 +95,23 @@ def run_sim(test, sim_template, log_dir, timeout):
     if "TEST FAILED" in output:
         reasons.append("TEST FAILED")
 
-    # Compare a case run with the model
+    # Compare a case run with the model, and a ring run instance by instance
     case = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+case=")), None)
-    if case and not reasons:
-        compare = subprocess.run([sys.executable, "dv/model/compare.py", case], cwd=ROOT,
-                                 capture_output=True, text=True)
-        with log.open("a") as handle:
-            handle.write(compare.stdout + compare.stderr)
-        if compare.returncode != 0:
-            reasons.append("model comparison failed")
+    ring = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+ring=")), None)
+    folders = [case] if case else []
+    if ring:
+        folders += [f"{ring}/inst{instance}" for instance in range(RING_INSTANCES)]
+    if not reasons:
+        for folder in folders:
+            if not (ROOT / folder).is_dir():
+                reasons.append(f"no vectors in {folder}")
+                continue
+            compare = subprocess.run([sys.executable, "dv/model/compare.py", folder], cwd=ROOT,
+                                     capture_output=True, text=True)
+            with log.open("a") as handle:
+                handle.write(compare.stdout + compare.stderr)
+            if compare.returncode != 0:
+                reasons.append(f"model comparison failed on {folder}")
     return reasons, time.time() - start, log
 
 
