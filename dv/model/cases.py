@@ -64,6 +64,7 @@ class Builder:
         self.towers = {}
         self.current_menu = MENU_RESET
         self.notes = []
+        self.images = None
 
     def make_skews(self, spec_skew):
         if isinstance(spec_skew, list):
@@ -428,8 +429,11 @@ class Builder:
         for index in range(total):
             commands += self.pending.get(index, [])
             segment = next((s for s in segments if s.get("from", 0) <= index < s.get("to", total)), None)
-            em, had = self.make_towers(index, segment) if segment else events.empty_towers()
-            timing = self.make_timing(segment)
+            if self.images is not None:
+                em, had, timing = self.images.view(index, self.instance)
+            else:
+                em, had = self.make_towers(index, segment) if segment else events.empty_towers()
+                timing = self.make_timing(segment)
             bcid = (index + bcid_origin) % self.orbit
             faults = [0] * spec.NUM_LINKS
             for link, code in self.faults.get(index, {}).items():
@@ -463,7 +467,10 @@ def snapshot(commands, prediction):
     ops = [(cmd.kind, tuple(cmd.result) if cmd.result else None) for cmd in commands if cmd.kind in ("W", "R")]
     xs = [cmd.dut_seq for cmd in commands if cmd.kind == "X"]
     frames = [(f.seq, tuple(f.beats)) for f in prediction.outputs.frames]
-    return ops, xs, frames, [tuple(e) for e in prediction.outputs.events], prediction.outputs.figures
+    words = [(line.seq, line.inputs, line.outputs) for line in prediction.outputs.neighbours]
+    results = [tuple(cmd.result) if cmd.result is not None else None for cmd in commands]
+    return (ops, xs, frames, [tuple(e) for e in prediction.outputs.events], dict(prediction.outputs.figures), words,
+            results)
 
 
 def generate(case):
@@ -472,9 +479,14 @@ def generate(case):
     fast = system.play(commands, slow=False)
     fast_view = snapshot(commands, fast)
     slow = system.play(commands, slow=True)
+    return conclude(case, builder, commands, fast, fast_view, slow)
+
+
+def conclude(case, builder, commands, fast, fast_view, slow):
+    """Refuse a case whose outcome depends on the testbench's timing, and fill in the script."""
     slow_view = snapshot(commands, slow)
     if fast_view != slow_view:
-        names = ("APB results", "crossing numbers", "frames", "events", "figures")
+        names = ("APB results", "crossing numbers", "frames", "events", "figures", "neighbour words")
         for name, a, b in zip(names, fast_view, slow_view):
             if a != b:
                 detail = first_difference(a, b)
@@ -485,10 +497,12 @@ def generate(case):
             raise system.CaseError("no_drops needs busy_check, which counts the drops")
         if dropped:
             raise system.CaseError(f"the model drops {dropped} accepts, and the case allows none")
-    slowest = slow.occupancy_max
-    fast = system.play(commands, slow=False)
+
+    # Both plays saw the same transfers, so the fast one fills in the script
+    for cmd, result in zip(commands, fast_view[-1]):
+        cmd.result = list(result) if result is not None else None
     fast.notes.append(f"derandomizer holds at most {fast.occupancy_max} events with the fastest readout "
-                      f"and {slowest} with the slowest")
+                      f"and {slow.occupancy_max} with the slowest")
     check_contrast(case, builder, fast)
     fill(commands, fast)
     fast.outputs.figures["crossings"] = sum(1 for cmd in commands if cmd.kind == "X")

@@ -17,7 +17,14 @@ BEAT0_FIELDS = (("crossing ID", 0, 12), ("instance", 12, 3), ("menu ID", 16, 16)
                 ("sequence", 72, 8), ("taus sent", 80, 4))
 MONITOR_FIELDS = (("out-of-time flagged", spec.BEAT_FLAGGED_LSB, spec.OOT_COUNT_BITS),
                   ("out-of-time rejected", spec.BEAT_REJECTED_LSB, spec.OOT_COUNT_BITS),
-                  ("rejected ET", spec.BEAT_REJECTED_ET_LSB, spec.OOT_ET_BITS))
+                  ("rejected ET", spec.BEAT_REJECTED_ET_LSB, spec.OOT_ET_BITS),
+                  ("low side absent", spec.BEAT_LOW_ABSENT_BIT, 1),
+                  ("high side absent", spec.BEAT_HIGH_ABSENT_BIT, 1))
+WORD_NAMES = (("low", "jet"), ("low", "piece"), ("high", "jet"), ("high", "piece"))
+WORD_HEADER = (("valid", spec.NB_VALID_BIT, 1), ("kind", spec.NB_KIND_BIT, 1),
+               ("crossing ID", spec.NB_BCID_LSB, spec.NB_BCID_BITS), ("check word", spec.NB_CHECK_LSB, spec.NB_CHECK_BITS),
+               ("reserved", spec.NB_CHECK_LSB + spec.NB_CHECK_BITS, spec.NB_SLOT_LSB - spec.NB_CHECK_LSB - spec.NB_CHECK_BITS))
+PIECE_KINDS = ("none", "local seed", "unassigned subjet", "kind 3")
 REPORT_LIMIT = 40
 
 
@@ -82,6 +89,53 @@ def decode_slot(kind, value):
             f"iso {field(value, 24, 1)} hoe {field(value, 25, 1)} sat {field(value, 26, 1)})")
 
 
+def decode_piece(value):
+    kind = value & 3
+    return (f"({PIECE_KINDS[kind]} sum {field(value, spec.PIECE_SUM_LSB, spec.LRJ_SUM_BITS)} "
+            f"subjets {field(value, spec.PIECE_SUBJETS_LSB, spec.LRJ_SUBJETS_BITS)} sat {value >> 31})")
+
+
+def describe_word(kind, expected, actual):
+    """Name the header fields and slots of a neighbour word that differ."""
+    names = []
+    for name, lsb, width in WORD_HEADER:
+        if field(expected, lsb, width) != field(actual, lsb, width):
+            names.append(f"{name} {field(expected, lsb, width):#x} != {field(actual, lsb, width):#x}")
+    for slot in range(spec.NB_SLOTS):
+        lsb = spec.NB_SLOT_LSB + spec.NB_SLOT_BITS * slot
+        e, a = field(expected, lsb, spec.NB_SLOT_BITS), field(actual, lsb, spec.NB_SLOT_BITS)
+        if e != a:
+            if kind == "jet":
+                names.append(f"slot {slot} {decode_slot('jet', e)} != {decode_slot('jet', a)}")
+            else:
+                names.append(f"slot {slot} {decode_piece(e)} != {decode_piece(a)}")
+    return "; ".join(names)
+
+
+def compare_neighbours(report, expected, actual, crossings):
+    """Judge the words recorded on the neighbour outputs against neighbour.txt."""
+    listed = sorted((c for c in crossings if not c.lost), key=lambda c: c.frame_time)
+    for index, want in enumerate(expected):
+        crossing = listed[index] if index < len(listed) else None
+        menu = f"menu {crossing.menu.menu_id:#06x}" if crossing is not None and crossing.menu else "menu ?"
+        if index >= len(actual):
+            report.add(f"neighbour words of crossing {want.seq}", f"not recorded ({menu})")
+            continue
+        got = actual[index]
+        if got.seq != want.seq:
+            report.add(f"neighbour words {index}", f"recorded for crossing {got.seq}, expected crossing {want.seq}")
+            continue
+        if want.outputs is None:
+            continue
+        for (side, kind), e, a in zip(WORD_NAMES, want.outputs, got.outputs):
+            if e != a:
+                report.add(f"crossing {want.seq} {side} side {kind} word",
+                           f"expected {e:0{spec.NB_W // 4}x} actual {a:0{spec.NB_W // 4}x} ({menu}): "
+                           + describe_word(kind, e, a))
+    if len(actual) > len(expected):
+        report.add(f"neighbour words {len(expected)}", f"{len(actual)} crossings recorded, {len(expected)} expected")
+
+
 def decode_jets(beats):
     jets = []
     for index in range(spec.OUT_JETS):
@@ -113,8 +167,9 @@ def decode_lrjets(beats):
     return lrjets
 
 
-def lrjet_problems(jets, lrjets, menu):
-    """Check the large-radius slots of one frame against the jets of the same frame."""
+def lrjet_problems(jets, lrjets, menu, merged=False):
+    """Check the large-radius slots of one frame against the jets of the same frame. With merged,
+    a side was taken, so pieces of a neighbour may add to the sums and counts."""
     problems = []
     positions = {(jet.eta, jet.phi): rank for rank, jet in enumerate(jets)}
     lanes = [lane for lane, _ in lrjets]
@@ -146,13 +201,13 @@ def lrjet_problems(jets, lrjets, menu):
             problems.append(f"{where} is on jet {rank}, whose ET {jets[rank].et} is below a seed threshold")
         if lrjet.et < min(spec.LRJ_ET_MAX, fixed.round_shift(jets[rank].et, spec.LRJ_ET_SHIFT)):
             problems.append(f"{where} has ET {lrjet.et} below its seed jet's {jets[rank].et} at 1/32 GeV")
-        if lrjet.subjets != int(members[rank].sum()):
+        if not merged and lrjet.subjets != int(members[rank].sum()):
             problems.append(f"{where} counts {lrjet.subjets} subjets, {int(members[rank].sum())} jets are its members")
     if len(set(ranks)) != len(ranks):
         problems.append(f"large-radius jets share a seed jet (ranks {ranks})")
     counted = sum(lrjet.subjets for _, lrjet in lrjets)
     subjets = sum(1 for jet in jets if jet.et >= menu.lrj_subjet_thr)
-    if counted > subjets:
+    if not merged and counted > subjets:
         problems.append(f"large-radius jets count {counted} subjets among {subjets} sent subjets")
     return problems
 
@@ -286,7 +341,8 @@ def check_invariants(report, actual, crossings, instance):
             if not (0 <= tau.phi < 16 and tau.eta < 32 and tau_seeds[tau.eta, tau.phi]):
                 report.add(f"frame {index} crossing {crossing.seq}",
                            f"tau at eta {tau.eta} phi {tau.phi} is not a 3 x 3 local maximum under the tie rule")
-        for problem in lrjet_problems(jets, decode_lrjets(frame.beats), menu):
+        merged = bool(menu.lrj_merge) and not all(crossing.absent)
+        for problem in lrjet_problems(jets, decode_lrjets(frame.beats), menu, merged):
             report.add(f"frame {index} crossing {crossing.seq}", problem)
         if menu.olr_enable and not menu.olr_jet_priority:
             deta = crossing.deta
@@ -307,24 +363,28 @@ def check_invariants(report, actual, crossings, instance):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Compare actual.txt with expect.txt and the model")
-    parser.add_argument("case", help="vector folder holding stim.txt, expect.txt and actual.txt")
+    parser = argparse.ArgumentParser(description="Compare actual.txt and neighbour_actual.txt with the model")
+    parser.add_argument("case", help="vector folder holding stim.txt, expect.txt, neighbour.txt and the actual files")
     parser.add_argument("--limit", type=int, default=REPORT_LIMIT, help="mismatches to print")
     args = parser.parse_args(argv)
-    paths = {name: os.path.join(args.case, f"{name}.txt") for name in ("stim", "expect", "actual")}
+    names = ("stim", "expect", "actual", "neighbour", "neighbour_actual")
+    paths = {name: os.path.join(args.case, f"{name}.txt") for name in names}
     try:
         commands = stim.read_stim(paths["stim"])
         expected = stim.read_outputs(paths["expect"])
         actual = stim.read_outputs(paths["actual"], with_cycles=True)
+        neighbours = stim.read_neighbours(paths["neighbour"])
+        recorded = stim.read_neighbours(paths["neighbour_actual"], actual=True)
     except (OSError, ValueError) as error:
         print(f"compare: {error}")
         print("compare: FAILED")
         return 2
 
     print(f"compare: {args.case}: {len(expected.frames)} frames and {len(expected.events)} events expected, "
-          f"{len(actual.frames)} frames and {len(actual.events)} events received")
+          f"{len(actual.frames)} frames and {len(actual.events)} events received, neighbour words of "
+          f"{len(neighbours)} crossings expected and {len(recorded)} recorded")
     try:
-        prediction = system.play(commands)
+        prediction = system.replay(commands, neighbours)
     except system.CaseError as error:
         print(f"compare: the model cannot replay stim.txt: {error}")
         print("compare: FAILED")
@@ -334,6 +394,7 @@ def main(argv=None):
     report = Report()
     compare_frames(report, expected, actual, prediction.crossings)
     compare_events(report, expected, actual)
+    compare_neighbours(report, neighbours, recorded, prediction.crossings)
     check_order(report, actual, prediction.crossings)
     checked = check_invariants(report, actual, prediction.crossings, instance)
     print(f"compare: invariants checked on {checked} frames")

@@ -1,5 +1,6 @@
 # Bit-exact trigger path
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -73,6 +74,20 @@ class LargeJet:
     total: int = 0
     seed: int = 0
     members: tuple = ()
+    merged: tuple = ()
+
+
+@dataclass
+class Piece:
+    kind: int
+    rank: int
+    et: int
+    eta: int
+    phi: int
+    total: int = 0
+    subjets: int = 0
+    sat: bool = False
+    members: tuple = ()
 
 
 @dataclass
@@ -127,6 +142,7 @@ class Result:
     egs_sent: list = field(default_factory=list)
     taus_sorted: list = field(default_factory=list)
     taus_sent: list = field(default_factory=list)
+    pieces: list = field(default_factory=list)
     lrjets_all: list = field(default_factory=list)
     lrjets_sorted: list = field(default_factory=list)
     lrjets_sent: list = field(default_factory=list)
@@ -386,6 +402,8 @@ def lrjet_near(jets, menu):
     deta2 = np.asarray(menu.lrj_deta2, dtype=np.int64)[np.abs(eta[:, None] - eta[None, :])]
     dphi2 = np.asarray(menu.dphi2, dtype=np.int64)[np.abs(phi[:, None] - phi[None, :])]
     near = deta2 + dphi2 <= menu.lrj_cut
+    if menu.lrj_merge:
+        near &= np.abs(phi[:, None] - phi[None, :]) <= spec.LRM_REACH
     np.fill_diagonal(near, False)
     return near
 
@@ -443,9 +461,171 @@ def large_jets(jets, menu):
     return found, ordered[:spec.OUT_LRJETS]
 
 
+def local_pieces(jets, menu):
+    """Return the piece of every ranked jet: a local seed, an unassigned subjet or none."""
+    pieces = []
+    if not jets:
+        return pieces
+    seed, members = lrjet_members(jets, menu)
+    subjet = np.array([jet.et >= menu.lrj_subjet_thr for jet in jets], dtype=bool)
+    owned = members.any(axis=0)
+    for rank, jet in enumerate(jets):
+        piece = Piece(kind=spec.PIECE_NONE, rank=rank, et=jet.et, eta=jet.eta, phi=jet.phi)
+        if seed[rank]:
+            ranks = tuple(int(j) for j in np.nonzero(members[rank])[0])
+            piece.kind = spec.PIECE_SEED
+            piece.total = sum(jets[j].et for j in ranks)
+            piece.subjets = len(ranks)
+            piece.sat = any(jets[j].sat for j in ranks)
+            piece.members = ranks
+        elif subjet[rank] and not owned[rank]:
+            piece.kind = spec.PIECE_SUBJET
+            piece.total = jet.et
+            piece.subjets = 1
+            piece.sat = jet.sat
+            piece.members = (rank,)
+        pieces.append(piece)
+    return pieces
+
+
+def facing(pieces, side):
+    """Pieces of the half that faces one side: core phi 0 to 7 low, 8 to 15 high."""
+    low = side == spec.SIDE_LOW
+    return [piece for piece in pieces if piece.kind != spec.PIECE_NONE and (piece.phi < spec.HALF_COLS) == low]
+
+
+@dataclass
+class Boundary:
+    """Outcome of one boundary for the pieces of both sides, lower instance first."""
+    kept: np.ndarray
+    target: np.ndarray
+    total: np.ndarray
+    subjets: np.ndarray
+    sat: np.ndarray
+
+
+def resolve_boundary(lower, upper, lower_instance, upper_instance, menu):
+    """Apply the boundary rule to the pieces of instance k (core phi 8 to 15) and k + 1 (0 to 7).
+
+    Piece i of the result is lower[i] for i < len(lower), then upper. target holds the index of
+    the kept seed that a piece merges into, or -1."""
+    pieces = list(lower) + list(upper)
+    count = len(pieces)
+    if count == 0:
+        nothing = np.zeros(0, dtype=np.int64)
+        return Boundary(kept=nothing.astype(bool), target=nothing, total=nothing, subjets=nothing,
+                        sat=nothing.astype(bool))
+    side = np.array([0] * len(lower) + [1] * len(upper), dtype=np.int64)
+    kind = np.array([p.kind for p in pieces], dtype=np.int64)
+    et = np.array([p.et for p in pieces], dtype=np.int64)
+    eta = np.array([p.eta for p in pieces], dtype=np.int64)
+    phi = np.array([p.phi for p in pieces], dtype=np.int64)
+    total = np.array([p.total for p in pieces], dtype=np.int64)
+    subjets = np.array([p.subjets for p in pieces], dtype=np.int64)
+    sat = np.array([p.sat for p in pieces], dtype=bool)
+    instance = np.where(side == 0, lower_instance, upper_instance)
+    ring_phi = (spec.CORE_COLS * instance + phi) % spec.RING_PHI
+
+    # Pairs across the boundary within R
+    cross = side[:, None] != side[None, :]
+    p = np.where(side[:, None] == 0, phi[:, None], phi[None, :])
+    q = np.where(side[:, None] == 0, phi[None, :], phi[:, None])
+    distance = spec.CORE_COLS + q - p
+    dphi2 = np.asarray(menu.dphi2, dtype=np.int64)[np.clip(distance, 0, spec.CORE_COLS - 1)]
+    deta2 = np.asarray(menu.lrj_deta2, dtype=np.int64)[np.abs(eta[:, None] - eta[None, :])]
+    near = cross & (distance <= spec.LRM_REACH) & (deta2 + dphi2 <= menu.lrj_cut)
+
+    # Ring order: ET down, then eta up, then global phi up
+    order = np.lexsort((ring_phi, eta, -et))
+    place = np.empty(count, dtype=np.int64)
+    place[order] = np.arange(count)
+    before = place[:, None] < place[None, :]
+
+    # Keep the seeds that no kept seed of the other side before them reaches, settling one step per pass
+    seed = kind == spec.PIECE_SEED
+    kept = seed.copy()
+    for _ in range(count):
+        blocked = (kept[:, None] & near & before).any(axis=0)
+        settled = seed & ~blocked
+        if np.array_equal(settled, kept):
+            break
+        kept = settled
+
+    # Merge each other piece into the first kept seed of the other side within R
+    hosts = kept[:, None] & near
+    rank_of_host = np.where(hosts, place[:, None], count)
+    first = np.argmin(rank_of_host, axis=0)
+    target = np.where(~kept & (kind != spec.PIECE_NONE) & hosts.any(axis=0), first, -1)
+
+    final_total = np.where(kept, total, 0)
+    final_subjets = np.where(kept, subjets, 0)
+    final_sat = kept & sat
+    for index in np.nonzero(target >= 0)[0]:
+        host = target[index]
+        final_total[host] += total[index]
+        final_subjets[host] += subjets[index]
+        final_sat[host] |= sat[index]
+    if (final_total >= (1 << spec.LRM_SUM_BITS)).any():
+        raise AssertionError("merged sum beyond 26 bits")
+    return Boundary(kept=kept, target=target, total=final_total,
+                    subjets=np.minimum(final_subjets, spec.LRM_SUBJETS_MAX), sat=final_sat)
+
+
+def merged_large_jets(jets, pieces, menu, instance, low=None, high=None):
+    """Return the large-radius candidates of one instance and the list of the best four.
+
+    low and high are the pieces that the neighbours sent for the facing halves, or None for an
+    absent side."""
+    found = []
+    neighbours = ((spec.SIDE_LOW, low, (instance - 1) % spec.NUM_INSTANCES),
+                  (spec.SIDE_HIGH, high, (instance + 1) % spec.NUM_INSTANCES))
+    for side, theirs, other in neighbours:
+        mine = facing(pieces, side)
+        if theirs is None:
+            outcome = [(piece, piece.total, piece.subjets, piece.sat, ()) for piece in mine
+                       if piece.kind == spec.PIECE_SEED]
+        else:
+            theirs = facing(theirs, spec.SIDE_HIGH if side == spec.SIDE_LOW else spec.SIDE_LOW)
+            if side == spec.SIDE_LOW:
+                lower, upper, offset = theirs, mine, len(theirs)
+                boundary = resolve_boundary(lower, upper, other, instance, menu)
+            else:
+                lower, upper, offset = mine, theirs, 0
+                boundary = resolve_boundary(lower, upper, instance, other, menu)
+            everyone = list(lower) + list(upper)
+            outcome = []
+            for number, piece in enumerate(mine):
+                index = offset + number
+                if not boundary.kept[index]:
+                    continue
+                merged = tuple((side, everyone[j].rank) for j in np.nonzero(boundary.target == index)[0])
+                outcome.append((piece, int(boundary.total[index]), int(boundary.subjets[index]),
+                                bool(boundary.sat[index]), merged))
+        for piece, total, subjets, saturated, merged in outcome:
+            if total < menu.lrj_thr:
+                continue
+            slot_et, clipped = lrjet_slot_et(total)
+            found.append(LargeJet(et=slot_et, eta=piece.eta, phi=piece.phi, subjets=subjets,
+                                  sat=saturated or clipped, total=total, seed=piece.rank,
+                                  members=piece.members, merged=merged))
+    found.sort(key=lambda lrjet: lrjet.seed)
+    ordered = sorted(found, key=lambda lrjet: (-lrjet.total, lrjet.seed))
+    return found, ordered[:spec.OUT_LRJETS]
+
+
 def large_radius(result, menu):
+    result.pieces = local_pieces(result.jets_sent, menu)
     result.lrjets_all, result.lrjets_sorted = large_jets(result.jets_sent, menu)
     result.lrjets_sent = result.lrjets_sorted[:min(spec.OUT_LRJETS, menu.lrj_count)]
+
+
+def merge(result, menu, instance, low=None, high=None):
+    """Return a copy of a crossing's result with the large-radius list after both boundaries."""
+    merged = copy.copy(result)
+    merged.lrjets_all, merged.lrjets_sorted = merged_large_jets(result.jets_sent, result.pieces, menu, instance,
+                                                                low, high)
+    merged.lrjets_sent = merged.lrjets_sorted[:min(spec.OUT_LRJETS, menu.lrj_count)]
+    return merged
 
 
 # Energy sums
@@ -544,7 +724,7 @@ def lrjet_slot(lrjet):
             | (int(lrjet.sat) << 31))
 
 
-def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_switch, seq):
+def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_switch, seq, absent=(False, False)):
     beats = [0] * spec.FRAME_BEATS
     beats[0] = (bcid | (instance << 12) | (menu_id << 16) | (bad_links << 32) | (int(bcid_locked) << 56)
                 | (int(menu_switch) << 57) | (len(result.jets_sent) << 64)
@@ -564,7 +744,9 @@ def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_sw
                 | (((sums.ey & 0x7FFFFFFF) | (int(sums.et_sat) << 31)) << 96))
     oot = result.oot
     beats[spec.BEAT_MONITOR] = ((oot.flagged << spec.BEAT_FLAGGED_LSB) | (oot.rejected << spec.BEAT_REJECTED_LSB)
-                                | (oot.rejected_et << spec.BEAT_REJECTED_ET_LSB))
+                                | (oot.rejected_et << spec.BEAT_REJECTED_ET_LSB)
+                                | (int(absent[spec.SIDE_LOW]) << spec.BEAT_LOW_ABSENT_BIT)
+                                | (int(absent[spec.SIDE_HIGH]) << spec.BEAT_HIGH_ABSENT_BIT))
     return beats
 
 
@@ -574,3 +756,65 @@ def event_words(event_number, bcid, instance, dropped, beats):
         words.append(beat & ((1 << 64) - 1))
         words.append(beat >> 64)
     return words
+
+
+# Neighbour words
+def word_header(kind, bcid, check):
+    return (1 << spec.NB_VALID_BIT) | (kind << spec.NB_KIND_BIT) | (bcid << spec.NB_BCID_LSB) \
+        | (check << spec.NB_CHECK_LSB)
+
+
+def piece_slot(piece):
+    if piece.kind == spec.PIECE_NONE:
+        return 0
+    return (piece.kind | (piece.total << spec.PIECE_SUM_LSB) | (piece.subjets << spec.PIECE_SUBJETS_LSB)
+            | (int(piece.sat) << spec.PIECE_SAT_BIT))
+
+
+def neighbour_words(result, bcid, check):
+    """Return the jet and piece words of one crossing for the low and the high port."""
+    words = {}
+    for side in (spec.SIDE_LOW, spec.SIDE_HIGH):
+        jet_word = word_header(spec.NB_KIND_JET, bcid, check)
+        piece_word = word_header(spec.NB_KIND_PIECE, bcid, check)
+        for rank, jet in enumerate(result.jets_sent):
+            if (jet.phi < spec.HALF_COLS) != (side == spec.SIDE_LOW):
+                continue
+            lsb = spec.NB_SLOT_LSB + spec.NB_SLOT_BITS * rank
+            jet_word |= jet_slot(jet) << lsb
+            piece_word |= piece_slot(result.pieces[rank]) << lsb
+        words[side] = (jet_word, piece_word)
+    return words
+
+
+def word_field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def word_taken(jet_word, piece_word, bcid, check):
+    """True when the two words sampled for a crossing carry its crossing ID and check word."""
+    for word, kind in ((jet_word, spec.NB_KIND_JET), (piece_word, spec.NB_KIND_PIECE)):
+        if not word_field(word, spec.NB_VALID_BIT, 1) or word_field(word, spec.NB_KIND_BIT, 1) != kind:
+            return False
+        if word_field(word, spec.NB_BCID_LSB, spec.NB_BCID_BITS) != bcid:
+            return False
+        if word_field(word, spec.NB_CHECK_LSB, spec.NB_CHECK_BITS) != check:
+            return False
+    return True
+
+
+def word_pieces(jet_word, piece_word):
+    """Decode the pieces that a neighbour sent, with the jets of its jet word."""
+    pieces = []
+    for rank in range(spec.NB_SLOTS):
+        lsb = spec.NB_SLOT_LSB + spec.NB_SLOT_BITS * rank
+        jet = word_field(jet_word, lsb, spec.NB_SLOT_BITS)
+        slot = word_field(piece_word, lsb, spec.NB_SLOT_BITS)
+        kind = slot & ((1 << spec.PIECE_KIND_BITS) - 1)
+        if not jet & 1 or kind == spec.PIECE_NONE:
+            continue
+        pieces.append(Piece(kind=kind, rank=rank, et=word_field(jet, 1, spec.WSUM_BITS), eta=word_field(jet, 26, 5),
+                            phi=word_field(jet, 22, 4), total=word_field(slot, spec.PIECE_SUM_LSB, spec.LRJ_SUM_BITS),
+                            subjets=word_field(slot, spec.PIECE_SUBJETS_LSB, spec.LRJ_SUBJETS_BITS),
+                            sat=bool(word_field(slot, spec.PIECE_SAT_BIT, 1))))
+    return pieces

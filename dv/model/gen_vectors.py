@@ -3,16 +3,43 @@
 
 import argparse
 import os
+import shutil
 import sys
 import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, stim, system  # noqa: E402
+from model import cases, ring, stim, system  # noqa: E402
+
+SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
+
+
+def write_set(folder, commands, prediction):
+    os.makedirs(folder, exist_ok=True)
+    stim.write_stim(os.path.join(folder, "stim.txt"), commands)
+    stim.write_outputs(os.path.join(folder, "expect.txt"), prediction.outputs)
+    stim.write_neighbours(os.path.join(folder, "neighbour.txt"), prediction.outputs.neighbours)
+
+
+def summary(name, commands, prediction, builder, began):
+    outputs = prediction.outputs
+    dont_care = sum(1 for frame in outputs.frames if frame.dont_care)
+    crossings = outputs.figures["crossings"]
+    writes = sum(1 for cmd in commands if cmd.kind == "W")
+    refused = sum(1 for cmd in commands if cmd.kind == "W" and cmd.args[3])
+    reads = sum(1 for cmd in commands if cmd.kind == "R")
+    absent = [sum(1 for frame in outputs.frames if not frame.dont_care and (frame.beats[9] >> bit) & 1)
+              for bit in (96, 97)]
+    print(f"gen_vectors: {name}: {crossings} crossings, {len(outputs.frames)} frames ({dont_care} without content), "
+          f"{len(outputs.events)} events, {writes} writes ({refused} refused), {reads} reads, "
+          f"ALIGN_DELAY {builder.align_delay}, low side absent in {absent[0]} frames, high side in {absent[1]}, "
+          f"{time.time() - began:.1f} s")
+    for note in sorted(set(prediction.notes)):
+        print(f"gen_vectors: {name}: note: {note}")
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write stim.txt and expect.txt for one case")
+    parser = argparse.ArgumentParser(description="Write stim.txt, expect.txt and neighbour.txt for one case")
     parser.add_argument("--case", required=True, help="case description (JSON)")
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args(argv)
@@ -22,25 +49,29 @@ def main(argv=None):
     print(f"gen_vectors: {name}: building the script")
     try:
         description = cases.load(args.case)
-        commands, prediction, builder = cases.generate(description)
+        if "ring" in description:
+            print(f"gen_vectors: {name}: playing the ring of six instances")
+            sets = ring.generate(description)
+        else:
+            sets = None
+            commands, prediction, builder = cases.generate(description)
     except (system.CaseError, ValueError, KeyError) as error:
         print(f"gen_vectors: {name}: {error}", file=sys.stderr)
         return 1
 
-    os.makedirs(args.out, exist_ok=True)
-    stim.write_stim(os.path.join(args.out, "stim.txt"), commands)
-    stim.write_outputs(os.path.join(args.out, "expect.txt"), prediction.outputs)
-    outputs = prediction.outputs
-    dont_care = sum(1 for frame in outputs.frames if frame.dont_care)
-    crossings = outputs.figures["crossings"]
-    writes = sum(1 for cmd in commands if cmd.kind == "W")
-    refused = sum(1 for cmd in commands if cmd.kind == "W" and cmd.args[3])
-    reads = sum(1 for cmd in commands if cmd.kind == "R")
-    print(f"gen_vectors: {name}: {crossings} crossings, {len(outputs.frames)} frames ({dont_care} without content), "
-          f"{len(outputs.events)} events, {writes} writes ({refused} refused), {reads} reads, "
-          f"ALIGN_DELAY {builder.align_delay}, {time.time() - began:.1f} s")
-    for note in sorted(set(prediction.notes)):
-        print(f"gen_vectors: {name}: note: {note}")
+    if sets is None:
+        write_set(args.out, commands, prediction)
+        summary(name, commands, prediction, builder, began)
+        return 0
+
+    # Each instance gets its own set, and the top folder a copy of the case's instance
+    for instance, (commands, prediction, builder) in enumerate(sets):
+        write_set(os.path.join(args.out, f"inst{instance}"), commands, prediction)
+        summary(f"{name}/inst{instance}", commands, prediction, builder, began)
+    chosen = description.get("instance", 0)
+    for file_name in SET_FILES:
+        shutil.copyfile(os.path.join(args.out, f"inst{chosen}", file_name), os.path.join(args.out, file_name))
+    print(f"gen_vectors: {name}: top folder holds instance {chosen}")
     return 0
 
 

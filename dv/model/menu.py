@@ -31,6 +31,7 @@ REG_LRJ_DETA_BASE = 0x08A0
 LRJ_DETA_WORDS = spec.LRJ_DETA_ENTRIES // 4
 REG_OOT_CFG = 0x08C0
 REG_OOT_THR = 0x08C4
+REG_LRJ_MERGE = 0x08C8
 REG_CAL_BASE = 0x0900
 REG_HOT_MASK_BASE = 0x0A00
 SHADOW_FIRST = 0x0800
@@ -64,7 +65,7 @@ SCALARS = ("menu_id", "jet_size", "pu_enable", "jet_seed_thr", "jet_thr", "pu_th
            "olr_eg_min_et", "olr_cut", "olr_bank", "jet_count", "eg_count",
            "sum_tower_thr", "ht_thr", "tau_seed_thr", "tau_thr", "tau_cone", "tau_pu_enable",
            "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count", "lrj_subjet_thr",
-           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count", "oot_mode", "oot_thr")
+           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count", "oot_mode", "oot_thr", "lrj_merge")
 
 
 class Menu:
@@ -108,6 +109,7 @@ class Menu:
         self.lrj_count = spec.OUT_LRJETS
         self.oot_mode = spec.OOT_OFF
         self.oot_thr = 0
+        self.lrj_merge = 0
         self.em_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
         self.em_offset = [0] * spec.NUM_ROWS
         self.had_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
@@ -140,7 +142,7 @@ class Menu:
         limits = {name: width for name, width in THRESHOLDS.values()}
         limits.update(menu_id=16, jet_size=2, pu_enable=1, eg_hoe_cut=8, eg_iso_cut=8, tau_cone=2,
                       tau_pu_enable=1, tau_iso_only=1, tau_iso_cut=8, tau_iso_shift=3,
-                      oot_thr=spec.OOT_THR_BITS)
+                      oot_thr=spec.OOT_THR_BITS, lrj_merge=1)
         limits.update({name: 1 for name in OLR_BITS})
         for name, width in limits.items():
             value = getattr(self, name)
@@ -178,6 +180,7 @@ class Menu:
             REG_TAU_ISO: self.tau_iso_cut | (self.tau_iso_shift << 8),
             REG_OOT_CFG: self.oot_mode,
             REG_OOT_THR: self.oot_thr,
+            REG_LRJ_MERGE: self.lrj_merge,
         }
         for addr, (name, _) in THRESHOLDS.items():
             regs[addr] = getattr(self, name)
@@ -239,6 +242,8 @@ class Menu:
             self.oot_mode = data & 3
         elif addr == REG_OOT_THR:
             self.oot_thr = data & ((1 << spec.OOT_THR_BITS) - 1)
+        elif addr == REG_LRJ_MERGE:
+            self.lrj_merge = data & 1
         elif REG_DPHI_BASE <= addr < REG_DPHI_BASE + 16:
             word = (addr - REG_DPHI_BASE) // 4
             for j in range(4):
@@ -264,6 +269,17 @@ class Menu:
 
     def read(self, addr):
         return self.registers()[addr]
+
+    # Check word of the neighbour words, over the fields that the boundary rule reads
+    def check_word(self):
+        bits = spec.field_bits(self.lrj_merge, 1) + spec.field_bits(self.lrj_cut, spec.DR2_BITS)
+        for value in self.lrj_deta2:
+            bits += spec.field_bits(value, 8)
+        for value in self.dphi2[:spec.LRM_CHECK_DPHI_ENTRIES]:
+            bits += spec.field_bits(value, 8)
+        if len(bits) != spec.LRM_CHECK_BITS:
+            raise AssertionError(f"check word over {len(bits)} bits")
+        return spec.crc16_bits(bits)
 
 
 def is_menu_register(addr):

@@ -22,12 +22,15 @@ SLOTS = 8
 ALIGN_DELAY_MIN = 11
 ALIGN_DELAY_MAX = 63
 ALIGN_DELAY_RESET = 40
-FRAME_OFFSET = 60
+FRAME_OFFSET = 69
+LATENCY = 72
 FRAME_BEATS = 10
 BEAT_MONITOR = 9
 BEAT_FLAGGED_LSB = 0
 BEAT_REJECTED_LSB = 16
 BEAT_REJECTED_ET_LSB = 32
+BEAT_LOW_ABSENT_BIT = 96
+BEAT_HIGH_ABSENT_BIT = 97
 
 # Link format
 PAYLOAD_WORDS = 8
@@ -71,6 +74,43 @@ LRJ_SUBJETS_BITS = 4
 LRJ_DETA_ENTRIES = NUM_ROWS
 DR2_BITS = 9
 
+# Jet merging across instances
+LRM_REACH = 8
+HALF_COLS = CORE_COLS // 2
+LRM_SUM_BITS = 26
+LRM_SUBJETS_MAX = 15
+SIDE_LOW = 0
+SIDE_HIGH = 1
+PIECE_NONE = 0
+PIECE_SEED = 1
+PIECE_SUBJET = 2
+
+# Neighbour words
+NB_W = 416
+NB_SLOTS = 12
+NB_SLOT_BITS = 32
+NB_SLOT_LSB = 32
+NB_VALID_BIT = 0
+NB_KIND_BIT = 1
+NB_KIND_JET = 0
+NB_KIND_PIECE = 1
+NB_BCID_LSB = 2
+NB_BCID_BITS = 12
+NB_CHECK_LSB = 14
+NB_CHECK_BITS = 16
+PIECE_KIND_BITS = 2
+PIECE_SUM_LSB = 2
+PIECE_SUBJETS_LSB = 27
+PIECE_SAT_BIT = 31
+# Cycles of the jet word and the piece word before the frame
+NB_JET_LEAD = 10
+NB_PIECE_LEAD = 4
+LRM_CHECK_POLY = 0x1021
+LRM_CHECK_INIT = 0xFFFF
+LRM_CHECK_BITS = 338
+LRM_CHECK_DPHI_ENTRIES = LRM_REACH + 1
+LRM_CHECK_RESET = 0xD8A6
+
 # Out-of-time rejection
 OOT_OFF = 0
 OOT_BELOW = 1
@@ -92,7 +132,7 @@ COUNTER_MAX = (1 << 32) - 1
 LINK_COUNTER_MAX = (1 << 16) - 1
 
 IDENT_VALUE = 0x45525931
-VERSION_VALUE = 0x00010300
+VERSION_VALUE = 0x00010400
 
 
 def window_size(size_code):
@@ -142,3 +182,18 @@ def crc16_fast(words):
             byte = (word >> shift) & 0xFF
             crc = ((crc << 8) & 0xFFFF) ^ _CRC_TABLE[((crc >> 8) ^ byte) & 0xFF]
     return crc
+
+
+def crc16_bits(bits):
+    """CRC of the check word over a sequence of bits, first bit first."""
+    crc = LRM_CHECK_INIT
+    for bit in bits:
+        feedback = ((crc >> 15) & 1) ^ bit
+        crc = (crc << 1) & 0xFFFF
+        if feedback:
+            crc ^= LRM_CHECK_POLY
+    return crc
+
+
+def field_bits(value, width):
+    return [(value >> bit) & 1 for bit in range(width - 1, -1, -1)]

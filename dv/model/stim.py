@@ -173,10 +173,18 @@ class FrameLine:
 
 
 @dataclass
+class NeighbourLine:
+    seq: int
+    inputs: tuple
+    outputs: tuple = None
+
+
+@dataclass
 class Outputs:
     frames: list = field(default_factory=list)
     events: list = field(default_factory=list)
     figures: dict = field(default_factory=dict)
+    neighbours: list = field(default_factory=list)
 
 
 def format_frame(frame):
@@ -232,3 +240,64 @@ def read_outputs(path, with_cycles=False):
             except ValueError as error:
                 raise ValueError(f"{path}:{number}: {error}") from error
     return outputs
+
+
+# Neighbour words: 104 hex digits each, bit 415 first
+WORD_DIGITS = spec.NB_W // 4
+NO_WORD = "-"
+NEIGHBOUR_WORDS = 4
+
+
+def word_to_hex(word):
+    if word is None:
+        return NO_WORD
+    if not 0 <= word < (1 << spec.NB_W):
+        raise ValueError("neighbour word out of range")
+    return f"{word:0{WORD_DIGITS}x}"
+
+
+def hex_to_word(text):
+    if text == NO_WORD:
+        return None
+    if len(text) != WORD_DIGITS:
+        raise ValueError(f"neighbour word has {len(text)} digits")
+    return int(text, 16)
+
+
+def write_neighbours(path, lines):
+    with open(path, "w") as handle:
+        for line in lines:
+            outputs = line.outputs if line.outputs is not None else (None,) * NEIGHBOUR_WORDS
+            handle.write(" ".join([str(line.seq)] + [word_to_hex(w) for w in tuple(line.inputs) + tuple(outputs)])
+                         + "\n")
+
+
+def read_neighbours(path, actual=False):
+    """Read neighbour.txt, or with actual the recorded outputs (seq and four words a line)."""
+    lines = []
+    count = NEIGHBOUR_WORDS if actual else 2 * NEIGHBOUR_WORDS
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split()
+            try:
+                if len(fields) != 1 + count:
+                    raise ValueError(f"line has {len(fields) - 1} words, expected {count}")
+                words = tuple(hex_to_word(field) for field in fields[1:])
+                if actual:
+                    if None in words:
+                        raise ValueError("a recorded word cannot be '-'")
+                    lines.append(NeighbourLine(int(fields[0]), None, words))
+                else:
+                    if None in words[:NEIGHBOUR_WORDS]:
+                        raise ValueError("an input word cannot be '-'")
+                    outputs = words[NEIGHBOUR_WORDS:]
+                    if None in outputs and any(word is not None for word in outputs):
+                        raise ValueError("only all four outputs can be '-'")
+                    lines.append(NeighbourLine(int(fields[0]), words[:NEIGHBOUR_WORDS],
+                                               None if None in outputs else outputs))
+            except ValueError as error:
+                raise ValueError(f"{path}:{number}: {error}") from error
+    return lines

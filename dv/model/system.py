@@ -7,7 +7,7 @@ import numpy as np
 
 from . import fixed, spec
 from .menu import MENU_RESET, SHADOW_FIRST, SHADOW_LAST, is_menu_register
-from .stim import FrameLine, Outputs
+from .stim import FrameLine, NeighbourLine, Outputs
 
 REG_IDENT = 0x0000
 REG_VERSION = 0x0004
@@ -23,7 +23,9 @@ REG_BUSY_THRESHOLD = 0x0028
 REG_SPY_BCID = 0x002C
 REG_ACTIVE_MENU_ID = 0x0030
 COUNTERS = {0x0040: "L1A_COUNT", 0x0044: "EVENT_COUNT", 0x0048: "BUSY_CYCLES", 0x004C: "L1A_DROPPED",
-            0x0050: "STROBE_ERRORS", 0x0054: "BC0_ERRORS", 0x0058: "OOT_REJECTED"}
+            0x0050: "STROBE_ERRORS", 0x0054: "BC0_ERRORS", 0x0058: "OOT_REJECTED",
+            0x005C: "MERGE_LOW_ABSENT", 0x0060: "MERGE_HIGH_ABSENT"}
+ABSENT_COUNTERS = ("MERGE_LOW_ABSENT", "MERGE_HIGH_ABSENT")
 REG_LINK_ERR_BASE = 0x0100
 REG_DETA_BASE = 0x1000
 REG_SPY_BASE = 0x2000
@@ -156,6 +158,9 @@ class Crossing:
     read_done: bool = False
     beats: list = None
     result: object = None
+    words: dict = None
+    inputs: tuple = None
+    absent: tuple = (False, False)
 
 
 @dataclass
@@ -197,10 +202,21 @@ class Prediction:
     occupancy_max: int = 0
 
 
+NO_WORDS = ((0, 0), (0, 0))
+
+
+def no_neighbours(crossing):
+    return NO_WORDS
+
+
 class Player:
-    def __init__(self, commands, timing):
+    def __init__(self, commands, timing, inputs=no_neighbours):
+        """inputs(crossing) gives the jet and piece words sampled on nb_low_in and on nb_high_in for
+        a crossing, in cycles F(n) - 10 and F(n) - 4. With inputs None the crossings are finished
+        after the run, from the words given to finish()."""
         self.commands = commands
         self.timing = timing
+        self.inputs = inputs
         self.params = {"instance": 0, "align_delay": spec.ALIGN_DELAY_RESET, "ready_pct": 100, "seed": 1,
                        "ready_pattern": 0, "busy_check": 0}
         self.dropped_total = 0
@@ -209,7 +225,7 @@ class Player:
         self.params.update({f"skew{i}": 0 for i in range(spec.NUM_LINKS)})
         self.deta = [[[None] * spec.NUM_ROWS for _ in range(spec.NUM_ROWS)] for _ in range(2)]
         self.notes = []
-        self.trigger_cache = {}
+        self.outputs_by_cycle = {}
         self.reset_state()
 
     # State
@@ -797,22 +813,63 @@ class Player:
             # A frame of undefined content can reject towers only once some link has sent a timing bit
             if self.first_timing_start is not None and self.first_timing_start <= crossing.read_time:
                 self.schedule(beat_nine, lambda: self.counters.update(OOT_REJECTED=None))
+            if crossing.menu.lrj_merge:
+                self.schedule(beat_nine, lambda: self.counters.update({name: None for name in ABSENT_COUNTERS}))
+            for lead in (spec.NB_JET_LEAD, spec.NB_PIECE_LEAD):
+                self.send(crossing.frame_time - lead, None)
             return
+        instance = self.params["instance"]
         key = (crossing.em.tobytes(), crossing.had.tobytes(), crossing.timing.tobytes(), crossing.bad_links,
-               id(crossing.menu), None if crossing.deta is None else str(crossing.deta))
-        result = self.trigger_cache.get(key)
+               menu_key(crossing.menu), None if crossing.deta is None else str(crossing.deta), instance)
+        result = TRIGGER_CACHE.get(key)
         if result is None:
-            result = fixed.run(crossing.em, crossing.had, crossing.menu, self.params["instance"],
+            result = fixed.run(crossing.em, crossing.had, crossing.menu, instance,
                                crossing.bad_links, crossing.deta, timing=crossing.timing)
-            if len(self.trigger_cache) > 4096:
-                self.trigger_cache.clear()
-            self.trigger_cache[key] = result
+            if len(TRIGGER_CACHE) > 4096:
+                TRIGGER_CACHE.clear()
+            TRIGGER_CACHE[key] = result
         crossing.result = result
-        crossing.beats = fixed.frame_beats(result, crossing.bcid, self.params["instance"], crossing.menu.menu_id,
+        check = check_word(crossing.menu)
+        crossing.words = fixed.neighbour_words(result, crossing.bcid, check)
+        for lead, word in ((spec.NB_JET_LEAD, 0), (spec.NB_PIECE_LEAD, 1)):
+            self.send(crossing.frame_time - lead, tuple(crossing.words[side][word] for side in SIDES))
+
+        # Sample the neighbours once every instance has passed the cycle of the piece word
+        if self.inputs is not None:
+            self.schedule(crossing.frame_time - spec.NB_PIECE_LEAD + 1,
+                          lambda: self.finish_crossing(crossing, self.inputs(crossing)))
+
+    def send(self, t, words):
+        if t in self.outputs_by_cycle:
+            raise CaseError(f"two neighbour words fall in cycle {t}")
+        self.outputs_by_cycle[t] = words
+
+    def finish_crossing(self, crossing, inputs):
+        menu = crossing.menu
+        instance = self.params["instance"]
+        if inputs is None or any(word is None for side in inputs for word in side):
+            raise CaseError(f"crossing {crossing.seq} samples a neighbour word of undefined content")
+        crossing.inputs = inputs
+        result = crossing.result
+        absent = (False, False)
+        if menu.lrj_merge:
+            check = check_word(menu)
+            taken = [fixed.word_taken(jet_word, piece_word, crossing.bcid, check)
+                     for jet_word, piece_word in crossing.inputs]
+            sent = [fixed.word_pieces(*crossing.inputs[side]) if taken[side] else None for side in SIDES]
+            result = fixed.merge(result, menu, instance, sent[spec.SIDE_LOW], sent[spec.SIDE_HIGH])
+            absent = (not taken[spec.SIDE_LOW], not taken[spec.SIDE_HIGH])
+        crossing.result = result
+        crossing.absent = absent
+        crossing.beats = fixed.frame_beats(result, crossing.bcid, instance, menu.menu_id,
                                            crossing.bad_links, crossing.bcid_locked, crossing.menu_switch,
-                                           crossing.seq)
+                                           crossing.seq, absent)
         rejected = (crossing.beats[MONITOR_BEAT] >> REJECTED_LSB) & REJECTED_MASK
+        beat_nine = crossing.frame_time + MONITOR_BEAT
         self.schedule(beat_nine, lambda: self.count("OOT_REJECTED", rejected))
+        for side, name in zip(SIDES, ABSENT_COUNTERS):
+            if absent[side]:
+                self.schedule(beat_nine, lambda name=name: self.count(name))
 
     def count(self, name, amount=1):
         if self.counters[name] is not None:
@@ -878,7 +935,7 @@ class Player:
             self.count("EVENT_COUNT")
 
     # Main loop
-    def run(self):
+    def start(self):
         self.build_schedule()
         self.build_link_words()
         self.crossings = []
@@ -890,27 +947,67 @@ class Player:
         self.clear_pending = False
         self.switch_crossing = None
         self.release_time = None
-        resets = sorted(self.resets)
+        self.reset_windows = sorted(self.resets)
         for op in self.setup:
             self.apb_op(op, SETUP_TIME)
-        t = 0
-        while t < self.end or (self.derand and t < self.end + DRAIN_LIMIT):
-            if any(low <= t < high for low, high in resets):
-                if not any(low <= t - 1 < high for low, high in resets):
-                    self.enter_reset(t)
-            else:
-                if any(low <= t - 1 < high for low, high in resets):
-                    self.release_time = t
-                self.cycle(t)
-            t += 1
+
+    def in_reset(self, t):
+        return any(low <= t < high for low, high in self.reset_windows)
+
+    def running(self, t):
+        return t < self.end or (self.derand and t < self.end + DRAIN_LIMIT)
+
+    def step(self, t):
+        if self.in_reset(t):
+            if not self.in_reset(t - 1):
+                self.enter_reset(t)
+        else:
+            if self.in_reset(t - 1):
+                self.release_time = t
+            self.cycle(t)
+
+    def finish(self, words=None):
+        """End the run; words are the sampled inputs of the listed crossings when they are finished
+        after the run."""
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time >= self.end:
                 crossing.lost = True
+        listed = self.listed()
+        if self.inputs is None:
+            if words is None or len(words) != len(listed):
+                raise CaseError(f"{len(listed)} crossings with a frame, {0 if words is None else len(words)} "
+                                "lines of neighbour words")
+            for crossing, inputs in zip(listed, words):
+                if crossing.dont_care:
+                    crossing.inputs = inputs
+                else:
+                    self.finish_crossing(crossing, inputs)
+        else:
+            # A frame of undefined content is driven with zero for a neighbour word of undefined content
+            for crossing in listed:
+                if crossing.dont_care:
+                    crossing.inputs = tuple(tuple(word or 0 for word in side) for side in self.inputs(crossing))
         self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
         self.assign_sequence()
         return self.prediction()
+
+    def run(self, words=None):
+        self.start()
+        t = 0
+        while self.running(t):
+            self.step(t)
+            t += 1
+        return self.finish(words)
+
+    def listed(self):
+        """Crossings that have a frame, in frame order."""
+        return sorted((c for c in self.crossings if not c.lost), key=lambda c: c.frame_time)
+
+    # Words on the neighbour outputs in cycle t, None when their content is not defined
+    def outputs(self, t):
+        return self.outputs_by_cycle.get(t, (0, 0))
 
     # The testbench pairs the expected frames with its locks in order, so every lock that
     # precedes another must send a frame
@@ -939,6 +1036,8 @@ class Player:
                     break
 
     def enter_reset(self, t):
+        for cycle in [cycle for cycle in self.outputs_by_cycle if cycle >= t]:
+            del self.outputs_by_cycle[cycle]
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time >= t:
                 crossing.lost = True
@@ -1023,11 +1122,17 @@ class Player:
 
     def prediction(self):
         outputs = Outputs()
-        for crossing in sorted((c for c in self.crossings if not c.lost), key=lambda c: c.frame_time):
+        for crossing in self.listed():
             if crossing.dont_care:
                 outputs.frames.append(FrameLine(crossing.seq, [None] * spec.FRAME_BEATS))
+                words = None
             else:
+                if crossing.beats is None:
+                    raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
                 outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats)))
+                words = tuple(crossing.words[side][kind] for side in SIDES for kind in (0, 1))
+            inputs = tuple(word for side in crossing.inputs for word in side)
+            outputs.neighbours.append(NeighbourLine(crossing.seq, inputs, words))
         for event in self.events:
             if event.done_time is None:
                 raise CaseError(f"event {event.number} is not sent before the end")
@@ -1048,7 +1153,41 @@ class Player:
                           occupancy_max=self.occupancy_max)
 
 
-def play(commands, slow=False):
+def play(commands, slow=False, inputs=no_neighbours, words=None):
     for cmd in commands:
         cmd.result = None
-    return Player(commands, Timing(slow=slow)).run()
+    return Player(commands, Timing(slow=slow), inputs).run(words)
+
+
+def replay(commands, neighbours):
+    """Play a script with the neighbour inputs of neighbour.txt, line by line."""
+    words = [((line.inputs[0], line.inputs[1]), (line.inputs[2], line.inputs[3])) for line in neighbours]
+    return play(commands, inputs=None, words=words)
+
+
+SIDES = (spec.SIDE_LOW, spec.SIDE_HIGH)
+
+# Results of identical crossings, shared by every instance and every replay
+TRIGGER_CACHE = {}
+_MENU_KEYS = {}
+
+
+def menu_key(menu):
+    """Contents of a menu as a hashable key, remembered for the menu object."""
+    entry = _MENU_KEYS.get(id(menu))
+    if entry is None or entry[0] is not menu:
+        if len(_MENU_KEYS) > 4096:
+            _MENU_KEYS.clear()
+        entry = (menu, repr(sorted(vars(menu).items())))
+        _MENU_KEYS[id(menu)] = entry
+    return entry[1]
+
+
+_CHECK_WORDS = {}
+
+
+def check_word(menu):
+    key = menu_key(menu)
+    if key not in _CHECK_WORDS:
+        _CHECK_WORDS[key] = menu.check_word()
+    return _CHECK_WORDS[key]
