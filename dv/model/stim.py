@@ -273,7 +273,7 @@ def write_neighbours(path, lines):
 
 
 def read_neighbours(path, actual=False):
-    """Read neighbour.txt, or with actual the recorded outputs (seq and four words a line)."""
+    """Read neighbour.txt, or with actual the recorded outputs (seq, four words and the frame's cycle)."""
     lines = []
     count = NEIGHBOUR_WORDS if actual else 2 * NEIGHBOUR_WORDS
     with open(path) as handle:
@@ -283,6 +283,9 @@ def read_neighbours(path, actual=False):
                 continue
             fields = text.split()
             try:
+                # A recorded line may end with the cycle of its frame
+                if actual and len(fields) == 2 + count:
+                    fields = fields[:-1]
                 if len(fields) != 1 + count:
                     raise ValueError(f"line has {len(fields) - 1} words, expected {count}")
                 words = tuple(hex_to_word(field) for field in fields[1:])

@@ -140,7 +140,7 @@ def test_ambiguous_timing_is_refused():
 
 def test_reset_restarts_the_sequence():
     case = make_case(crossings=70, align_delay=40, skew={"min": 1, "max": 29},
-                     actions=[{"at": 30, "reset": [23, 0]}])
+                     actions=[{"at": 30, "reset": [24, 9]}])
     _, prediction = play(case)
     seqs = [f.seq for f in prediction.outputs.frames]
     restart = seqs.index(0, 1)
@@ -186,9 +186,9 @@ def test_setup_before_the_leading_idle_runs_before_the_first_strobe():
 
 def test_probe_must_lie_inside_a_reset():
     case = make_case(crossings=70, align_delay=40, skew={"min": 1, "max": 29},
-                     actions=[{"at": 30, "reset": [20, 0], "probe": [3, 8]}])
+                     actions=[{"at": 30, "reset": [21, 9], "probe": [12, 8]}])
     play(case)
-    case["actions"][0]["probe"] = [3, 20]
+    case["actions"][0]["probe"] = [12, 20]
     with pytest.raises(system.CaseError):
         play(case)
 
@@ -299,7 +299,7 @@ def test_accept_after_a_resync_before_the_buffer_refills_is_refused():
 
 def test_status_in_the_first_cycle_after_reset_shows_busy():
     case = make_case(crossings=60, align_delay=40,
-                     actions=[{"at": 20, "reset": [20, 0], "release_reads": ["0x000C", "0x0040"]}])
+                     actions=[{"at": 20, "reset": [21, 9], "release_reads": ["0x000C", "0x0040"]}])
     commands, _ = play(case)
     index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
     assert commands[index].args == [0]
@@ -369,7 +369,7 @@ def test_counter_clear_against_a_last_word(offset, expected):
 
 def test_busy_cycles_skip_the_first_cycle_after_reset():
     case = make_case(crossings=60, align_delay=40,
-                     actions=[{"at": 20, "reset": [20, 0], "release_reads": ["0x000C", "0x0048"]}])
+                     actions=[{"at": 20, "reset": [21, 9], "release_reads": ["0x000C", "0x0048"]}])
     commands, _ = play(case)
     index = next(n for n, cmd in enumerate(commands) if cmd.kind == "A")
     assert [(cmd.args[0], cmd.args[1]) for cmd in commands[index + 1:index + 3]] == [(0x000C, 0x40), (0x0048, 0)]
@@ -455,7 +455,7 @@ def test_tau_registers_at_the_port():
     results += [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] == 0x082C]
     assert results == [(0x0880, 1), (0x0880, 0), (0x088C, 0), (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x0004, 0x00010300), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
+    assert values == [(0x0004, 0x00010400), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
                       (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
 
 
@@ -510,7 +510,7 @@ def test_lrjet_registers_at_the_port():
     assert results == [(0x0894, 1), (0x08BC, 1), (0x0890, 0), (0x089C, 0), (0x08A4, 1), (0x08A4, 0), (0x0898, 0),
                        (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x082C, 0x448C), (0x0004, 0x00010300), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
+    assert values == [(0x082C, 0x448C), (0x0004, 0x00010400), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
                       (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
 
 
@@ -742,7 +742,7 @@ def test_oot_rejected_sums_frames_saturates_and_resets():
     case = make_case(crossings=70, menus={"main": OOT_MENU}, traffic=traffic, final_reads=False,
                      align_delay=40, skew={"min": 1, "max": 29},
                      actions=[{"at": 40, "phase": 0, "reads": [["0x0058"]]},
-                              {"at": 50, "reset": [20, 0], "release_reads": ["0x0058"]}])
+                              {"at": 50, "reset": [21, 9], "release_reads": ["0x0058"]}])
     commands, player = run_player(case)
     reads = [(cmd.args[0], cmd.result[0]) for cmd in commands if cmd.kind == "R"]
     sent = [c for c in player.crossings if c.index >= 22 and c.frame_time is not None
@@ -768,10 +768,10 @@ def test_oot_registers_at_the_port():
     results = [(cmd.args[0], cmd.args[3]) for cmd in commands
                if cmd.kind == "W" and cmd.args[0] in (0x08C0, 0x08C4, 0x08C8, 0x0058, 0x2600)]
     assert results == [(0x08C4, 1), (0x08C0, 1), (0x08C0, 1), (0x08C0, 0), (0x08C4, 0), (0x08C0, 1),
-                       (0x0058, 1), (0x2600, 1), (0x08C8, 1)]
+                       (0x0058, 1), (0x2600, 1), (0x08C8, 0)]
     values = [(cmd.args[0], cmd.args[1], cmd.args[3]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x08C0, 0, 0), (0x08C4, 0, 0), (0x0004, 0x00010300, 0), (0x08C0, 2, 0), (0x08C4, 0x3FFF, 0),
-                      (0x0058, 0, 0), (0x08C8, 0, 1), (0x2660, 0, 1)]
+    assert values == [(0x08C0, 0, 0), (0x08C4, 0, 0), (0x0004, 0x00010400, 0), (0x08C0, 2, 0), (0x08C4, 0x3FFF, 0),
+                      (0x0058, 0, 0), (0x08C8, 1, 0), (0x2660, 0, 1)]
 
 
 def test_spy_timing_words_hold_the_captured_crossing():
