@@ -1,5 +1,8 @@
 # Jet merging across instances, second implementation
 
+import numpy as np
+
+
 INSTANCES = 6
 CORE = 16
 HALF = 8
@@ -249,3 +252,149 @@ def words(jets, pieces, menu, bcid, side):
             jet_word |= jet_slot(jet) << (32 + 32 * rank)
             piece_word |= piece_slot(pieces[rank]) << (32 + 32 * rank)
     return jet_word, piece_word
+
+
+# Model side: each instance's words go through the ports of its neighbours
+def model_ring(jet_lists, menus, bcid=0x123, in_reset=()):
+    from model import fixed
+
+    results = []
+    outputs = []
+    for k in range(INSTANCES):
+        result = fixed.Result(jets_sent=list(jet_lists[k]), sums=fixed.Sums())
+        fixed.large_radius(result, menus[k])
+        results.append(result)
+        if k in in_reset:
+            outputs.append({0: (0, 0), 1: (0, 0)})
+        else:
+            outputs.append(fixed.neighbour_words(result, bcid, menus[k].check_word()))
+
+    beats = []
+    absent = []
+    for k in range(INSTANCES):
+        sides = []
+        for side, source, facing_side in ((0, (k - 1) % INSTANCES, 1), (1, (k + 1) % INSTANCES, 0)):
+            jet_word, piece_word = outputs[source][facing_side]
+            taken = (merging(menus[k]) and k not in in_reset
+                     and fixed.word_taken(jet_word, piece_word, bcid, menus[k].check_word()))
+            sides.append(fixed.word_pieces(jet_word, piece_word) if taken else None)
+        merged = fixed.merge(results[k], menus[k], k, sides[0], sides[1])
+        beats.append(fixed.frame_beats(merged, bcid, k, 0, 0, False, False, 0)[8])
+        absent.append((sides[0] is None, sides[1] is None))
+    return results, outputs, beats, absent
+
+
+# Random rings
+def random_table(rng, entries):
+    shape = int(rng.integers(4))
+    if shape == 0:
+        return [0] * entries
+    if shape == 1:
+        return [int(v) for v in rng.integers(0, 256, entries)]
+    scale = int(rng.integers(1, 9))
+    return [min(255, scale * d * d) for d in range(entries)]
+
+
+def random_jets(rng, Jet, values, etas, full):
+    """A ranked jet list of one instance, with ETs and eta values shared by the ring so that ties
+    are common."""
+    count = SLOTS if full else int(rng.integers(0, SLOTS + 1))
+    phis = list(range(CORE)) if rng.integers(2) else [0, 1, 7, 8, 14, 15]
+    jets = {}
+    for _ in range(count):
+        et = values[int(rng.integers(len(values)))] if rng.integers(3) else int(rng.integers(1, 1 << 21))
+        position = (int(rng.integers(etas)), phis[int(rng.integers(len(phis)))])
+        jets[position] = Jet(et=et, eta=position[0], phi=position[1], sat=bool(rng.integers(8) == 0))
+    return sorted(jets.values(), key=lambda jet: (-jet.et, 16 * jet.eta + jet.phi))
+
+
+def random_lists(rng, Jet):
+    values = [int(v) for v in rng.integers(1, 1 << int(rng.choice([8, 21])), 3)]
+    etas = int(rng.choice([1, 3, 32]))
+    full = rng.integers(4) == 0
+    return [random_jets(rng, Jet, values, etas, full) for _ in range(INSTANCES)]
+
+
+def random_ring(rng):
+    from model.menu import Menu
+
+    shared = {"lrj_cut": int(rng.choice([0, 511, int(rng.integers(0, 512))])),
+              "lrj_deta2": random_table(rng, 32), "dphi2": random_table(rng, CORE), "lrj_merge": 1}
+    menus = []
+    changed = int(rng.integers(INSTANCES)) if rng.integers(3) == 0 else None
+    for k in range(INSTANCES):
+        fields = dict(shared)
+        scale = int(rng.choice([256, 1 << 21]))
+        if rng.integers(2):
+            fields.update(lrj_subjet_thr=int(rng.integers(0, scale)), lrj_seed_thr=int(rng.integers(0, scale)))
+        fields.update(lrj_thr=int(rng.integers(0, min(2 * scale, 1 << 21))) if rng.integers(3) == 0 else 0,
+                      lrj_count=int(rng.integers(0, LIST + 1)))
+        change = int(rng.integers(3)) if k == changed else None
+        if change == 0:
+            fields["lrj_merge"] = 0
+        elif change == 1:
+            fields["lrj_cut"] = (fields["lrj_cut"] + 1) % 512
+        elif change == 2:
+            fields["dphi2"] = fields["dphi2"][:REACH + 1] + [int(v) for v in rng.integers(0, 256, CORE - REACH - 1)]
+        menus.append(Menu(**fields))
+    in_reset = (int(rng.integers(INSTANCES)),) if rng.integers(8) == 0 else ()
+    return menus, in_reset
+
+
+def test_random_rings_match_the_loop_rule():
+    from model import fixed
+
+    rng = np.random.default_rng(4111)
+    trials = 300
+    seen = {"merged seed": 0, "merged subjet": 0, "blocked by a tie": 0, "absent side": 0, "count clip": 0,
+            "wrap": 0}
+    for trial in range(trials):
+        menus, in_reset = random_ring(rng)
+        jet_lists = random_lists(rng, fixed.Jet)
+        pieces, present = ring_rule(jet_lists, menus, {(k, side) for k in in_reset for side in ("low", "high")})
+        results, outputs, beats, absent = model_ring(jet_lists, menus, in_reset=in_reset)
+        for k in range(INSTANCES):
+            context = f"trial {trial} instance {k} reset {in_reset} lists {jet_lists} pieces {pieces}"
+            assert beats[k] == beat8(slots(pieces[k], menus[k]), menus[k].lrj_count), context
+            if k not in in_reset:
+                for side in ("low", "high"):
+                    number = 0 if side == "low" else 1
+                    assert outputs[k][number] == words(jet_lists[k], pieces[k], menus[k], 0x123, side), context
+            expected_absent = (not present[(k - 1) % INSTANCES], not present[k])
+            if merging(menus[k]) and k not in in_reset:
+                assert absent[k] == expected_absent, context
+
+        everyone = [p for ring in pieces for p in ring]
+        seen["merged seed"] += any(p.kind == SEED and p.into is not None for p in everyone)
+        seen["merged subjet"] += any(p.kind == UNASSIGNED and p.into is not None for p in everyone)
+        seen["blocked by a tie"] += any(p.kind == SEED and p.into is not None and p.into.et == p.et
+                                        and p.into.eta == p.eta for p in everyone)
+        seen["absent side"] += not all(present)
+        seen["count clip"] += any(p.kept and p.kind == SEED and sum(m.subjets for m in p.merged) + p.subjets > 15
+                                  for p in everyone)
+        seen["wrap"] += any(p.into is not None and {p.instance, p.into.instance} == {0, 5} for p in everyone)
+    print(f"{trials} random rings agree with the loop rule: " + ", ".join(f"{k} {v}" for k, v in seen.items()))
+    assert all(count >= 5 for count in seen.values()), seen
+
+
+def test_merging_off_gives_the_local_rule_alone():
+    from model import fixed
+
+    rng = np.random.default_rng(4112)
+    filled = 0
+    for trial in range(200):
+        menus, _ = random_ring(rng)
+        for menu in menus:
+            menu.lrj_merge = 0
+        jet_lists = random_lists(rng, fixed.Jet)
+        _, _, beats, _ = model_ring(jet_lists, menus)
+        pieces, present = ring_rule(jet_lists, menus)
+        assert not any(present)
+        for k in range(INSTANCES):
+            local = fixed.Result(jets_sent=list(jet_lists[k]), sums=fixed.Sums())
+            fixed.large_radius(local, menus[k])
+            alone = fixed.frame_beats(local, 0x123, k, 0, 0, False, False, 0)[8]
+            assert beats[k] == alone == beat8(slots(pieces[k], menus[k]), menus[k].lrj_count), (trial, k)
+            filled += alone != 0
+    print(f"200 rings with merging off give the local rule alone, {filled} instances with a large-radius jet")
+    assert filled >= 200
