@@ -109,6 +109,69 @@ def measure_lrjets(size_code, crossings, seed, log=print):
     return checked, misses
 
 
+def ring_results(em_had, menu):
+    """Run the six instances of a ring and merge each one's pieces with its neighbours'."""
+    results = [fixed.run(em, had, menu, instance) for instance, (em, had) in enumerate(em_had)]
+    merged = []
+    for instance, result in enumerate(results):
+        low = results[(instance - 1) % spec.NUM_INSTANCES].pieces
+        high = results[(instance + 1) % spec.NUM_INSTANCES].pieces
+        merged.append(fixed.merge(result, menu, instance, low, high))
+    return results, merged
+
+
+def merged_float_et(instance, lrjet, results, values):
+    """Float ET in GeV of the members of a large-radius jet, those of its merged pieces included."""
+    neighbours = {spec.SIDE_LOW: (instance - 1) % spec.NUM_INSTANCES, spec.SIDE_HIGH: (instance + 1) % spec.NUM_INSTANCES}
+    members = [(instance, rank) for rank in lrjet.members]
+    for side, rank in lrjet.merged:
+        other = neighbours[side]
+        members += [(other, member) for member in results[other].pieces[rank].members]
+    total = 0.0
+    for owner, rank in members:
+        jet = results[owner].jets_sent[rank]
+        total += float(values[owner][jet.eta, jet.phi])
+    return total / 32
+
+
+def measure_ring_lrjets(size_code, crossings, seed, log=print):
+    """Large-radius jets with merging on, over whole rings."""
+    rng = np.random.default_rng(seed)
+    checked = 0
+    across = 0
+    clipped = 0
+    worst = 0.0
+    misses = []
+    for crossing in range(crossings):
+        menu = lrjet_menu(rng, size_code)
+        menu.lrj_merge = 1
+        ring = events.random_ring(rng, LRJET_MIX[size_code])
+        em_had = [ring.instance(instance) for instance in range(spec.NUM_INSTANCES)]
+        results, merged = ring_results(em_had, menu)
+        values = [float_model.jet_et(em, had, menu) for em, had in em_had]
+        for instance, result in enumerate(merged):
+            for lrjet in result.lrjets_all:
+                exact = merged_float_et(instance, lrjet, results, values)
+                if exact <= MIN_ET / 32:
+                    continue
+                if fixed.lrjet_slot_et(lrjet.total)[1]:
+                    clipped += 1
+                    continue
+                checked += 1
+                across += bool(lrjet.merged)
+                ours = lrjet.et / 8
+                worst = max(worst, abs(ours - exact) / exact)
+                if abs(ours - exact) > TOLERANCE * exact:
+                    misses.append((crossing, instance, lrjet.eta, lrjet.phi, ours, exact))
+                    log(f"miss: N = {menu.window} ring {crossing} instance {instance} merged large-radius jet at "
+                        f"eta {lrjet.eta} phi {lrjet.phi} with {lrjet.subjets} subjets fixed {ours:.3f} GeV "
+                        f"float {exact:.3f} GeV error {100 * (ours - exact) / exact:+.2f} %")
+    log(f"N = {spec.window_size(size_code)}: {checked} large-radius jets above 20 GeV measured with merging on, "
+        f"{across} of them with pieces merged across a boundary, {clipped} clipped left out, "
+        f"largest error {100 * worst:.3f} %")
+    return checked, across, misses
+
+
 def report(name, size_code, checked, misses):
     fraction = 1 - len(misses) / checked if checked else 0.0
     ok = checked > 0 and fraction >= TARGET_FRACTION
@@ -129,6 +192,9 @@ def main(argv=None):
     for size_code in range(4):
         checked, misses = measure_lrjets(size_code, args.crossings, args.seed + 100 + size_code)
         failed |= not report("large-radius jets", size_code, checked, misses)
+    for size_code in range(4):
+        checked, _, misses = measure_ring_lrjets(size_code, max(1, args.crossings // 6), args.seed + 200 + size_code)
+        failed |= not report("merged large-radius jets", size_code, checked, misses)
     return 1 if failed else 0
 
 
