@@ -397,14 +397,11 @@ module tb_link_rx;
     end
   end
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: %0d cycles", cycle);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
+  tb_watchdog #(
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk(clk)
+  );
 
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);

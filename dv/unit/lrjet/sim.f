@@ -6,4 +6,5 @@ rtl/ery_sb_delay.sv
 rtl/ery_wsum_csa.sv
 rtl/ery_lrjet.sv
 rtl/chk/ery_lrjet_chk.sv
+dv/tb/tb_watchdog.sv
 dv/unit/lrjet/tb_lrjet.sv

@@ -40,14 +40,14 @@ module tb_lrjet;
 
   always #5 clk = ~clk;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
+  tb_watchdog #(
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk(clk)
+  );
+
+  // Count cycles for the schedule
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Menu in force for the crossings being sent, and the lists they must give
   menu_t model_menu;

@@ -52,14 +52,14 @@ module tb_olr;
 
   always #5 clk = ~clk;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
+  tb_watchdog #(
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk(clk)
+  );
+
+  // Count cycles for the schedule
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Reference model of the table and the active menu
   logic [DETA2_W-1:0] table_model[BANKS][NUM_ROWS][TABLE_BYTES];

@@ -52,14 +52,14 @@ module tb_sort #(
 
   always #1 clk = !clk;
 
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
+  tb_watchdog #(
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk(clk)
+  );
+
+  // Count cycles for the schedule
+  always @(posedge clk) cycle++;
 
   // Build an item from its fields
   function automatic logic [ITEM_W-1:0] make_item(logic valid, logic [ET_W-1:0] et,
