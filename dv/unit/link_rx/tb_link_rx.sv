@@ -704,7 +704,10 @@ module tb_link_rx;
       wait_until(xing_cycle(first_bc0_xing() + (arm + 1) * orbit + $urandom_range(orbit - 1)
                  ) + $urandom_range(9));
       wait (!menu_armed);
-      @(negedge clk);
+
+      // Let the last marker leave the read stage first, so that it is checked against the
+      // arming that sent it and not against this one
+      wait_cycles(LINK_RX_READ_DEPTH + 1);
       arm_request = 1'b1;
       $display("menu armed at cycle %0d", cycle + 1);
     end
