@@ -3,27 +3,23 @@
 module ery_lrjet
   import ery_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-          ery_menu_if.unit menu,
-          ery_olr_if.dst   objects,
+    input logic              clk,
+    input logic              rst_n,
+          ery_menu_if.unit   menu,
+          ery_olr_if.dst     objects,
           ery_lrpiece_if.src pieces
 );
 
   localparam int JETS = OUT_JETS;
   localparam int PAIRS = JETS * (JETS - 1) / 2;
-  localparam int RANK_W = $clog2(JETS);
-  localparam int ROUNDED_W = LRJ_SUM_W - LRJ_ET_SHIFT + 1;
-  localparam logic [LRJ_SUM_W-1:0] ROUND_HALF = LRJ_SUM_W'(1) << (LRJ_ET_SHIFT - 1);
 
   // Cycles after the objects at which each stage is registered
   localparam int STAGE_TABLE = 2;
   localparam int STAGE_NEAR = 3;
-  localparam int STAGE_ORDER = 7;
-  localparam int STAGE_LIST = 8;
+  localparam int STAGE_ENTRY = 6;
 
-  if (LRJET_DEPTH != STAGE_LIST) begin : g_bad_depth
-    $error("LRJET_DEPTH (%0d) must equal the stages of the unit (%0d)", LRJET_DEPTH, STAGE_LIST);
+  if (LRJET_DEPTH != STAGE_ENTRY) begin : g_bad_depth
+    $error("LRJET_DEPTH (%0d) must equal the stages of the unit (%0d)", LRJET_DEPTH, STAGE_ENTRY);
   end
 
   typedef logic [JETS-1:0][JETS-1:0] matrix_t;
@@ -64,8 +60,8 @@ module ery_lrjet
   logic       [   WSUM_W-1:0]              seed_thr;
   lrj_deta2_t                              deta2_table;
   logic       [CORE_COLS-1:0][DPHI2_W-1:0] dphi2_table;
+  logic                                    merge;
   logic       [    DR2_W-1:0]              cut;
-  logic       [   WSUM_W-1:0]              lrj_thr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,20 +69,18 @@ module ery_lrjet
       seed_thr    <= MENU_RESET.lrj_seed_thr;
       deta2_table <= MENU_RESET.lrj_deta2;
       dphi2_table <= MENU_RESET.dphi2;
+      merge       <= MENU_RESET.lrj_merge;
       cut         <= MENU_RESET.lrj_cut;
-      lrj_thr     <= MENU_RESET.lrj_thr;
     end else begin
       if (switch_marker[STAGE_TABLE-2]) begin
         subjet_thr  <= menu.shadow.lrj_subjet_thr;
         seed_thr    <= menu.shadow.lrj_seed_thr;
         deta2_table <= menu.shadow.lrj_deta2;
         dphi2_table <= menu.shadow.dphi2;
+        merge       <= menu.shadow.lrj_merge;
       end
       if (switch_marker[STAGE_NEAR-2]) begin
         cut <= menu.shadow.lrj_cut;
-      end
-      if (switch_marker[STAGE_ORDER-2]) begin
-        lrj_thr <= menu.shadow.lrj_thr;
       end
     end
   end
@@ -114,12 +108,13 @@ module ery_lrjet
     end
   end
 
-  // Read the tables and apply the subjet and seed thresholds
+  // Read the tables, apply the subjet and seed thresholds and mark pairs beyond the reach
   jet_t [ JETS-1:0]              jet_table;
   logic [ JETS-1:0]              subjet_table;
   logic [ JETS-1:0]              candidate_table;
   logic [PAIRS-1:0][DETA2_W-1:0] pair_deta2;
   logic [PAIRS-1:0][DPHI2_W-1:0] pair_dphi2;
+  logic [PAIRS-1:0]              pair_far;
 
   always_ff @(posedge clk) begin
     jet_table <= jet_capture;
@@ -131,6 +126,7 @@ module ery_lrjet
     for (int pair = 0; pair < PAIRS; pair++) begin
       pair_deta2[pair] <= deta2_table[eta_distance[pair]];
       pair_dphi2[pair] <= dphi2_table[phi_distance[pair]];
+      pair_far[pair]   <= merge && phi_distance[pair] > PHI_W'(LRM_REACH);
     end
   end
 
@@ -140,7 +136,7 @@ module ery_lrjet
 
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_distance
     assign pair_distance[pair] = DR2_W'(pair_deta2[pair]) + DR2_W'(pair_dphi2[pair]);
-    assign pair_near[pair] = pair_distance[pair] <= cut;
+    assign pair_near[pair] = pair_distance[pair] <= cut && !pair_far[pair];
   end
 
   jet_t [ JETS-1:0] jet_near;
@@ -186,8 +182,9 @@ module ery_lrjet
   end
 
   // Join each subjet to its lowest near seed
-  matrix_t reach;
-  matrix_t member_next;
+  matrix_t            reach;
+  matrix_t            member_next;
+  logic    [JETS-1:0] unassigned_next;
 
   always_comb begin
     for (int owner = 0; owner < JETS; owner++) begin
@@ -201,6 +198,7 @@ module ery_lrjet
         member_next[owner][jet] = subjet_chain[jet] && reach[owner][jet] && !taken;
         taken |= reach[owner][jet];
       end
+      unassigned_next[jet] = subjet_chain[jet] && !taken;
     end
   end
 
@@ -225,110 +223,58 @@ module ery_lrjet
     );
   end
 
+  jet_t    [JETS-1:0]                jet_member;
   logic    [JETS-1:0]                seed_member;
+  logic    [JETS-1:0]                unassigned;
   matrix_t                           member;
-  logic    [JETS-1:0]                sat_member;
-  logic    [JETS-1:0][    ETA_W-1:0] eta_member;
-  logic    [JETS-1:0][    PHI_W-1:0] phi_member;
   logic    [JETS-1:0][LRJ_SUM_W-1:0] partial_sum;
   logic    [JETS-1:0][LRJ_SUM_W-1:0] partial_carry;
 
   always_ff @(posedge clk) begin
+    jet_member    <= jet_chain;
     seed_member   <= seed;
+    unassigned    <= unassigned_next;
     member        <= member_next;
     partial_sum   <= partial_sum_next;
     partial_carry <= partial_carry_next;
-    for (int jet = 0; jet < JETS; jet++) begin
-      sat_member[jet] <= jet_chain[jet].sat;
-      eta_member[jet] <= jet_chain[jet].eta;
-      phi_member[jet] <= jet_chain[jet].phi;
-    end
   end
 
   // Finish the sums, count the members and fold their saturation
-  logic [JETS-1:0]                    seed_sum;
-  logic [JETS-1:0][    LRJ_SUM_W-1:0] sum;
-  logic [JETS-1:0][LRJ_SUBJETS_W-1:0] subjets;
-  logic [JETS-1:0]                    sat_sum;
-  logic [JETS-1:0][        ETA_W-1:0] eta_sum;
-  logic [JETS-1:0][        PHI_W-1:0] phi_sum;
-
-  always_ff @(posedge clk) begin
-    seed_sum <= seed_member;
-    eta_sum  <= eta_member;
-    phi_sum  <= phi_member;
-    for (int owner = 0; owner < JETS; owner++) begin
-      automatic logic [LRJ_SUBJETS_W-1:0] count = '0;
-      for (int jet = 0; jet < JETS; jet++) begin
-        count = count + LRJ_SUBJETS_W'(member[owner][jet]);
-      end
-      sum[owner]     <= partial_sum[owner] + partial_carry[owner];
-      subjets[owner] <= count;
-      sat_sum[owner] <= |(member[owner] & sat_member);
-    end
-  end
-
-  // Apply the threshold, compare the sums of every pair, round and clip
-  logic   [ JETS-1:0] candidate;
-  logic   [PAIRS-1:0] ahead;
-  lrjet_t [ JETS-1:0] entry;
-
-  always_ff @(posedge clk) begin
-    for (int owner = 0; owner < JETS; owner++) begin
-      automatic
-      logic [ROUNDED_W-1:0]
-      rounded = ROUNDED_W'((sum[owner] + ROUND_HALF) >> LRJ_ET_SHIFT);
-      automatic logic clipped = rounded[ROUNDED_W-1:LRJ_ET_W] != '0;
-      candidate[owner] <= seed_sum[owner] && sum[owner] >= LRJ_SUM_W'(lrj_thr);
-      entry[owner] <= '{
-          sat: sat_sum[owner] || clipped,
-          subjets: subjets[owner],
-          eta: eta_sum[owner],
-          phi: phi_sum[owner],
-          et: clipped ? '1 : rounded[LRJ_ET_W-1:0],
-          valid: 1'b1
-      };
-    end
-    for (int first = 0; first < JETS; first++) begin
-      for (int second = first + 1; second < JETS; second++) begin
-        ahead[pair_index(first, second)] <= sum[first] >= sum[second];
-      end
-    end
-  end
-
-  // Rank every candidate and place the best four
-  logic [JETS-1:0][RANK_W-1:0] rank;
-  lrjet_t [OUT_LRJETS-1:0] list_next;
+  lrpiece_t [JETS-1:0] entry;
 
   always_comb begin
     for (int owner = 0; owner < JETS; owner++) begin
-      rank[owner] = '0;
-      for (int other = 0; other < JETS; other++) begin
-        automatic logic outranks;
-        if (other < owner) begin
-          outranks = ahead[pair_index(other, owner)];
-        end else if (other > owner) begin
-          outranks = !ahead[pair_index(owner, other)];
-        end else begin
-          outranks = 1'b0;
-        end
-        rank[owner] = rank[owner] + RANK_W'(candidate[other] && outranks);
+      automatic logic [LRJ_SUBJETS_W-1:0] count = '0;
+      automatic logic sat = 1'b0;
+      for (int jet = 0; jet < JETS; jet++) begin
+        count = count + LRJ_SUBJETS_W'(member[owner][jet]);
+        sat |= member[owner][jet] && jet_member[jet].sat;
       end
-    end
-    for (int slot = 0; slot < OUT_LRJETS; slot++) begin
-      list_next[slot] = '0;
-      for (int owner = 0; owner < JETS; owner++) begin
-        if (candidate[owner] && rank[owner] == RANK_W'(slot)) begin
-          list_next[slot] |= entry[owner];
-        end
+      entry[owner].jet = jet_member[owner];
+      if (seed_member[owner]) begin
+        entry[owner].piece = '{
+            sat: sat,
+            subjets: count,
+            sum: partial_sum[owner] + partial_carry[owner],
+            kind: PIECE_SEED
+        };
+      end else if (unassigned[owner]) begin
+        entry[owner].piece = '{
+            sat: jet_member[owner].sat,
+            subjets: LRJ_SUBJETS_W'(1),
+            sum: LRJ_SUM_W'(jet_member[owner].et),
+            kind: PIECE_SUBJET
+        };
+      end else begin
+        entry[owner].piece = '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    lrjets.jets <= sideband[STAGE_LIST-1].valid ? list_next : '0;
+    pieces.pieces <= sideband[STAGE_ENTRY-1].valid ? entry : '0;
   end
 
-  assign lrjets.sb = sideband[STAGE_LIST];
+  assign pieces.sb = sideband[STAGE_ENTRY];
 
 endmodule
