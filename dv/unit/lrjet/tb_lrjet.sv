@@ -1,4 +1,4 @@
-// Large-radius jet unit testbench
+// Large-radius entry unit testbench
 
 module tb_lrjet;
   import ery_pkg::*;
@@ -6,17 +6,16 @@ module tb_lrjet;
   localparam int JETS = OUT_JETS;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ET_FULL = (1 << WSUM_W) - 1;
-  localparam int LIST_ET_FULL = (1 << LRJ_ET_W) - 1;
   localparam int TABLE_FULL = (1 << DETA2_W) - 1;
   localparam int CUT_FULL = (1 << DR2_W) - 1;
 
   typedef jet_t [JETS-1:0] jets_t;
-  typedef lrjet_t [OUT_LRJETS-1:0] list_t;
+  typedef lrpiece_t [JETS-1:0] entries_t;
 
   typedef struct {
     int        cycle;
     sideband_t sb;
-    list_t     list;
+    entries_t  entries;
   } expected_t;
 
   logic clk = 1'b0;
@@ -28,14 +27,14 @@ module tb_lrjet;
 
   ery_menu_if menu ();
   ery_olr_if objects ();
-  ery_lrjet_if lrjets ();
+  ery_lrpiece_if pieces ();
 
   ery_lrjet u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .menu(menu.unit),
       .objects(objects.dst),
-      .lrjets(lrjets.src)
+      .pieces(pieces.src)
   );
 
   always #5 clk = ~clk;
@@ -49,7 +48,7 @@ module tb_lrjet;
   // Count cycles for the schedule
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Menu in force for the crossings being sent, and the lists they must give
+  // Menu in force for the crossings being sent, and the entries they must give
   menu_t model_menu;
   expected_t expected_queue[$];
   logic [SEQ_W-1:0] next_seq = '0;
@@ -64,10 +63,12 @@ module tb_lrjet;
   int below_subjet = 0;
   int subjets_not_candidates = 0;
   int twelve_subjets = 0;
-  int clipped = 0;
-  int rounded_up = 0;
-  int equal_sums = 0;
-  int lists_cut = 0;
+  int full_sums = 0;
+  int unassigned = 0;
+  int reach_kept = 0;
+  int reach_cut = 0;
+  int far_without_merge = 0;
+  int merge_markers = 0;
   int seeds_eta0 = 0;
   int seeds_eta31 = 0;
   int seeds_phi0 = 0;
@@ -77,18 +78,21 @@ module tb_lrjet;
   int near_flips = 0;
   int resets = 0;
 
+  function automatic int phi_steps(input jet_t one, input jet_t other);
+    int step;
+    step = int'(one.phi) - int'(other.phi);
+    return step < 0 ? -step : step;
+  endfunction
+
   function automatic int distance(input jet_t one, input jet_t other, input menu_t m);
     int eta_step;
-    int phi_step;
     eta_step = int'(one.eta) - int'(other.eta);
-    phi_step = int'(one.phi) - int'(other.phi);
     if (eta_step < 0) eta_step = -eta_step;
-    if (phi_step < 0) phi_step = -phi_step;
-    return int'(m.lrj_deta2[eta_step]) + int'(m.dphi2[phi_step]);
+    return int'(m.lrj_deta2[eta_step]) + int'(m.dphi2[phi_steps(one, other)]);
   endfunction
 
   // Reference of the rule, written with plain loops
-  function automatic list_t reference(input jets_t jets, input menu_t m);
+  function automatic entries_t reference(input jets_t jets, input menu_t m);
     bit subjet[JETS];
     bit candidate[JETS];
     bit seed[JETS];
@@ -97,10 +101,7 @@ module tb_lrjet;
     longint sum[JETS];
     int members[JETS];
     bit sat[JETS];
-    bit listed[JETS];
-    bit taken[JETS];
-    int found;
-    list_t list;
+    entries_t entries;
 
     for (int j = 0; j < JETS; j++) begin
       subjet[j] = jets[j].valid && int'(jets[j].et) >= int'(m.lrj_subjet_thr);
@@ -108,12 +109,19 @@ module tb_lrjet;
       if (jets[j].valid && !subjet[j]) below_subjet++;
       if (subjet[j] && !candidate[j]) subjets_not_candidates++;
     end
+
+    // Pairs within R, never beyond the reach when merging is on
     for (int i = 0; i < JETS; i++) begin
       for (int j = 0; j < JETS; j++) begin
-        near[i][j] = i != j && distance(jets[i], jets[j], m) <= int'(m.lrj_cut);
+        automatic bit admitted = distance(jets[i], jets[j], m) <= int'(m.lrj_cut);
+        automatic bit beyond = phi_steps(jets[i], jets[j]) > LRM_REACH;
+        near[i][j] = i != j && admitted && !(m.lrj_merge && beyond);
         if (i < j && subjet[i] && subjet[j]) begin
           if (distance(jets[i], jets[j], m) == int'(m.lrj_cut)) pairs_on_cut++;
           if (distance(jets[i], jets[j], m) == int'(m.lrj_cut) + 1) pairs_beyond_cut++;
+          if (admitted && m.lrj_merge && phi_steps(jets[i], jets[j]) == LRM_REACH) reach_kept++;
+          if (admitted && m.lrj_merge && beyond) reach_cut++;
+          if (admitted && !m.lrj_merge && beyond) far_without_merge++;
         end
       end
     end
@@ -156,76 +164,60 @@ module tb_lrjet;
       end
     end
 
-    // Candidates, best sum first, lower seed index first on a tie
-    found = 0;
-    for (int s = 0; s < JETS; s++) begin
-      listed[s] = seed[s] && sum[s] >= longint'(m.lrj_thr);
-      taken[s]  = 0;
-      if (listed[s]) found++;
-      if (listed[s] && members[s] == 12) twelve_subjets++;
-      if (listed[s] && sum[s] % 4 >= 2) rounded_up++;
-    end
-    if (found > OUT_LRJETS) lists_cut++;
-    for (int s = 0; s < JETS; s++) begin
-      for (int t = s + 1; t < JETS; t++) begin
-        if (listed[s] && listed[t] && sum[s] == sum[t]) equal_sums++;
+    // One entry for every jet
+    entries = '0;
+    for (int j = 0; j < JETS; j++) begin
+      entries[j].jet = jets[j];
+      if (seed[j]) begin
+        entries[j].piece.kind = PIECE_SEED;
+        entries[j].piece.sum = LRJ_SUM_W'(sum[j]);
+        entries[j].piece.subjets = LRJ_SUBJETS_W'(members[j]);
+        entries[j].piece.sat = sat[j];
+        if (members[j] == JETS) twelve_subjets++;
+        if (sum[j] == longint'(JETS) * ET_FULL) full_sums++;
+        if (sat[j]) saturated++;
+        if (jets[j].eta == 0) seeds_eta0++;
+        if (jets[j].eta == NUM_ROWS - 1) seeds_eta31++;
+        if (jets[j].phi == 0) seeds_phi0++;
+        if (jets[j].phi == CORE_COLS - 1) seeds_phi15++;
+      end else if (subjet[j] && owner[j] < 0) begin
+        entries[j].piece.kind = PIECE_SUBJET;
+        entries[j].piece.sum = LRJ_SUM_W'(jets[j].et);
+        entries[j].piece.subjets = LRJ_SUBJETS_W'(1);
+        entries[j].piece.sat = jets[j].sat;
+        unassigned++;
       end
     end
-
-    list = '0;
-    for (int slot = 0; slot < OUT_LRJETS; slot++) begin
-      int best;
-      longint rounded;
-      best = -1;
-      for (int s = 0; s < JETS; s++) begin
-        if (listed[s] && !taken[s] && (best < 0 || sum[s] > sum[best])) best = s;
-      end
-      if (best < 0) break;
-      taken[best] = 1;
-      rounded = (sum[best] + 2) >> 2;
-      list[slot].valid = 1'b1;
-      list[slot].et = rounded > LIST_ET_FULL ? LRJ_ET_W'(LIST_ET_FULL) : LRJ_ET_W'(rounded);
-      list[slot].phi = jets[best].phi;
-      list[slot].eta = jets[best].eta;
-      list[slot].subjets = LRJ_SUBJETS_W'(members[best]);
-      list[slot].sat = sat[best] || rounded > LIST_ET_FULL;
-      if (rounded > LIST_ET_FULL) clipped++;
-      if (list[slot].sat) saturated++;
-      if (jets[best].eta == 0) seeds_eta0++;
-      if (jets[best].eta == NUM_ROWS - 1) seeds_eta31++;
-      if (jets[best].phi == 0) seeds_phi0++;
-      if (jets[best].phi == CORE_COLS - 1) seeds_phi15++;
-    end
-    return list;
+    return entries;
   endfunction
 
-  // Check every cycle: the list of a crossing in its cycle, zero elsewhere
+  // Check every cycle: the entries of a crossing in its cycle, zero elsewhere
   always @(negedge clk) begin
     if (rst_n) begin
       if (expected_queue.size() > 0 && expected_queue[0].cycle == cycle) begin
         automatic expected_t expected = expected_queue.pop_front();
         crossings_checked++;
-        if (lrjets.sb !== expected.sb) begin
+        if (pieces.sb !== expected.sb) begin
           errors++;
-          $error("cycle %0d: sideband %h, expected %h (seq %0d)", cycle, lrjets.sb, expected.sb,
+          $error("cycle %0d: sideband %h, expected %h (seq %0d)", cycle, pieces.sb, expected.sb,
                  expected.sb.seq);
         end
-        for (int slot = 0; slot < OUT_LRJETS; slot++) begin
-          if (lrjets.jets[slot] !== expected.list[slot]) begin
+        for (int j = 0; j < JETS; j++) begin
+          if (pieces.pieces[j] !== expected.entries[j]) begin
             errors++;
-            $error("seq %0d slot %0d: got %h (et %0d eta %0d phi %0d n %0d sat %0d), expected %h",
-                   expected.sb.seq, slot, lrjets.jets[slot], lrjets.jets[slot].et,
-                   lrjets.jets[slot].eta, lrjets.jets[slot].phi, lrjets.jets[slot].subjets,
-                   lrjets.jets[slot].sat, expected.list[slot]);
+            $error("seq %0d entry %0d: got %h (kind %0d sum %0d n %0d sat %0d), expected %h",
+                   expected.sb.seq, j, pieces.pieces[j], pieces.pieces[j].piece.kind,
+                   pieces.pieces[j].piece.sum, pieces.pieces[j].piece.subjets,
+                   pieces.pieces[j].piece.sat, expected.entries[j]);
           end
         end
-      end else if (lrjets.sb !== '0 || lrjets.jets !== '0) begin
+      end else if (pieces.sb !== '0 || pieces.pieces !== '0) begin
         errors++;
-        $error("cycle %0d: list or sideband outside the cycle of a crossing", cycle);
+        $error("cycle %0d: entries or sideband outside the cycle of a crossing", cycle);
       end
       if (expected_queue.size() > 0 && expected_queue[0].cycle < cycle) begin
         errors++;
-        $error("cycle %0d: list of seq %0d never came", cycle, expected_queue[0].sb.seq);
+        $error("cycle %0d: entries of seq %0d never came", cycle, expected_queue[0].sb.seq);
         void'(expected_queue.pop_front());
       end
     end
@@ -264,7 +256,6 @@ module tb_lrjet;
     m.lrj_cut = DR2_W'(8);
     m.lrj_subjet_thr = WSUM_W'(32);
     m.lrj_seed_thr = WSUM_W'(64);
-    m.lrj_thr = '0;
     m.menu_id = 16'h1001;
     return m;
   endfunction
@@ -303,6 +294,7 @@ module tb_lrjet;
       m.lrj_subjet_thr = '0;
       m.lrj_seed_thr   = '0;
     end
+    m.lrj_merge = 1'($urandom_range(0, 1));
     m.menu_id   = 16'($urandom);
     m.lrj_count = OBJ_COUNT_W'($urandom_range(0, OUT_LRJETS));
     return m;
@@ -381,13 +373,14 @@ module tb_lrjet;
     sb.bcid_locked = 1'b1;
     next_seq = next_seq + 1'b1;
     if (marker) begin
+      if (menu.shadow.lrj_merge != model_menu.lrj_merge) merge_markers++;
       model_menu   = menu.shadow;
       marker_cycle = cycle;
       markers++;
     end
     expected.cycle = cycle + LRJET_DEPTH;
     expected.sb = sb;
-    expected.list = reference(jets, model_menu);
+    expected.entries = reference(jets, model_menu);
     expected_queue.push_back(expected);
     crossings_sent++;
     objects.sb   = sb;
@@ -439,7 +432,7 @@ module tb_lrjet;
   task automatic case_twelve();
     menu_t m;
     jets_t jets;
-    $display("case: twelve subjets, clipped and saturated sums, rounding");
+    $display("case: twelve subjets, the largest sum, saturation");
     m = directed_menu();
     m.lrj_cut = DR2_W'(CUT_FULL);
     m.lrj_subjet_thr = '0;
@@ -460,10 +453,10 @@ module tb_lrjet;
     drain();
   endtask
 
-  task automatic case_list();
+  task automatic case_edges();
     menu_t m;
     jets_t jets;
-    $display("case: equal sums, more than four candidates, seeds at the edges");
+    $display("case: seeds at the edges");
     m = directed_menu();
     write_shadow(m);
     jets = noise();
@@ -501,7 +494,6 @@ module tb_lrjet;
     second.lrj_cut = DR2_W'(7);
     second.lrj_deta2[2] = DETA2_W'(7);
     second.dphi2[1] = DPHI2_W'(5);
-    second.lrj_thr = WSUM_W'(150);
     second.lrj_subjet_thr = WSUM_W'(95);
     second.lrj_seed_thr = WSUM_W'(150);
     write_shadow(second);
@@ -534,6 +526,48 @@ module tb_lrjet;
     end
   endtask
 
+  // Pairs 8 and 9 columns apart that every distance admits, with merging off and on
+  task automatic case_reach();
+    menu_t off;
+    menu_t on;
+    jets_t jets;
+    $display("case: pairs 8 and 9 columns apart, merging off and on");
+    off = directed_menu();
+    for (int step = 0; step < CORE_COLS; step++) off.dphi2[step] = DPHI2_W'(step);
+    off.lrj_cut = DR2_W'(40);
+    on = off;
+    on.lrj_merge = 1'b1;
+    on.menu_id++;
+    jets = noise();
+    jets[0] = make_jet(300, 10, 0);
+    jets[1] = make_jet(200, 10, 8);
+    jets[2] = make_jet(180, 20, 0);
+    jets[3] = make_jet(170, 20, 9);
+    jets[4] = make_jet(150, 28, 15);
+    jets[5] = make_jet(40, 28, 6);
+    jets[6] = make_jet(40, 27, 7, 1'b1);
+    jets[7] = make_jet(50, 2, 12);
+    jets[8] = make_jet(45, 2, 3);
+    write_shadow(off);
+    send(jets, 1'b1, 10);
+    write_shadow(on);
+    send(jets, 1'b1, 10);
+    drain();
+
+    // Flip the merge bit between crossings a cycle apart
+    for (int round = 0; round < 2; round++) begin
+      write_shadow(round == 0 ? off : on);
+      send(jets, 1'b0, 1);
+      send(jets, 1'b1, 1);
+      send(jets, 1'b0, 1);
+      drain();
+      write_shadow(round == 0 ? on : off);
+      send(jets, 1'b1, 1);
+      send(jets, 1'b0, 1);
+      drain();
+    end
+  endtask
+
   task automatic case_random(input int count);
     $display("case: %0d random crossings", count);
     for (int n = 0; n < count; n++) begin
@@ -562,7 +596,7 @@ module tb_lrjet;
     drain();
   endtask
 
-  // Reset with crossings in flight; their lists are lost and the menu returns to its reset value
+  // Reset with crossings in flight; their entries are lost and the menu returns to its reset value
   task automatic reset_in_traffic();
     rst_n = 1'b0;
     expected_queue.delete();
@@ -601,8 +635,9 @@ module tb_lrjet;
     case_cut_edges();
     case_chain();
     case_twelve();
-    case_list();
+    case_edges();
     case_switch_race();
+    case_reach();
     case_reset();
     case_random(random_count);
     drain();
@@ -613,19 +648,23 @@ module tb_lrjet;
              pairs_beyond_cut, near_flips);
     $display("candidates suppressed %0d, chains %0d, below subjet %0d, subjets not candidates %0d",
              candidates_suppressed, chains, below_subjet, subjets_not_candidates);
-    $display("twelve subjets %0d, clipped %0d, rounded up %0d, equal sums %0d, lists cut %0d",
-             twelve_subjets, clipped, rounded_up, equal_sums, lists_cut);
+    $display("twelve subjets %0d, largest sums %0d, unassigned subjets %0d", twelve_subjets,
+             full_sums, unassigned);
+    $display("merging on: pairs 8 apart admitted %0d, 9 or more apart cut %0d; off: %0d admitted",
+             reach_kept, reach_cut, far_without_merge);
     $display("seeds at eta 0 %0d, eta 31 %0d, phi 0 %0d, phi 15 %0d, saturated %0d", seeds_eta0,
              seeds_eta31, seeds_phi0, seeds_phi15, saturated);
+    $display("markers that flip the merge bit %0d", merge_markers);
     if (crossings_checked + expected_queue.size() == 0 || expected_queue.size() != 0) begin
       errors++;
-      $error("%0d lists still expected", expected_queue.size());
+      $error("%0d entry sets still expected", expected_queue.size());
     end
     if (pairs_on_cut == 0 || pairs_beyond_cut == 0 || candidates_suppressed == 0 || chains == 0
-        || below_subjet == 0 || subjets_not_candidates == 0 || twelve_subjets == 0 || clipped == 0
-        || rounded_up == 0 || equal_sums == 0 || lists_cut == 0 || seeds_eta0 == 0
-        || seeds_eta31 == 0 || seeds_phi0 == 0 || seeds_phi15 == 0 || saturated == 0
-        || near_flips == 0 || resets == 0) begin
+        || below_subjet == 0 || subjets_not_candidates == 0 || twelve_subjets == 0
+        || full_sums == 0 || unassigned == 0 || reach_kept == 0 || reach_cut == 0
+        || far_without_merge == 0 || merge_markers == 0 || seeds_eta0 == 0 || seeds_eta31 == 0
+        || seeds_phi0 == 0 || seeds_phi15 == 0 || saturated == 0 || near_flips == 0
+        || resets == 0) begin
       errors++;
       $error("a case did not form the shape it was built for");
     end
