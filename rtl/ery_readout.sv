@@ -74,6 +74,10 @@ module ery_readout
   logic switch_done;
   logic [15:0] active_menu_id;
 
+  // Objects and sums of the crossing at the frame builder
+  ery_olr_if objects_wait ();
+  ery_sums_if sums_wait ();
+
   // Tau list of the crossing at the frame builder
   tau_t [OUT_TAUS-1:0] tau_list;
   logic tau_list_valid;
@@ -100,6 +104,7 @@ module ery_readout
   logic event_sent;
   logic busy_cycle;
   logic [OOT_COUNT_W-1:0] oot_rejected;
+  logic [LRM_SIDES-1:0] merge_absent;
   logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count;
   logic [COUNTER_W-1:0] strobe_err_count;
   logic [COUNTER_W-1:0] bc0_err_count;
@@ -108,6 +113,8 @@ module ery_readout
   logic [COUNTER_W-1:0] event_count;
   logic [COUNTER_W-1:0] busy_cycle_count;
   logic [COUNTER_W-1:0] oot_rejected_count;
+  logic [COUNTER_W-1:0] merge_low_absent_count;
+  logic [COUNTER_W-1:0] merge_high_absent_count;
 
   // Tower spy
   logic [BCID_W-1:0] spy_bcid;
@@ -182,6 +189,8 @@ module ery_readout
       .event_count(event_count),
       .busy_cycle_count(busy_cycle_count),
       .oot_rejected_count(oot_rejected_count),
+      .merge_low_absent_count(merge_low_absent_count),
+      .merge_high_absent_count(merge_high_absent_count),
       .spy_bcid(spy_bcid),
       .spy_arm(spy_arm),
       .spy_armed(spy_armed),
@@ -214,6 +223,7 @@ module ery_readout
       .event_sent(event_sent),
       .busy_cycle(busy_cycle),
       .oot_rejected(oot_rejected),
+      .merge_absent(merge_absent),
       .link_err_count(link_err_count),
       .strobe_err_count(strobe_err_count),
       .bc0_err_count(bc0_err_count),
@@ -221,15 +231,26 @@ module ery_readout
       .l1a_dropped_count(l1a_dropped_count),
       .event_count(event_count),
       .busy_cycle_count(busy_cycle_count),
-      .oot_rejected_count(oot_rejected_count)
+      .oot_rejected_count(oot_rejected_count),
+      .merge_low_absent_count(merge_low_absent_count),
+      .merge_high_absent_count(merge_high_absent_count)
+  );
+
+  ery_ro_wait u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .objects_in(objects),
+      .sums_in(sums),
+      .objects_out(objects_wait.src),
+      .sums_out(sums_wait.src)
   );
 
   ery_ro_tau_hold u_tau_hold (
       .clk(clk),
       .rst_n(rst_n),
       .taus(taus),
-      .take(objects.sb.valid),
-      .take_seq(objects.sb.seq),
+      .take(objects_wait.sb.valid),
+      .take_seq(objects_wait.sb.seq),
       .list(tau_list),
       .list_valid(tau_list_valid)
   );
@@ -238,8 +259,8 @@ module ery_readout
       .clk(clk),
       .rst_n(rst_n),
       .instance_id(instance_id),
-      .objects(objects),
-      .sums(sums),
+      .objects(objects_wait.dst),
+      .sums(sums_wait.dst),
       .taus(tau_list),
       .taus_valid(tau_list_valid),
       .lrjets(lrjets),
@@ -252,6 +273,7 @@ module ery_readout
       .trig_sof(trig_sof),
       .trig_data(trig_data),
       .oot_rejected(oot_rejected),
+      .merge_absent(merge_absent),
       .lat_we(lat_we),
       .lat_addr(lat_addr),
       .lat_wdata(lat_wdata),

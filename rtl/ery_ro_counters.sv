@@ -16,6 +16,7 @@ module ery_ro_counters
     input logic                                     event_sent,
     input logic                                     busy_cycle,
     input logic [OOT_COUNT_W-1:0]                   oot_rejected,
+    input logic [  LRM_SIDES-1:0]                   merge_absent,
 
     // Counts
     output logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count,
@@ -25,7 +26,9 @@ module ery_ro_counters
     output logic [     COUNTER_W-1:0]                                    l1a_dropped_count,
     output logic [     COUNTER_W-1:0]                                    event_count,
     output logic [     COUNTER_W-1:0]                                    busy_cycle_count,
-    output logic [     COUNTER_W-1:0]                                    oot_rejected_count
+    output logic [     COUNTER_W-1:0]                                    oot_rejected_count,
+    output logic [     COUNTER_W-1:0]                                    merge_low_absent_count,
+    output logic [     COUNTER_W-1:0]                                    merge_high_absent_count
 );
 
   // Link error counters, one per kind and link
@@ -114,6 +117,27 @@ module ery_ro_counters
       .clear(clear),
       .amount(oot_rejected),
       .count(oot_rejected_count)
+  );
+
+  // Frames with a neighbour side absent
+  ery_ro_counter #(
+      .WIDTH(COUNTER_W)
+  ) u_merge_low_absent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .amount(merge_absent[SIDE_LOW]),
+      .count(merge_low_absent_count)
+  );
+
+  ery_ro_counter #(
+      .WIDTH(COUNTER_W)
+  ) u_merge_high_absent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .amount(merge_absent[SIDE_HIGH]),
+      .count(merge_high_absent_count)
   );
 
 endmodule

@@ -20,7 +20,7 @@ module ery_ro_frame
     input tau_t [OUT_TAUS-1:0] taus,
     input logic                taus_valid,
 
-    // Large-radius list, LRJET_DEPTH cycles after the objects of its crossing
+    // Large-radius list, LRJ_LIST_LAG cycles after the objects of its crossing
     ery_lrjet_if.dst lrjets,
 
     // Shadow menu fields used here
@@ -35,8 +35,9 @@ module ery_ro_frame
     output logic              trig_sof,
     output logic [TRIG_W-1:0] trig_data,
 
-    // Rejected towers of the frame whose beat 9 is on trig_data
+    // Rejected towers and absent sides of the frame whose beat 9 is on trig_data
     output logic [OOT_COUNT_W-1:0] oot_rejected,
+    output logic [  LRM_SIDES-1:0] merge_absent,
 
     // Latency buffer write, two beats a line
     output logic                  lat_we,
@@ -63,15 +64,18 @@ module ery_ro_frame
   localparam int FRAME_OOT_FLAGGED_LSB = 0;
   localparam int FRAME_OOT_REJECTED_LSB = 16;
   localparam int FRAME_OOT_ET_LSB = 32;
+  localparam int FRAME_ABSENT_LSB = 96;
   localparam int SUM_LANE_SAT = OBJ_SLOT_W - 1;
   localparam int SUM_XY_EXT_W = OBJ_SLOT_W - 1;
   localparam int MENU_ID_W = 16;
+  localparam int LRJ_LIST_LAG = LRJET_DEPTH + LRMERGE_DEPTH - FRAME_WAIT;
 
-  // The list is held in the cycle it arrives and shown from the next one
-  if (LRJET_DEPTH > BEAT_LRJETS) begin : g_late_lrjets
+  // The list is held in the cycle it arrives and shown from the next one. A list in the cycle of
+  // the objects would be taken for an earlier crossing.
+  if (LRJ_LIST_LAG < 1 || LRJ_LIST_LAG > BEAT_LRJETS) begin : g_late_lrjets
     $error(
-        "LRJET_DEPTH (%0d) is past beat %0d, so the large-radius list would miss its frame",
-        LRJET_DEPTH,
+        "the large-radius list comes %0d cycles after the objects, outside 1 to beat %0d",
+        LRJ_LIST_LAG,
         BEAT_LRJETS
     );
   end
@@ -108,8 +112,9 @@ module ery_ro_frame
   logic hold_switch;
   logic [MENU_ID_W-1:0] hold_menu_id;
 
-  // Large-radius list of the crossing, with its count and tag
+  // Large-radius list of the crossing, with its count, absent sides and tag
   lrjet_t [OUT_LRJETS-1:0] hold_lrjets;
+  logic [LRM_SIDES-1:0] hold_absent;
   logic [OBJ_COUNT_W-1:0] hold_lrj_count;
   // verilator lint_off UNUSEDSIGNAL
   // The tag is read only by the bound checker
@@ -202,14 +207,17 @@ module ery_ro_frame
     if (!rst_n) begin
       hold_lrjets    <= '0;
       hold_lrj_count <= '0;
+      hold_absent    <= '0;
       hold_lrj_tag   <= '0;
     end else if (objects.sb.valid) begin
       hold_lrjets    <= '0;
       hold_lrj_count <= use_lrj_count;
+      hold_absent    <= '0;
     end else if (lrjets.sb.valid) begin
       for (int slot = 0; slot < OUT_LRJETS; slot++) begin
         hold_lrjets[slot] <= slot < hold_lrj_count ? lrjets.jets[slot] : '0;
       end
+      hold_absent  <= lrjets.absent;
       hold_lrj_tag <= lrjets.sb.seq;
     end
   end
@@ -264,6 +272,8 @@ module ery_ro_frame
         beat[FRAME_OOT_FLAGGED_LSB+:OOT_COUNT_W] = hold_oot.flagged;
         beat[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] = hold_oot.rejected;
         beat[FRAME_OOT_ET_LSB+:OOT_ET_W] = hold_oot.rejected_et;
+        beat[FRAME_ABSENT_LSB+SIDE_LOW] = hold_absent[SIDE_LOW];
+        beat[FRAME_ABSENT_LSB+SIDE_HIGH] = hold_absent[SIDE_HIGH];
       end
       default: begin
         for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
@@ -325,8 +335,9 @@ module ery_ro_frame
     end
   end
 
-  // Count the rejected towers as beat 9 leaves
+  // Count the rejected towers and absent sides as beat 9 leaves
   assign oot_rejected = out_last ? trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] : '0;
+  assign merge_absent = out_last ? trig_data[FRAME_ABSENT_LSB+:LRM_SIDES] : '0;
 
   // Write each odd beat with the one before it
   assign lat_we = building && beat_index[0];

@@ -58,6 +58,8 @@ module ery_ro_regfile
     input logic [     COUNTER_W-1:0]                                    event_count,
     input logic [     COUNTER_W-1:0]                                    busy_cycle_count,
     input logic [     COUNTER_W-1:0]                                    oot_rejected_count,
+    input logic [     COUNTER_W-1:0]                                    merge_low_absent_count,
+    input logic [     COUNTER_W-1:0]                                    merge_high_absent_count,
 
     // Tower spy
     output logic [     BCID_W-1:0] spy_bcid,
@@ -100,6 +102,7 @@ module ery_ro_regfile
   localparam int CAL_OFFSET_W = OFFSET_W;
   localparam logic [APB_STRB_W-1:0] FULL_STRB = '1;
   localparam int CTRL_BITS = CTRL_SPY_ARM + 1;
+  localparam int LRJ_MERGE_ENABLE = 0;
 
   logic [APB_ADDR_W-1:0] addr;
   logic setup;
@@ -234,6 +237,8 @@ module ery_ro_regfile
       REG_STROBE_ERRORS: read_value = strobe_err_count;
       REG_BC0_ERRORS: read_value = bc0_err_count;
       REG_OOT_REJECTED: read_value = oot_rejected_count;
+      REG_MERGE_LOW_ABSENT: read_value = merge_low_absent_count;
+      REG_MERGE_HIGH_ABSENT: read_value = merge_high_absent_count;
       REG_MENU_ID: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.menu_id);
@@ -348,6 +353,10 @@ module ery_ro_regfile
       REG_OOT_THR: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.oot_thr);
+      end
+      REG_LRJ_MERGE: begin
+        menu_hit = 1'b1;
+        read_value[LRJ_MERGE_ENABLE] = shadow.lrj_merge;
       end
       default: begin
         mapped = 1'b0;
@@ -582,6 +591,7 @@ module ery_ro_regfile
         REG_LRJ_CUT:        shadow.lrj_cut <= pwdata[DR2_W-1:0];
         REG_OOT_CFG:        shadow.oot_mode <= pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W];
         REG_OOT_THR:        shadow.oot_thr <= pwdata[TOWER_ET_W-1:0];
+        REG_LRJ_MERGE:      shadow.lrj_merge <= pwdata[LRJ_MERGE_ENABLE];
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
