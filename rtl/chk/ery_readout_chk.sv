@@ -62,11 +62,27 @@ module ery_readout_chk
     input logic [COUNTER_W-1:0] strobe_err_count,
     input logic [COUNTER_W-1:0] bc0_err_count,
     input logic [COUNTER_W-1:0] oot_rejected_count,
+    input logic [COUNTER_W-1:0] merge_low_absent_count,
+    input logic [COUNTER_W-1:0] merge_high_absent_count,
 
     // Out-of-time counts delivered with the sums
     input logic                sums_valid,
     input logic [   SEQ_W-1:0] sums_seq,
     input oot_counts_t         sums_oot,
+
+    // Objects and sums as they arrive and as they leave the wait
+    input sideband_t                  arrive_objects_sb,
+    input jet_t      [OUT_JETS-1:0]   arrive_jets,
+    input eg_t       [ OUT_EGS-1:0]   arrive_egs,
+    input sideband_t                  arrive_sums_sb,
+    input sums_t                      arrive_sums,
+    input oot_counts_t                arrive_oot,
+    input sideband_t                  wait_objects_sb,
+    input jet_t      [OUT_JETS-1:0]   wait_jets,
+    input eg_t       [ OUT_EGS-1:0]   wait_egs,
+    input sideband_t                  wait_sums_sb,
+    input sums_t                      wait_sums,
+    input oot_counts_t                wait_oot,
 
     // Tau lists and the frame builder
     input logic                                 taus_valid,
@@ -86,6 +102,7 @@ module ery_readout_chk
     input logic                     lrj_valid,
     input logic   [      SEQ_W-1:0] lrj_seq,
     input lrjet_t [ OUT_LRJETS-1:0] lrj_items,
+    input logic   [  LRM_SIDES-1:0] lrj_absent,
     input logic   [OBJ_COUNT_W-1:0] shadow_lrj_count,
     input logic                     frame_building,
     input logic   [     BEAT_W-1:0] frame_beat_index,
@@ -101,9 +118,12 @@ module ery_readout_chk
   localparam int FRAME_OOT_FLAGGED_LSB = 0;
   localparam int FRAME_OOT_REJECTED_LSB = 16;
   localparam int FRAME_OOT_ET_LSB = 32;
+  localparam int FRAME_ABSENT_LSB = 96;
   localparam logic [TRIG_W-1:0] MONITOR_FIELDS = (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_FLAGGED_LSB)
       | (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_REJECTED_LSB)
-      | (TRIG_W'({OOT_ET_W{1'b1}}) << FRAME_OOT_ET_LSB);
+      | (TRIG_W'({OOT_ET_W{1'b1}}) << FRAME_OOT_ET_LSB)
+      | (TRIG_W'({LRM_SIDES{1'b1}}) << FRAME_ABSENT_LSB);
+  localparam int COUNTS = 8;
   localparam int OWED_W = 4;
   localparam int REGISTER_WAITS = 0;
   localparam int TABLE_WAITS = 24;
@@ -115,8 +135,8 @@ module ery_readout_chk
   int waits;
   int wait_limit;
   int beat;
-  logic [COUNTER_W-1:0] counts[6];
-  logic [COUNTER_W-1:0] last_counts[6];
+  logic [COUNTER_W-1:0] counts[COUNTS];
+  logic [COUNTER_W-1:0] last_counts[COUNTS];
   logic last_clear;
   logic counts_valid;
 
@@ -180,6 +200,22 @@ module ery_readout_chk
   oot_counts_t monitor_expected;
   logic [COUNTER_W:0] oot_total;
   logic [COUNTER_W-1:0] oot_model;
+
+  // Absent sides by crossing, and the checker's own merge counters
+  logic [LRM_SIDES-1:0] absent_delivered[2**SEQ_W];
+  logic [2**SEQ_W-1:0] absent_waiting;
+  logic [LRM_SIDES-1:0] monitor_absent;
+  logic [LRM_SIDES-1:0][COUNTER_W-1:0] absent_model;
+
+  // Objects and sums FRAME_WAIT cycles back, and the crossing of the sums the frame takes
+  sideband_t objects_sb_line[FRAME_WAIT];
+  jet_t [OUT_JETS-1:0] jets_line[FRAME_WAIT];
+  eg_t [OUT_EGS-1:0] egs_line[FRAME_WAIT];
+  sideband_t sums_sb_line[FRAME_WAIT];
+  sums_t sums_line[FRAME_WAIT];
+  oot_counts_t oot_line[FRAME_WAIT];
+  logic [SEQ_W-1:0] last_sums_seq;
+  logic [SEQ_W-1:0] frame_sums_seq;
 
   // Track reset and the wait states of the transfer
   always_ff @(posedge clk) begin
@@ -327,6 +363,8 @@ module ery_readout_chk
   assign counts[3] = busy_cycle_count;
   assign counts[4] = strobe_err_count;
   assign counts[5] = bc0_err_count;
+  assign counts[6] = merge_low_absent_count;
+  assign counts[7] = merge_high_absent_count;
 
   always_ff @(posedge clk) begin
     last_counts  <= counts;
@@ -471,6 +509,78 @@ module ery_readout_chk
       oot_model <= oot_total[COUNTER_W] ? '1 : oot_total[COUNTER_W-1:0];
     end
   end
+
+  // Keep the absent sides of each crossing's list until beat 9 of its frame
+  assign monitor_absent = trig_data[FRAME_ABSENT_LSB+:LRM_SIDES];
+
+  always_ff @(posedge clk) begin
+    if (lrj_valid) begin
+      absent_delivered[lrj_seq] <= lrj_absent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      absent_waiting <= '0;
+    end else begin
+      if (monitor_beat) begin
+        absent_waiting[monitor_seq] <= 1'b0;
+      end
+      if (lrj_valid) begin
+        absent_waiting[lrj_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // Count each beat 9's absent sides, losing them in a clearing cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      absent_model <= '0;
+    end else if (monitor_beat) begin
+      for (int side = 0; side < LRM_SIDES; side++) begin
+        if (monitor_absent[side] && absent_model[side] != '1) begin
+          absent_model[side] <= absent_model[side] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow the objects and sums through the wait
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FRAME_WAIT; stage++) begin
+        objects_sb_line[stage] <= '0;
+        sums_sb_line[stage] <= '0;
+      end
+    end else begin
+      objects_sb_line[0] <= arrive_objects_sb;
+      sums_sb_line[0] <= arrive_sums_sb;
+      for (int stage = 1; stage < FRAME_WAIT; stage++) begin
+        objects_sb_line[stage] <= objects_sb_line[stage-1];
+        sums_sb_line[stage] <= sums_sb_line[stage-1];
+      end
+    end
+    jets_line[0] <= arrive_jets;
+    egs_line[0]  <= arrive_egs;
+    sums_line[0] <= arrive_sums;
+    oot_line[0]  <= arrive_oot;
+    for (int stage = 1; stage < FRAME_WAIT; stage++) begin
+      jets_line[stage] <= jets_line[stage-1];
+      egs_line[stage]  <= egs_line[stage-1];
+      sums_line[stage] <= sums_line[stage-1];
+      oot_line[stage]  <= oot_line[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_sums_seq <= '0;
+    end else if (wait_sums_sb.valid) begin
+      last_sums_seq <= wait_sums_sb.seq;
+    end
+  end
+
+  assign frame_sums_seq = wait_sums_sb.valid ? wait_sums_sb.seq : last_sums_seq;
 
   // APB4
   a_reset_outputs :
@@ -675,6 +785,80 @@ module ery_readout_chk
         $sampled(monitor_expected.rejected_et)
     );
 
+  a_absent_sides :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   monitor_beat && absent_waiting[monitor_seq]
+                   |-> monitor_absent == absent_delivered[monitor_seq])
+  else
+    $error(
+        "beat %0d of crossing %0d has absent sides %b, its list %b",
+        BEAT_MONITOR,
+        $sampled(monitor_seq),
+        $sampled(monitor_absent),
+        $sampled(absent_delivered[monitor_seq])
+    );
+
+  a_merge_low_absent_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid |-> merge_low_absent_count == absent_model[SIDE_LOW])
+  else
+    $error(
+        "MERGE_LOW_ABSENT is %0d, expected %0d",
+        $sampled(merge_low_absent_count),
+        $sampled(absent_model[SIDE_LOW])
+    );
+
+  a_merge_high_absent_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid |-> merge_high_absent_count == absent_model[SIDE_HIGH])
+  else
+    $error(
+        "MERGE_HIGH_ABSENT is %0d, expected %0d",
+        $sampled(merge_high_absent_count),
+        $sampled(absent_model[SIDE_HIGH])
+    );
+
+  // Objects and sums after the wait
+  a_wait_objects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wait_objects_sb.valid == objects_sb_line[FRAME_WAIT-1].valid
+                   && (!wait_objects_sb.valid
+                       || wait_objects_sb == objects_sb_line[FRAME_WAIT-1]
+                       && wait_jets == jets_line[FRAME_WAIT-1]
+                       && wait_egs == egs_line[FRAME_WAIT-1]))
+  else
+    $error(
+        "objects of crossing %0d after the wait differ from those of crossing %0d %0d cycles before",
+        $sampled(wait_objects_sb.seq),
+        $sampled(objects_sb_line[FRAME_WAIT-1].seq),
+        FRAME_WAIT
+    );
+
+  a_wait_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wait_sums_sb.valid == sums_sb_line[FRAME_WAIT-1].valid
+                   && (!wait_sums_sb.valid
+                       || wait_sums_sb == sums_sb_line[FRAME_WAIT-1]
+                       && wait_sums == sums_line[FRAME_WAIT-1]
+                       && wait_oot == oot_line[FRAME_WAIT-1]))
+  else
+    $error(
+        "sums of crossing %0d after the wait differ from those of crossing %0d %0d cycles before",
+        $sampled(wait_sums_sb.seq),
+        $sampled(sums_sb_line[FRAME_WAIT-1].seq),
+        FRAME_WAIT
+    );
+
+  a_wait_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wait_objects_sb.valid |-> frame_sums_seq == wait_objects_sb.seq)
+  else
+    $error(
+        "frame of crossing %0d takes the sums of crossing %0d",
+        $sampled(wait_objects_sb.seq),
+        $sampled(frame_sums_seq)
+    );
+
   a_oot_rejected_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    counts_valid |-> oot_rejected_count == oot_model)
@@ -698,7 +882,7 @@ module ery_readout_chk
   end
 
   // Counters step by one, saturate, and clear
-  for (genvar index = 0; index < 6; index++) begin : g_counter
+  for (genvar index = 0; index < COUNTS; index++) begin : g_counter
     a_counter_step :
     assert property (@(posedge clk) disable iff (!rst_n)
                      counts_valid |-> counts[index] == last_counts[index]
@@ -750,15 +934,29 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .strobe_err_count(strobe_err_count),
     .bc0_err_count(bc0_err_count),
     .oot_rejected_count(oot_rejected_count),
+    .merge_low_absent_count(merge_low_absent_count),
+    .merge_high_absent_count(merge_high_absent_count),
     .sums_valid(sums.sb.valid),
     .sums_seq(sums.sb.seq),
     .sums_oot(sums.oot),
+    .arrive_objects_sb(objects.sb),
+    .arrive_jets(objects.jets),
+    .arrive_egs(objects.egs),
+    .arrive_sums_sb(sums.sb),
+    .arrive_sums(sums.sums),
+    .arrive_oot(sums.oot),
+    .wait_objects_sb(objects_wait.sb),
+    .wait_jets(objects_wait.jets),
+    .wait_egs(objects_wait.egs),
+    .wait_sums_sb(sums_wait.sb),
+    .wait_sums(sums_wait.sums),
+    .wait_oot(sums_wait.oot),
     .taus_valid(taus.sb.valid),
     .taus_seq(taus.sb.seq),
     .taus_items(taus.item),
-    .objects_valid(objects.sb.valid),
-    .objects_seq(objects.sb.seq),
-    .objects_switch(objects.sb.menu_switch),
+    .objects_valid(objects_wait.sb.valid),
+    .objects_seq(objects_wait.sb.seq),
+    .objects_switch(objects_wait.sb.menu_switch),
     .hold_valid(u_tau_hold.entry_valid),
     .hold_tag(u_tau_hold.entry_tag),
     .written_index(u_tau_hold.write_index),
@@ -768,6 +966,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .lrj_valid(lrjets.sb.valid),
     .lrj_seq(lrjets.sb.seq),
     .lrj_items(lrjets.jets),
+    .lrj_absent(lrjets.absent),
     .shadow_lrj_count(shadow.lrj_count),
     .frame_building(u_frame.building),
     .frame_beat_index(u_frame.beat_index),
