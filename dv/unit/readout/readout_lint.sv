@@ -44,6 +44,7 @@ module readout_lint
     input logic [TAU_SORT_K-1:0][TAU_W-1:0] taus_item,
     input sideband_t lrj_sb,
     input lrjet_t [OUT_LRJETS-1:0] lrj_jets,
+    input logic [LRM_SIDES-1:0] lrj_absent,
     input sideband_t sums_sb,
     input sums_t sums_in,
     input oot_counts_t oot_in,
@@ -117,6 +118,7 @@ module readout_lint
   assign taus.item = taus_item;
   assign lrjets.sb = lrj_sb;
   assign lrjets.jets = lrj_jets;
+  assign lrjets.absent = lrj_absent;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_in;
   assign sums.oot = oot_in;

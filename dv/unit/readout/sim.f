@@ -15,6 +15,7 @@ rtl/ery_ram_1r1w.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv
+rtl/ery_ro_wait.sv
 rtl/ery_ro_tau_hold.sv
 rtl/ery_ro_frame.sv
 rtl/ery_ro_latbuf.sv
@@ -22,4 +23,5 @@ rtl/ery_ro_derand.sv
 rtl/ery_ro_spy.sv
 rtl/ery_readout.sv
 rtl/chk/ery_readout_chk.sv
+dv/tb/tb_watchdog.sv
 dv/unit/readout/tb_readout.sv

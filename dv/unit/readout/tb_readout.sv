@@ -8,10 +8,11 @@ module tb_readout;
   localparam int OBJ_DELAY_XINGS = 9;
   localparam int RAW_PHASE = 2;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int LRJ_LIST_DEPTH = LRJET_DEPTH + LRMERGE_DEPTH;
   localparam int MAX_TABLE_WAIT = 24;
   localparam int MAX_SPY_WAIT = 4;
   localparam int SUMS_LEAD_MAX = 3;
-  localparam logic [31:0] VERSION_SPEC = 32'h0001_0300;
+  localparam logic [31:0] VERSION_SPEC = 32'h0001_0400;
   localparam logic [15:0] REG_SPY_TIMING_BASE = 16'h2600;
 
   logic clk = 1'b0;
@@ -84,6 +85,8 @@ module tb_readout;
 
   always #1 clk = !clk;
 
+  tb_watchdog #(.LIMIT(WATCHDOG_CYCLES)) u_watchdog (.clk(clk));
+
   // Run state
   string test_name;
   int errors = 0;
@@ -102,14 +105,9 @@ module tb_readout;
     end
   endtask
 
-  // Watchdog
+  // Count the cycles
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
   end
 
   // ------------------------------------------------------------------
@@ -209,7 +207,8 @@ module tb_readout;
       input logic switch_bit,
       input logic [15:0] menu_id, input int jet_count, input int eg_count,
       input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count,
-      input lrjet_t [OUT_LRJETS-1:0] lrj_list, input int lrj_count);
+      input lrjet_t [OUT_LRJETS-1:0] lrj_list, input int lrj_count,
+      input logic [LRM_SIDES-1:0] absent);
     frame_t frame;
     int jets_sent;
     int egs_sent;
@@ -270,15 +269,19 @@ module tb_readout;
     frame[9][9:0] = oot.flagged;
     frame[9][25:16] = oot.rejected;
     frame[9][54:32] = oot.rejected_et;
+    // Beat 9: the sides absent for merging, whatever the large-radius count
+    frame[9][96] = absent[SIDE_LOW];
+    frame[9][97] = absent[SIDE_HIGH];
     return frame;
   endfunction
 
-  // Drive the tau list of each crossing TAU_LIST_WAIT cycles ahead of its objects
+  // Drive the tau list of each crossing TAU_LIST_WAIT cycles ahead of the frame builder's take,
+  // which is FRAME_WAIT cycles after the objects arrive
   tau_t [OUT_TAUS-1:0] tau_lists[int];
 
   always @(posedge clk) begin
     int ahead;
-    ahead = XING_CYCLES * xing + phase - (OBJ_PHASE - 1) + TAU_LIST_WAIT;
+    ahead = XING_CYCLES * xing + phase - (OBJ_PHASE - 1) + TAU_LIST_WAIT - FRAME_WAIT;
     taus.sb <= '0;
     if (running && ahead % XING_CYCLES == 0 && ahead / XING_CYCLES - OBJ_DELAY_XINGS >= 0) begin
       int list_xing;
@@ -303,11 +306,12 @@ module tb_readout;
     end
   end
 
-  // Drive the large-radius list of each crossing LRJET_DEPTH cycles after its objects
+  // Drive the large-radius list of each crossing LRJ_LIST_DEPTH cycles after its objects
   typedef struct {
     longint due;
     sideband_t sb;
     lrjet_t [OUT_LRJETS-1:0] list;
+    logic [LRM_SIDES-1:0] absent;
   } lrj_send_t;
   lrj_send_t lrj_queue[$];
   int lrj_fill_max = OUT_LRJETS;
@@ -315,13 +319,25 @@ module tb_readout;
 
   always @(posedge clk) begin
     lrjets.sb <= '0;
+    // Fill the absent sides with noise between lists
+    lrjets.absent <= LRM_SIDES'($urandom);
     if (lrj_queue.size() != 0 && lrj_queue[0].due == cycle) begin
-      lrjets.sb   <= lrj_queue[0].sb;
-      lrjets.jets <= lrj_queue[0].list;
+      lrjets.sb     <= lrj_queue[0].sb;
+      lrjets.jets   <= lrj_queue[0].list;
+      lrjets.absent <= lrj_queue[0].absent;
       lrj_lists_sent++;
       void'(lrj_queue.pop_front());
     end
   end
+
+  // Absent sides of a list, each side in about one list of four
+  function automatic logic [LRM_SIDES-1:0] random_absent();
+    logic [LRM_SIDES-1:0] absent;
+    for (int side = 0; side < LRM_SIDES; side++) begin
+      absent[side] = $urandom_range(0, 3) == 0;
+    end
+    return absent;
+  endfunction
 
   // Out-of-time counts of a crossing, zero in about one crossing of eight
   function automatic oot_counts_t random_oot();
@@ -410,8 +426,9 @@ module tb_readout;
       for (int i = 0; i < OUT_LRJETS; i++) begin
         lrj_send.list[i] = lrjet_t'(random_lrjet(i, lrj_fill));
       end
+      lrj_send.absent = random_absent();
       lrj_send.sb  = sb;
-      lrj_send.due = cycle + LRJET_DEPTH;
+      lrj_send.due = cycle + LRJ_LIST_DEPTH;
       lrj_queue.push_back(lrj_send);
       expected_frame[frame_xing] = model_frame(
         frame_xing,
@@ -427,14 +444,16 @@ module tb_readout;
         tau_lists[frame_xing],
         model_tau_count,
         lrj_send.list,
-        model_lrj_count
+        model_lrj_count,
+        lrj_send.absent
       );
       tau_lists.delete(frame_xing);
     end
   end
 
-  // Check every trigger beat and follow OOT_REJECTED: a frame's rejected count is added in the
-  // cycle its beat 9 is on trig_data, and a COUNTER_CLEAR access phase in the same cycle wins
+  // Check every trigger beat and follow OOT_REJECTED and the merge counters: a frame's counts are
+  // added in the cycle its beat 9 is on trig_data, and a COUNTER_CLEAR access phase in the same
+  // cycle wins
   int frames_checked = 0;
   int beat_of_frame = -1;
   int out_xing = -1;
@@ -444,6 +463,10 @@ module tb_readout;
   longint oot_expected = 0;
   longint oot_at_setup = 0;
   int oot_frames = 0;
+  longint absent_expected[LRM_SIDES] = '{0, 0};
+  longint absent_at_setup[LRM_SIDES] = '{0, 0};
+  int absent_frames[LRM_SIDES] = '{0, 0};
+  int monitor_absent[$];
   longint monitor_cycles[$];
   int monitor_amounts[$];
   int monitor_phase = -1;
@@ -451,7 +474,9 @@ module tb_readout;
   logic clear_now;
   always @(posedge clk) begin
     int oot_add;
+    logic [LRM_SIDES-1:0] absent_add;
     oot_add = 0;
+    absent_add = '0;
     if (!rst_n) begin
       if (trig_valid !== 1'b0 || trig_sof !== 1'b0 || trig_data !== '0) begin
         if (cycle > 2) fail("trigger output not low in reset");
@@ -480,14 +505,20 @@ module tb_readout;
                      expected_frame[out_xing][beat_of_frame]);
         if (beat_of_frame == BEAT_MONITOR) begin
           oot_add = int'(expected_frame[out_xing][BEAT_MONITOR][25:16]);
+          absent_add = expected_frame[out_xing][BEAT_MONITOR][97:96];
           monitor_cycles.push_back(cycle);
           monitor_amounts.push_back(oot_add);
+          monitor_absent.push_back(int'(absent_add));
           monitor_phase = phase;
           if (monitor_cycles.size() > 8) begin
             void'(monitor_cycles.pop_front());
             void'(monitor_amounts.pop_front());
+            void'(monitor_absent.pop_front());
           end
           oot_frames++;
+          for (int side = 0; side < LRM_SIDES; side++) begin
+            absent_frames[side] += int'(absent_add[side]);
+          end
         end
         if (beat_of_frame == FRAME_BEATS - 1) begin
           frames_checked++;
@@ -506,27 +537,37 @@ module tb_readout;
              && pwdata[CTRL_COUNTER_CLEAR];
     if (psel && !penable) begin
       oot_at_setup = oot_expected;
+      absent_at_setup = absent_expected;
     end
     if (clear_now) begin
       accepts_received = 0;
       accepts_taken = 0;
       accepts_dropped = 0;
       oot_expected = 0;
+      absent_expected = '{0, 0};
       clear_cycles.push_back(cycle);
       if (clear_cycles.size() > 8) void'(clear_cycles.pop_front());
     end else begin
       oot_expected = oot_expected + oot_add;
+      for (int side = 0; side < LRM_SIDES; side++) begin
+        absent_expected[side] = absent_expected[side] + longint'(absent_add[side]);
+      end
     end
   end
 
-  // Check the frame latency from the objects
-  int objects_cycle = -1;
+  // Check the frame latency from the objects, which arrive again before the frame starts
+  longint objects_cycles[$];
   always @(posedge clk) begin
     if (objects.sb.valid) begin
-      objects_cycle = int'(cycle);
+      objects_cycles.push_back(cycle);
     end
-    if (rst_n && trig_sof && objects_cycle >= 0) begin
-      expect_equal("frame depth", 128'(int'(cycle) - objects_cycle), 128'(FRAME_DEPTH));
+    if (rst_n && trig_sof) begin
+      if (objects_cycles.size() == 0) begin
+        fail("frame with no objects before it");
+      end else begin
+        expect_equal("frame depth", 128'(cycle - objects_cycles.pop_front()),
+                     128'(FRAME_WAIT + FRAME_DEPTH));
+      end
     end
   end
 
@@ -860,6 +901,9 @@ module tb_readout;
     reg_check(REG_OOT_CFG, 32'h0);
     reg_check(REG_OOT_THR, 32'h0);
     reg_check(REG_OOT_REJECTED, 32'h0);
+    reg_check(REG_LRJ_MERGE, 32'h0);
+    reg_check(REG_MERGE_LOW_ABSENT, 32'h0);
+    reg_check(REG_MERGE_HIGH_ABSENT, 32'h0);
     for (int k = 0; k < LINK_ERR_KINDS; k++) begin
       reg_check(REG_LINK_ERR_BASE + 16'(k * 128), 32'h0);
     end
@@ -947,6 +991,24 @@ module tb_readout;
     reg_write(REG_OOT_THR, 32'h0, 1'b0);
   endtask
 
+  task automatic test_merge_register();
+    logic [31:0] data;
+    logic err;
+    $display("[%0t] merge register", $time);
+    reg_write(REG_LRJ_MERGE, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_LRJ_MERGE, 32'h1);
+    expect_equal("shadow merge bit", menu.shadow.lrj_merge, 1'b1);
+    reg_write(REG_LRJ_MERGE, 32'hFFFF_FFFE, 1'b0);
+    reg_check(REG_LRJ_MERGE, 32'h0);
+    expect_equal("shadow merge bit", menu.shadow.lrj_merge, 1'b0);
+    apb(1'b1, REG_LRJ_MERGE, 32'h1, 4'b0001, data, err);
+    expect_equal("partial strobe write of LRJ_MERGE", err, 1'b1);
+    reg_check(REG_LRJ_MERGE, 32'h0);
+    reg_write(REG_LRJ_MERGE, 32'h1, 1'b0);
+    reg_check(REG_LRJ_MERGE, 32'h1);
+    reg_write(REG_LRJ_MERGE, 32'h0, 1'b0);
+  endtask
+
   task automatic test_registers();
     logic [31:0] data;
     logic err;
@@ -979,11 +1041,13 @@ module tb_readout;
     reg_write(REG_L1A_COUNT, 32'd1, 1'b1);
     reg_write(REG_LINK_ERR_BASE, 32'd1, 1'b1);
     reg_write(REG_OOT_REJECTED, 32'd1, 1'b1);
-    reg_write(16'h005C, 32'd1, 1'b1);
-    apb(1'b0, 16'h005C, '0, 4'h0, data, err);
+    reg_write(REG_MERGE_LOW_ABSENT, 32'd1, 1'b1);
+    reg_write(REG_MERGE_HIGH_ABSENT, 32'd1, 1'b1);
+    reg_write(16'h0064, 32'd1, 1'b1);
+    apb(1'b0, 16'h0064, '0, 4'h0, data, err);
     expect_equal("read unmapped", {err, data}, {1'b1, 32'h0});
-    apb(1'b0, 16'h08C8, '0, 4'h0, data, err);
-    expect_equal("read past OOT_THR", {err, data}, {1'b1, 32'h0});
+    apb(1'b0, 16'h08CC, '0, 4'h0, data, err);
+    expect_equal("read past LRJ_MERGE", {err, data}, {1'b1, 32'h0});
     apb(1'b0, REG_LINK_ERR_BASE + 16'h60, '0, 4'h0, data, err);
     expect_equal("read past the link counters", err, 1'b1);
     apb(1'b0, REG_HOT_MASK_BASE + 16'h60, '0, 4'h0, data, err);
@@ -1013,6 +1077,7 @@ module tb_readout;
     reg_write(REG_OBJ_COUNTS, 32'h448C, 1'b0);
     test_lrj_registers();
     test_oot_registers();
+    test_merge_register();
     reg_write(REG_TAU_CFG, 32'h0, 1'b1);
     reg_write(REG_TAU_CFG, 32'hFFFF_FFFC, 1'b1);
     reg_check(REG_TAU_CFG, 32'h1);
@@ -1120,6 +1185,7 @@ module tb_readout;
     reg_write(REG_LRJ_DETA_BASE + 16'h1C, 32'h1, 1'b1);
     reg_write(REG_OOT_CFG, 32'h1, 1'b1);
     reg_write(REG_OOT_THR, 32'h1, 1'b1);
+    reg_write(REG_LRJ_MERGE, 32'h1, 1'b1);
     reg_write(REG_CTRL, 32'h4, 1'b1);
     apb(1'b1, REG_DETA_BASE + REG_DETA_BANK_STRIDE, 32'h1, 4'hF, data, err);
     expect_equal("write to the bank the shadow selects", err, 1'b1);
@@ -1137,6 +1203,7 @@ module tb_readout;
     reg_write(REG_OBJ_COUNTS, 32'h0235, 1'b1);
     reg_write(REG_OOT_CFG, 32'h2, 1'b1);
     reg_write(REG_OOT_THR, 32'h2, 1'b1);
+    reg_write(REG_LRJ_MERGE, 32'h1, 1'b1);
     wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
     wait_cycles(2);
     reg_check(REG_STATUS, 32'h3);
@@ -1151,9 +1218,14 @@ module tb_readout;
     reg_check(REG_LRJ_DETA_BASE + 16'h1C, 32'h0);
     reg_check(REG_OOT_CFG, 32'h0);
     reg_check(REG_OOT_THR, 32'h0);
+    reg_check(REG_LRJ_MERGE, 32'h0);
+    expect_equal("shadow merge bit after refused writes", menu.shadow.lrj_merge, 1'b0);
     reg_write(REG_OOT_CFG, 32'h2, 1'b0);
     reg_check(REG_OOT_CFG, 32'h2);
     reg_write(REG_OOT_CFG, 32'h0, 1'b0);
+    reg_write(REG_LRJ_MERGE, 32'h1, 1'b0);
+    reg_check(REG_LRJ_MERGE, 32'h1);
+    reg_write(REG_LRJ_MERGE, 32'h0, 1'b0);
     reg_write(REG_OLR_CFG, 32'h0, 1'b0);
   endtask
 
@@ -1279,15 +1351,22 @@ module tb_readout;
     logic [31:0] data;
     reg_read(REG_OOT_REJECTED, data);
     expect_equal(what, data, 32'(oot_at_setup));
+    reg_read(REG_MERGE_LOW_ABSENT, data);
+    expect_equal({what, ", MERGE_LOW_ABSENT"}, data, 32'(absent_at_setup[SIDE_LOW]));
+    reg_read(REG_MERGE_HIGH_ABSENT, data);
+    expect_equal({what, ", MERGE_HIGH_ABSENT"}, data, 32'(absent_at_setup[SIDE_HIGH]));
   endtask
 
-  // Clear the counters with the access phase offset cycles from a beat 9 that rejects towers
+  // Clear the counters with the access phase offset cycles from a beat 9 that rejects towers and
+  // has a side absent
   task automatic clear_near_monitor(input int offset);
     logic [31:0] data;
     int amount;
+    logic [LRM_SIDES-1:0] absent;
     int found;
     amount = 0;
-    for (int attempt = 0; attempt < 8 && amount == 0; attempt++) begin
+    absent = '0;
+    for (int attempt = 0; attempt < 24 && (amount == 0 || absent == '0); attempt++) begin
       wait_xings(1);
       while (phase != (monitor_phase + offset - 2 + 2 * XING_CYCLES) % XING_CYCLES) begin
         @(negedge clk);
@@ -1303,12 +1382,23 @@ module tb_readout;
         return;
       end
       amount = monitor_amounts[found];
+      absent = LRM_SIDES'(monitor_absent[found]);
     end
-    if (amount == 0) fail("no frame with rejected towers next to the clear");
+    if (amount == 0 || absent == '0) begin
+      fail("no frame with rejected towers and an absent side next to the clear");
+    end
     reg_read(REG_OOT_REJECTED, data);
     expect_equal($sformatf("OOT_REJECTED with a clear %0d cycles from beat 9", offset), data,
                  offset < 0 ? 32'(amount) : 32'h0);
     expect_equal("OOT_REJECTED against the model", data, 32'(oot_at_setup));
+    reg_read(REG_MERGE_LOW_ABSENT, data);
+    expect_equal($sformatf("MERGE_LOW_ABSENT with a clear %0d cycles from beat 9", offset), data,
+                 offset < 0 ? 32'(absent[SIDE_LOW]) : 32'h0);
+    expect_equal("MERGE_LOW_ABSENT against the model", data, 32'(absent_at_setup[SIDE_LOW]));
+    reg_read(REG_MERGE_HIGH_ABSENT, data);
+    expect_equal($sformatf("MERGE_HIGH_ABSENT with a clear %0d cycles from beat 9", offset), data,
+                 offset < 0 ? 32'(absent[SIDE_HIGH]) : 32'h0);
+    expect_equal("MERGE_HIGH_ABSENT against the model", data, 32'(absent_at_setup[SIDE_HIGH]));
   endtask
 
   task automatic test_oot_counter();
@@ -1321,6 +1411,8 @@ module tb_readout;
     wait_xings(7);
     oot_check("OOT_REJECTED after the clears");
     expect_equal("frames with beat 9", oot_frames > 0, 1'b1);
+    expect_equal("frames with each side absent",
+                 absent_frames[SIDE_LOW] > 0 && absent_frames[SIDE_HIGH] > 0, 1'b1);
   endtask
 
   task automatic send_l1a_at(input int at_phase);
@@ -1449,7 +1541,8 @@ module tb_readout;
     $display("checks %0d, frames %0d, events %0d, accepts %0d, dropped %0d, large-radius lists %0d",
              check_count, frames_checked, events_checked, accepts_received, accepts_dropped,
              lrj_lists_sent);
-    $display("beat 9 frames %0d, OOT_REJECTED %0d", oot_frames, oot_expected);
+    $display("beat 9 frames %0d, OOT_REJECTED %0d, low side absent %0d, high side absent %0d",
+             oot_frames, oot_expected, absent_frames[SIDE_LOW], absent_frames[SIDE_HIGH]);
     if (frames_checked == 0) fail("no frame checked");
     if (errors == 0) begin
       $display("TEST PASSED");

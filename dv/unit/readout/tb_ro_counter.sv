@@ -41,19 +41,16 @@ module tb_ro_counter;
 
   always #1 clk = !clk;
 
+  tb_watchdog #(.LIMIT(WATCHDOG_CYCLES)) u_watchdog (.clk(clk));
+
   int errors = 0;
   int checks = 0;
   int saturated_seen = 0;
   longint cycle = 0;
 
-  // Stop a run that never ends
+  // Count the cycles
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
   end
 
   // Reference counts: clear first, then add and hold at the largest value

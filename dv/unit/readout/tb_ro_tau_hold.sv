@@ -5,6 +5,8 @@ module tb_ro_tau_hold;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MAX_GAP = XING_CYCLES + 4;
+  // Lists waiting at once with a crossing every XING_CYCLES
+  localparam int LISTS_IN_FLIGHT = TAU_LIST_WAIT / XING_CYCLES + 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,18 +32,15 @@ module tb_ro_tau_hold;
 
   always #1 clk = !clk;
 
+  tb_watchdog #(.LIMIT(WATCHDOG_CYCLES)) u_watchdog (.clk(clk));
+
   int errors = 0;
   int checks = 0;
   longint cycle = 0;
 
-  // Stop a run that never ends
+  // Count the cycles
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-      $display("TEST FAILED");
-      $finish;
-    end
   end
 
   // Crossings in flight, each with its own list
@@ -111,6 +110,15 @@ module tb_ro_tau_hold;
     end
   end
 
+  // Record the most lists waiting at once
+  int most_waiting = 0;
+
+  always @(negedge clk) begin
+    if (waiting.size() > most_waiting) begin
+      most_waiting = waiting.size();
+    end
+  end
+
   // Wait the given cycles with no list
   task automatic idle(input int cycles);
     repeat (cycles) begin
@@ -173,7 +181,13 @@ module tb_ro_tau_hold;
       errors++;
       $error("%0d crossings never taken", waiting.size());
     end
-    $display("checks %0d, errors %0d", checks, errors);
+    $display("checks %0d, errors %0d, at most %0d lists waiting in %0d entries", checks, errors,
+             most_waiting, TAU_HOLD_DEPTH);
+    if (most_waiting < LISTS_IN_FLIGHT) begin
+      errors++;
+      $error("at most %0d lists waited, never the %0d of a crossing every %0d cycles",
+             most_waiting, LISTS_IN_FLIGHT, XING_CYCLES);
+    end
     if (checks == 0) begin
       errors++;
       $error("no crossing checked");
