@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00010300u
+#define ERY_VERSION_VALUE               0x00010400u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u
@@ -75,6 +75,8 @@
 #define ERY_REG_STROBE_ERRORS           0x0050u
 #define ERY_REG_BC0_ERRORS              0x0054u
 #define ERY_REG_OOT_REJECTED            0x0058u
+#define ERY_REG_MERGE_LOW_ABSENT        0x005Cu
+#define ERY_REG_MERGE_HIGH_ABSENT       0x0060u
 
 /* Link error counters, 16 bits, saturating, reset 0 */
 #define ERY_REG_LINK_ERR_BASE           0x0100u
@@ -121,6 +123,7 @@
 #define ERY_LRJ_DETA_WORDS              8u
 #define ERY_REG_OOT_CFG                 0x08C0u
 #define ERY_REG_OOT_THR                 0x08C4u
+#define ERY_REG_LRJ_MERGE               0x08C8u
 #define ERY_REG_CAL_BASE                0x0900u
 #define ERY_REG_CAL_EM(row)             (ERY_REG_CAL_BASE + 8u * (row))
 #define ERY_REG_CAL_HAD(row)            (ERY_REG_CAL_BASE + 8u * (row) + 4u)
@@ -188,6 +191,7 @@
 #define ERY_OOT_MODE_BELOW              1u
 #define ERY_OOT_MODE_ALL                2u
 #define ERY_OOT_THR_MASK                0x3FFFu
+#define ERY_LRJ_MERGE_ENABLE            (1u << 0)
 #define ERY_CAL_GAIN_SHIFT              0u
 #define ERY_CAL_GAIN_MASK               (0x7FFu << ERY_CAL_GAIN_SHIFT)
 #define ERY_CAL_OFFSET_SHIFT            16u
