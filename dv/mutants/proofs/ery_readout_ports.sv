@@ -44,6 +44,7 @@ module ery_readout_ports
     input  logic       [    TAU_SORT_K-1:0][         TAU_W-1:0] taus_item,
     input  sideband_t                                           lrjets_sb,
     input  lrjet_t     [    OUT_LRJETS-1:0]                     lrjets_jets,
+    input  logic       [     LRM_SIDES-1:0]                     lrjets_absent,
     input  sideband_t                                           sums_sb,
     input  sums_t                                               sums_sums,
     input  oot_counts_t                                         sums_oot,
@@ -104,6 +105,7 @@ module ery_readout_ports
   assign taus.item = taus_item;
   assign lrjets.sb = lrjets_sb;
   assign lrjets.jets = lrjets_jets;
+  assign lrjets.absent = lrjets_absent;
   assign sums.sb = sums_sb;
   assign sums.sums = sums_sums;
   assign sums.oot = sums_oot;
