@@ -30,7 +30,6 @@ module tb_neighbour
   localparam longint JETS_LEAD = XING;
   localparam longint PIECES_LEAD = 4;
   localparam longint UNKNOWN = -1;
-  localparam int NONE = -1;
 
   typedef logic [NB_W-1:0] word_t;
 
@@ -44,12 +43,10 @@ module tb_neighbour
     word_t  seen[WORDS];
   } line_t;
 
-  // Word cycle of one crossing: the listed line it belongs to, or NONE for a crossing without one
+  // Word cycle of a listed crossing
   typedef struct {
-    int     index;
-    bit     pieces;
-    longint start;
-    longint frame_cycle;
+    int index;
+    bit pieces;
   } slot_t;
 
   typedef struct {
@@ -60,8 +57,6 @@ module tb_neighbour
   typedef struct {
     int     side;
     longint at;
-    longint start;
-    longint frame_cycle;
   } doubt_t;
 
   line_t  lines           [$];
@@ -186,39 +181,40 @@ module tb_neighbour
     window_end += cycles;
   endtask
 
-  // Place the word cycles of a crossing whose strobe the DUT sees. Epochs follow the scoreboard.
+  // Place the word cycles of the listed crossings of each epoch once its first strobe is seen.
+  // The crossings of an epoch go on without strobes, so the frame cycle follows from the epoch's
+  // base. Epochs follow the scoreboard.
   task automatic add_crossing(input longint seq, input longint start, input bit restart);
-    longint frame_cycle;
-    int     index;
+    int epoch;
     if (restart || epochs.size() == 0 || seq != epochs[$].last_seq + 1) begin
       epochs.push_back('{base: start - XING * seq, last_seq: seq});
     end else begin
       epochs[$].last_seq = seq;
     end
+    epoch = epochs.size() - 1;
 
-    // Lines of earlier epochs can no longer be played
-    while (next_line < lines.size() && lines[next_line].epoch < epochs.size() - 1) begin
-      lines_missed++;
-      fail($sformatf("crossing %0d (neighbour.txt line %0d) was never played", lines[next_line].seq,
-                     lines[next_line].line));
+    while (next_line < lines.size() && lines[next_line].epoch <= epoch) begin
+      if (lines[next_line].epoch < epoch) begin
+        lines_missed++;
+        fail($sformatf("crossing %0d (neighbour.txt line %0d) was never played",
+                       lines[next_line].seq, lines[next_line].line));
+      end else begin
+        place(next_line, epochs[epoch].base + XING * lines[next_line].seq + align_delay + OFFSET);
+      end
       next_line++;
     end
+  endtask
 
-    frame_cycle = start + align_delay + OFFSET;
-    index = NONE;
-    if (next_line < lines.size() && lines[next_line].epoch == epochs.size() - 1
-        && lines[next_line].seq == seq) begin
-      index = next_line;
-      lines[index].frame_cycle = frame_cycle;
-      next_line++;
-    end
+  function automatic void place(input int index, input longint frame_cycle);
+    lines[index].frame_cycle = frame_cycle;
     for (int pieces = 0; pieces < 2; pieces++) begin
       longint at;
       at = frame_cycle - (pieces ? PIECES_LEAD : JETS_LEAD);
+      if (at <= cycle) fail($sformatf("crossing %0d placed late, at cycle %0d", lines[index].seq, cycle));
       if (slots.exists(at)) fail($sformatf("crossings share the word cycle %0d", at));
-      slots[at] = '{index: index, pieces: pieces, start: start, frame_cycle: frame_cycle};
+      slots[at] = '{index: index, pieces: pieces};
     end
-  endtask
+  endfunction
 
   function automatic string side_name(input int side);
     return side == SIDE_LOW ? "nb_low_out" : "nb_high_out";
@@ -248,22 +244,11 @@ module tb_neighbour
     slot_t slot;
     int    word;
     if (!slots.exists(cycle)) begin
-      if (actual !== '0) begin
-        words_spurious++;
-        fail($sformatf("%s is %h at cycle %0d, where no word is due", side_name(side), actual, cycle));
-      end
+      // A word whose frame would fall past the frame window is not listed
+      if (actual !== '0 && cycle < window_end - JETS_LEAD) doubts.push_back('{side: side, at: cycle});
       return;
     end
     slot = slots[cycle];
-
-    // Judge a word of a crossing without a frame once its frame cycle has passed, because a
-    // reset up to that cycle can have cut it after the word was sent
-    if (slot.index == NONE) begin
-      if (slot.frame_cycle >= window_end) words_unchecked++;
-      else if (actual !== '0)
-        doubts.push_back('{side: side, at: cycle, start: slot.start, frame_cycle: slot.frame_cycle});
-      return;
-    end
     word = OUT_LOW_JETS + 2 * side + int'(slot.pieces);
     lines[slot.index].seen[word] = actual;
     if (!lines[slot.index].checked[word]) begin
@@ -287,13 +272,15 @@ module tb_neighbour
     end
   endfunction
 
+  // Judge a word outside the listed cycles once its frame cycle has passed. A reset before that
+  // cycle cuts the crossing after its word was sent, so the word is not listed.
   function automatic void settle_doubts(input bit all);
-    while (doubts.size() != 0 && (all || doubts[0].frame_cycle < cycle)) begin
-      if (last_reset >= doubts[0].start) begin
+    while (doubts.size() != 0 && (all || doubts[0].at + JETS_LEAD < cycle)) begin
+      if (last_reset > doubts[0].at) begin
         words_unchecked++;
       end else begin
         words_spurious++;
-        fail($sformatf("%s carries a word at cycle %0d, for a crossing without a frame",
+        fail($sformatf("%s carries a word at cycle %0d, outside the word cycles of the listed crossings",
                        side_name(doubts[0].side), doubts[0].at));
       end
       void'(doubts.pop_front());
@@ -307,7 +294,7 @@ module tb_neighbour
     next = cycle + 1;
     low_in  <= '0;
     high_in <= '0;
-    if (drive && slots.exists(next) && slots[next].index != NONE) begin
+    if (drive && slots.exists(next)) begin
       slot = slots[next];
       low_in  <= lines[slot.index].words[slot.pieces ? IN_LOW_PIECES : IN_LOW_JETS];
       high_in <= lines[slot.index].words[slot.pieces ? IN_HIGH_PIECES : IN_HIGH_JETS];
