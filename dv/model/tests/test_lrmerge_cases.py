@@ -5,7 +5,7 @@ from pathlib import Path
 
 import pytest
 
-from model import cases
+from model import cases, ring, spec
 from model.menu import Menu
 
 import test_lrmerge_rule as loops
@@ -14,6 +14,11 @@ ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
 LRJ_CASES = sorted(path.stem for path in CASES.glob("lrj_*.json"))
 ABSENT_LOW_BIT, ABSENT_HIGH_BIT = 96, 97
+KNOWN = {"lrm_ring_boundaries", "lrm_abc", "lrm_dropped_whole", "lrm_unassigned", "lrm_tie", "lrm_phi_7_8",
+         "lrm_reach", "lrm_clips", "lrm_saturated_ring", "lrm_neighbour_reset", "lrm_align_mismatch",
+         "lrm_staggered_switch", "lrm_latency_skew"}
+MIN_CROSSINGS = 8
+REG_LOW_ABSENT, REG_HIGH_ABSENT = 0x005C, 0x0060
 
 
 @functools.lru_cache(maxsize=None)
@@ -50,3 +55,273 @@ def test_lrj_case_with_merging_off_matches_the_local_rule(name):
         filled += expected != 0
     print(f"{name}: beat 8 of {checked} crossings equals the local rule, {filled} of them filled")
     assert checked >= 8 and filled >= 1
+
+
+# Ring cases
+@functools.lru_cache(maxsize=None)
+def play_ring(name):
+    case = cases.load(CASES / f"{name}.json")
+    outcome = ring.generate(case)
+    print(f"{name}: {len(outcome[0][1].crossings)} crossings played by each of six instances")
+    return case, outcome
+
+
+def crossings(name, instance, keep=lambda crossing: True):
+    case, outcome = play_ring(name)
+    _, prediction, _ = outcome[instance]
+    return [c for c in framed(prediction) if c.index < case["crossings"] and keep(c)]
+
+
+def merging_in(name, instance, first=0, last=1 << 30):
+    chosen = crossings(name, instance, lambda c: c.menu.lrj_merge and first <= c.index < last)
+    print(f"{name}: instance {instance} merges in {len(chosen)} crossings from {first}")
+    assert len(chosen) >= MIN_CROSSINGS
+    return chosen
+
+
+def local_in(name, instance, first=0):
+    chosen = crossings(name, instance, lambda c: c.menu.lrj_cut and not c.menu.lrj_merge and c.index >= first)
+    print(f"{name}: instance {instance} has merging off in {len(chosen)} crossings")
+    assert len(chosen) >= MIN_CROSSINGS
+    return chosen
+
+
+def lanes(beat):
+    """Filled large-radius slots as (ET, phi, eta, subjets, saturated), in lane order."""
+    found = []
+    for lane in range(4):
+        slot = (beat >> (32 * lane)) & 0xFFFFFFFF
+        if slot & 1:
+            found.append(((slot >> 1) & 0x1FFFF, (slot >> 18) & 0xF, (slot >> 22) & 0x1F, (slot >> 27) & 0xF,
+                          slot >> 31))
+    return found
+
+
+def et(*raw):
+    """Large-radius ET at 1/8 GeV of towers given as EM + HAD raw counts, at unit gain."""
+    return (16 * sum(raw) + 2) >> 2
+
+
+def absent_bits(crossing):
+    return ((crossing.beats[9] >> ABSENT_LOW_BIT) & 1, (crossing.beats[9] >> ABSENT_HIGH_BIT) & 1)
+
+
+def expect(name, instance, wanted, chosen):
+    for crossing in chosen:
+        assert sorted(lanes(crossing.beats[8])) == sorted(wanted), f"{name} instance {instance} crossing {crossing.index}"
+    print(f"{name}: instance {instance} reports {sorted(wanted)} in {len(chosen)} crossings")
+
+
+def slot_of(word, rank):
+    return (word >> (32 + 32 * rank)) & 0xFFFFFFFF
+
+
+def rank_at(crossing, eta, phi):
+    found = [r for r, jet in enumerate(crossing.result.jets_sent) if (jet.eta, jet.phi) == (eta, phi)]
+    assert len(found) == 1, f"no sent jet at eta {eta} phi {phi}"
+    return found[0]
+
+
+def reads(name, instance, address):
+    _, outcome = play_ring(name)
+    commands, _, _ = outcome[instance]
+    return [cmd.args[1] for cmd in commands if cmd.kind == "R" and cmd.args[0] == address]
+
+
+def test_every_lrm_case_is_checked_and_generated_as_a_ring():
+    files = {path.stem for path in CASES.glob("lrm_*.json")}
+    print(f"merging cases: {sorted(files)}")
+    assert files == KNOWN
+    for name in sorted(files):
+        assert "ring" in cases.load(CASES / f"{name}.json"), name
+
+
+def test_ring_boundaries_each_reported_once():
+    for k in range(6):
+        eta = 2 + 5 * k
+        for first, last, larger in ((0, 32, 0), (32, 1 << 30, 1)):
+            owner = k if (k % 2 == 0) != bool(larger) else (k + 1) % 6
+            other = (k + 1) % 6 if owner == k else k
+            phi = 13 if owner == k else 2
+            for crossing in merging_in("lrm_ring_boundaries", owner, first, last):
+                assert (et(200, 120), phi, eta, 2, 0) in lanes(crossing.beats[8]), (k, crossing.index)
+                assert crossing.absent == (False, False) and absent_bits(crossing) == (0, 0)
+            for crossing in merging_in("lrm_ring_boundaries", other, first, last):
+                assert all(lane[2] != eta for lane in lanes(crossing.beats[8])), (k, crossing.index)
+    # The wrap: instance 0 holds the larger piece first, instance 5 after the swap
+    assert (et(200, 120), 2, 27, 2, 0) in lanes(merging_in("lrm_ring_boundaries", 0, 0, 32)[0].beats[8])
+    assert (et(200, 120), 13, 27, 2, 0) in lanes(merging_in("lrm_ring_boundaries", 5, 32)[0].beats[8])
+
+
+def test_abc_reports_270_gev_with_three_subjets():
+    expect("lrm_abc", 2, [(2160, 14, 10, 3, 0)], merging_in("lrm_abc", 2, 0, 32))
+    expect("lrm_abc", 3, [], merging_in("lrm_abc", 3, 0, 32))
+    expect("lrm_abc", 2, [(800, 14, 10, 1, 0)], local_in("lrm_abc", 2))
+    expect("lrm_abc", 3, [(1360, 2, 10, 2, 0)], local_in("lrm_abc", 3))
+    # B goes out on the low port of instance 3 as a local seed of SUM 5440 with 2 subjets, and instance 2 takes it
+    for crossing in merging_in("lrm_abc", 3, 0, 32):
+        rank = rank_at(crossing, 10, 2)
+        assert slot_of(crossing.words[spec.SIDE_LOW][1], rank) == 1 | (5440 << 2) | (2 << 27)
+        assert slot_of(crossing.words[spec.SIDE_HIGH][1], rank) == 0
+    for crossing in merging_in("lrm_abc", 2, 0, 32):
+        assert slot_of(crossing.inputs[spec.SIDE_HIGH][1], 0) == 1 | (5440 << 2) | (2 << 27)
+
+
+def test_dropped_piece_merges_whole():
+    # A 3200, B 2880, C 2560 and D 1280: 9920 LSB, C is 16 columns from A
+    expect("lrm_dropped_whole", 2, [(et(200, 180, 160, 80), 11, 12, 4, 0)], merging_in("lrm_dropped_whole", 2))
+    expect("lrm_dropped_whole", 3, [], merging_in("lrm_dropped_whole", 3))
+    for crossing in merging_in("lrm_dropped_whole", 3):
+        rank = rank_at(crossing, 12, 11)
+        assert slot_of(crossing.words[spec.SIDE_HIGH][0], rank) != 0
+        assert slot_of(crossing.words[spec.SIDE_HIGH][1], rank) == 0
+
+
+def test_unassigned_subjet_merges_across():
+    expect("lrm_unassigned", 1, [(et(200, 60), 14, 6, 2, 0)], merging_in("lrm_unassigned", 1))
+    for instance in (0, 2, 3, 4, 5):
+        expect("lrm_unassigned", instance, [], merging_in("lrm_unassigned", instance))
+    for crossing in merging_in("lrm_unassigned", 2):
+        assert slot_of(crossing.words[spec.SIDE_LOW][1], rank_at(crossing, 6, 2)) == 2 | (960 << 2) | (1 << 27)
+
+
+def test_tie_goes_to_the_lower_global_phi_on_both_sides():
+    expect("lrm_tie", 1, [(et(100, 100), 12, 5, 2, 0)], merging_in("lrm_tie", 1))
+    expect("lrm_tie", 2, [], merging_in("lrm_tie", 2))
+    expect("lrm_tie", 0, [(et(100, 100), 3, 20, 2, 0)], merging_in("lrm_tie", 0))
+    expect("lrm_tie", 5, [], merging_in("lrm_tie", 5))
+    expect("lrm_tie", 3, [(et(100), 12, 27, 1, 0)], merging_in("lrm_tie", 3))
+    expect("lrm_tie", 4, [(et(100), 4, 27, 1, 0)], merging_in("lrm_tie", 4))
+
+
+def test_phi_7_and_8_take_part_at_different_boundaries():
+    expect("lrm_phi_7_8", 2, [(et(180, 120), 7, 0, 2, 0), (et(140), 7, 13, 1, 0)], merging_in("lrm_phi_7_8", 2))
+    expect("lrm_phi_7_8", 3, [(et(180, 120), 0, 26, 2, 0), (et(100), 0, 13, 1, 0)], merging_in("lrm_phi_7_8", 3))
+    expect("lrm_phi_7_8", 1, [], merging_in("lrm_phi_7_8", 1))
+    for crossing in merging_in("lrm_phi_7_8", 2):
+        for eta, phi, side in ((0, 7, spec.SIDE_LOW), (13, 7, spec.SIDE_LOW), (26, 8, spec.SIDE_HIGH)):
+            rank = rank_at(crossing, eta, phi)
+            assert slot_of(crossing.words[side][0], rank) != 0
+            assert slot_of(crossing.words[1 - side][0], rank) == 0
+
+
+def test_reach_is_8_columns_with_merging_on():
+    on = {3: [(et(120, 100), 8, 2, 2, 0)], 4: [(et(120), 9, 10, 1, 0)], 5: [(et(100), 2, 10, 1, 0)],
+          0: [(et(120, 100), 4, 8, 2, 0)], 1: [(et(120), 3, 26, 1, 0), (et(100), 12, 26, 1, 0)]}
+    off = {3: [(et(120), 8, 2, 1, 0)], 4: [(et(120), 9, 10, 1, 0), (et(100), 0, 2, 1, 0)], 5: [(et(100), 2, 10, 1, 0)],
+           0: [(et(120, 100), 4, 8, 2, 0)], 1: [(et(120, 100), 3, 26, 2, 0)]}
+    for instance in on:
+        expect("lrm_reach", instance, on[instance], merging_in("lrm_reach", instance, 0, 32))
+        expect("lrm_reach", instance, off[instance], local_in("lrm_reach", instance))
+
+
+def test_clips_after_merging():
+    subjets = 32 * sum(100 - i for i in range(12)) + 32 * sum(50 - i for i in range(4))
+    expect("lrm_clips", 1, [((subjets + 2) >> 2, 10, 0, 15, 0)], merging_in("lrm_clips", 1, 0, 32))
+    cluster = 8128 + 8 * 8096
+    assert ((7 * cluster + 2) >> 2) < (1 << 17) - 1 < ((8 * cluster + 2) >> 2)
+    expect("lrm_clips", 1, [((1 << 17) - 1, 12, 1, 8, 1)], merging_in("lrm_clips", 1, 32))
+    for first, last in ((0, 32), (32, 1 << 30)):
+        expect("lrm_clips", 2, [], merging_in("lrm_clips", 2, first, last))
+    # Without merging, the clusters of instance 1 alone stay below the clip
+    for crossing in crossings("lrm_clips", 1, lambda c: c.index >= 32 and c.menu.lrj_merge):
+        assert sum(piece.total for piece in crossing.result.pieces) == 7 * cluster
+
+
+def test_saturated_ring_has_one_large_radius_jet():
+    for crossing in merging_in("lrm_saturated_ring", 0):
+        found = lanes(crossing.beats[8])
+        assert len(found) == 1 and found[0][1:] == (0, 0, 1, 1), crossing.index
+        assert crossing.absent == (False, False)
+    for instance in range(1, 6):
+        expect("lrm_saturated_ring", instance, [], merging_in("lrm_saturated_ring", instance))
+
+
+def test_neighbour_in_reset_is_absent_then_merges_again():
+    alone = {2: (et(200), 13, 8, 1, 0), 4: (et(200), 1, 18, 1, 0)}
+    merged = {2: (et(200, 120), 13, 8, 2, 0), 4: (et(200, 120), 1, 18, 2, 0)}
+    seen = {"absent": 0, "merged after": 0}
+    for instance, side in ((2, spec.SIDE_HIGH), (4, spec.SIDE_LOW)):
+        chosen = merging_in("lrm_neighbour_reset", instance)
+        first_absent = min(c.index for c in chosen if c.absent[side])
+        for crossing in chosen:
+            assert absent_bits(crossing) == crossing.absent and not crossing.absent[1 - side]
+            assert lanes(crossing.beats[8]) == [alone[instance] if crossing.absent[side] else merged[instance]]
+            seen["absent"] += crossing.absent[side]
+            seen["merged after"] += crossing.index > first_absent and not crossing.absent[side]
+        counts = reads("lrm_neighbour_reset", instance, REG_HIGH_ABSENT if side else REG_LOW_ABSENT)
+        print(f"lrm_neighbour_reset: instance {instance} reads its absent counter as {counts}")
+        assert counts[0] == 0 and counts[-1] >= MIN_CROSSINGS
+    assert seen["absent"] >= 2 * MIN_CROSSINGS and seen["merged after"] >= 2 * MIN_CROSSINGS, seen
+
+
+def test_crossing_id_mismatch_from_another_align_delay():
+    expected = {3: (False, True), 4: (True, True), 5: (True, False), 0: (False, False), 1: (False, False),
+                2: (False, False)}
+    for instance, sides in expected.items():
+        chosen = merging_in("lrm_align_mismatch", instance)
+        for crossing in chosen:
+            assert crossing.absent == sides and absent_bits(crossing) == sides, (instance, crossing.index)
+        low, high = reads("lrm_align_mismatch", instance, REG_LOW_ABSENT), reads("lrm_align_mismatch", instance,
+                                                                                REG_HIGH_ABSENT)
+        print(f"lrm_align_mismatch: instance {instance} reads MERGE_LOW_ABSENT {low} and MERGE_HIGH_ABSENT {high}")
+        assert (low[0] > 0) == sides[0] and (high[0] > 0) == sides[1]
+    # The mismatch is the crossing ID: instance 3 samples the words of instance 4's crossing before
+    for crossing in merging_in("lrm_align_mismatch", 3):
+        jet_word = crossing.inputs[spec.SIDE_HIGH][0]
+        assert jet_word & 1 and (jet_word >> 2) & 0xFFF == (crossing.bcid - 1) % 16, crossing.index
+    expect("lrm_align_mismatch", 4, [(et(200), 1, 18, 1, 0), (et(200), 13, 26, 1, 0)],
+           merging_in("lrm_align_mismatch", 4))
+    expect("lrm_align_mismatch", 3, [(et(120), 14, 18, 1, 0)], merging_in("lrm_align_mismatch", 3))
+
+
+def test_staggered_switch_counts_no_piece_twice():
+    case, _ = play_ring("lrm_staggered_switch")
+    menus = case["menus"]
+    assert "menu_id" not in menus["far"] and menus["far"]["lrj_cut"] != menus["near"]["lrj_cut"]
+    by_index = {}
+    for instance in range(6):
+        for crossing in merging_in("lrm_staggered_switch", instance):
+            by_index.setdefault(crossing.index, {})[instance] = crossing
+    jets = 6
+    total = 16 * (200 + 140 + 140 + 200 + 160 + 120)
+    classes = {"near": 0, "far": 0, "split": 0}
+    for index, ring_crossings in sorted(by_index.items()):
+        if len(ring_crossings) < 6:
+            continue
+        cuts = [ring_crossings[k].menu.lrj_cut for k in range(6)]
+        reported = [lane for k in range(6) for lane in lanes(ring_crossings[k].beats[8])]
+        assert sum(lane[3] for lane in reported) == jets, index
+        sums = sum(piece.total for k in range(6) for piece in ring_crossings[k].result.pieces)
+        assert sums == total
+        split = cuts[2] != cuts[3]
+        assert ring_crossings[2].absent == (False, split) and ring_crossings[3].absent == (split, False)
+        assert ring_crossings[5].absent == (False, split) and ring_crossings[0].absent == (split, False)
+        pair = [lane for lane in lanes(ring_crossings[2].beats[8]) if lane[2] == 9]
+        if split:
+            assert pair == [(et(200), 12, 9, 1, 0)]
+        elif cuts[2] == 98:
+            assert pair == [(et(200, 140), 12, 9, 2, 0)]
+        else:
+            assert pair == [(et(200), 12, 9, 1, 0)]
+            assert (et(140), 3, 9, 1, 0) in lanes(ring_crossings[3].beats[8])
+        classes["split" if split else "near" if cuts[2] == 98 else "far"] += 1
+    print(f"lrm_staggered_switch: ring crossings by menus {classes}")
+    assert all(count >= MIN_CROSSINGS for count in classes.values()), classes
+    assert reads("lrm_staggered_switch", 2, REG_HIGH_ABSENT)[-1] == classes["split"]
+
+
+def test_latency_with_arrival_offsets():
+    _, outcome = play_ring("lrm_latency_skew")
+    latest = [max(builder.skews) for _, _, builder in outcome]
+    delays = {builder.align_delay for _, _, builder in outcome}
+    print(f"lrm_latency_skew: latest arrivals {latest}, ALIGN_DELAY {delays}")
+    assert max(latest) - min(latest) == 8 and delays == {max(latest) + 11}
+    merged = 0
+    for instance in range(6):
+        for crossing in merging_in("lrm_latency_skew", instance):
+            assert crossing.absent == (False, False) and absent_bits(crossing) == (0, 0)
+            assert crossing.frame_time == crossing.start + max(latest) + 11 + spec.FRAME_OFFSET
+            merged += sum(bool(lrjet.merged) for lrjet in crossing.result.lrjets_all)
+    print(f"lrm_latency_skew: {merged} large-radius jets hold a piece of a neighbour")
+    assert merged >= MIN_CROSSINGS
