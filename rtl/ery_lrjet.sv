@@ -271,8 +271,14 @@ module ery_lrjet
     end
   end
 
+  // Clear the entries in reset as well, because a reset of one cycle would otherwise load
+  // those of a crossing whose sideband it clears
   always_ff @(posedge clk) begin
-    pieces.pieces <= sideband[STAGE_ENTRY-1].valid ? entry : '0;
+    if (!rst_n) begin
+      pieces.pieces <= '0;
+    end else begin
+      pieces.pieces <= sideband[STAGE_ENTRY-1].valid ? entry : '0;
+    end
   end
 
   assign pieces.sb = sideband[STAGE_ENTRY];

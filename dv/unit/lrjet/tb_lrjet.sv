@@ -597,13 +597,13 @@ module tb_lrjet;
   endtask
 
   // Reset with crossings in flight; their entries are lost and the menu returns to its reset value
-  task automatic reset_in_traffic();
+  task automatic reset_in_traffic(input int length = 0);
     rst_n = 1'b0;
     expected_queue.delete();
     model_menu   = MENU_RESET;
     marker_cycle = -100;
     resets++;
-    repeat ($urandom_range(1, 4)) @(negedge clk);
+    repeat (length > 0 ? length : $urandom_range(1, 4)) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
@@ -616,6 +616,14 @@ module tb_lrjet;
     reset_in_traffic();
     for (int n = 0; n < 6; n++) send(random_jets(), 1'b0, $urandom_range(1, 10));
     drain();
+
+    // Reset for one cycle with a crossing at each stage in turn
+    for (int stage = 1; stage <= LRJET_DEPTH; stage++) begin
+      send(random_jets(), 1'b0, stage);
+      reset_in_traffic(1);
+      send(random_jets(), 1'b0, XING_CYCLES);
+      drain();
+    end
   endtask
 
   initial begin
