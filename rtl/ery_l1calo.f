@@ -42,6 +42,7 @@ rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv
 rtl/ery_lrjet.sv
+rtl/ery_lrmerge_side.sv
 rtl/ery_lrmerge.sv
 rtl/ery_trig_rom.sv
 rtl/ery_sums_xy.sv
@@ -50,6 +51,7 @@ rtl/ery_sums.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv
+rtl/ery_ro_wait.sv
 rtl/ery_ro_tau_hold.sv
 rtl/ery_ro_frame.sv
 rtl/ery_ro_latbuf.sv
