@@ -325,3 +325,12 @@ def test_latency_with_arrival_offsets():
             merged += sum(bool(lrjet.merged) for lrjet in crossing.result.lrjets_all)
     print(f"lrm_latency_skew: {merged} large-radius jets hold a piece of a neighbour")
     assert merged >= MIN_CROSSINGS
+
+
+def test_long_throughput_merges_with_its_neighbours_modelled():
+    case = cases.load(CASES / "long_throughput.json")
+    menu = cases.Builder(case).menus[case["menu"]]
+    saturated = [s for s in case["ring"]["traffic"] if s["kind"] == "saturated"]
+    print(f"long_throughput: merging {menu.lrj_merge}, saturated crossings {saturated[0]['to'] - saturated[0]['from']}")
+    assert menu.lrj_merge == 1 and "traffic" not in case
+    assert saturated[0]["to"] - saturated[0]["from"] >= 10000

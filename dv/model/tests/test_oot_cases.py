@@ -470,7 +470,7 @@ def test_random_traffic_in_each_mode(name):
 def test_long_throughput_keeps_every_saturated_tower():
     case = cases.load(CASES / "long_throughput.json")
     menu = cases.Builder(case).menus[case["menu"]]
-    segment = next(s for s in case["traffic"] if s["kind"] == "saturated")
+    segment = next(s for s in case.get("ring", case)["traffic"] if s["kind"] == "saturated")
     em, had = events.saturated_ring().instance(case["instance"])
     timing = np.ones_like(em)
     result = fixed.run(em, had, menu, case["instance"], timing=timing)
