@@ -52,6 +52,16 @@ top-level case and compares the design's output with them, and its own tests
   through the model without timing bits. Worked examples give the threshold and one unit below
   it, ``OOT_THR`` = 0 and 1, each mode, saturated and clamped parts, the ``below`` flag of a
   rejected tower, masked, bad and halo towers, and all 512 core towers rejected at full scale;
+* jet merging against a second implementation in plain loops written from the rule text
+  (``test_lrmerge_rule.py``), on 300 random rings of six instances whose jets share a few ET
+  and eta values, so that ties, merged seeds and subjets, the 5/0 wrap, clipped counts and
+  absent sides occur, with the neighbour words and the absent sides compared as well. With
+  merging off every instance must give the local rule alone. Worked examples
+  (``test_lrmerge_fixed.py``) give the A-B-C example, ties, the wrap, both clips, the reach
+  of 8 columns across a boundary and inside one instance, an unassigned subjet and the check
+  word of the reset menu (0xD8A6). The large-radius accuracy target is measured with merging
+  on over whole rings at N = 3, 5, 7 and 9. The intent of every merging case is checked in
+  ``test_lrmerge_cases.py``, and every ``lrj_`` case must give the local rule's beat 8;
 * the intent of every out-of-time case (``test_oot_cases.py``), each run through the model,
   which must show what the case claims, for example a tower on the threshold that one more
   LSB of ``OOT_THR`` would reject, or a rejected tower that gives the same row density as a
@@ -116,9 +126,10 @@ against the model. It cannot follow a resync or a strobe phase step
        accepts, the events sent, the drops and the largest derandomizer occupancy, counted at
        the ports, and busy is checked every cycle
    * - ``long_throughput``
-     - Every tower saturated for 10,000 consecutive crossings, then random events, with random
-       accepts, busy checked every cycle. Rejection is on in mode 2 and every timing bit is set
-       in the saturated crossings, so every core tower is flagged and none is rejected
+     - Every tower of the ring saturated for 10,000 consecutive crossings, then random events,
+       with random accepts, busy checked every cycle and merging on. The ring is modelled, so the
+       instance's inputs carry its neighbours' words. Rejection is on in mode 2 and every timing
+       bit is set in the saturated crossings, so every core tower is flagged and none is rejected
    * - ``menu_refused``
      - Shadow writes and MENU_ARM refused while a switch is armed and in flight, illegal writes refused
    * - ``menu_switch_size``
@@ -272,6 +283,47 @@ against the model. It cannot follow a resync or a strobe phase step
      - A switch of ``DPHI2``, ``LRJ_DETA2`` and ``LRJ_CUT`` at an orbit boundary under traffic,
        with a pair that is joined under one menu and apart under the other, on the crossings
        either side of the switch
+   * - ``lrm_ring_boundaries``
+     - A large-radius jet across each of the six boundaries of a ring, the 5/0 wrap included,
+       reported once by the instance with the larger piece, with the larger side swapped
+       halfway
+   * - ``lrm_abc``
+     - The A-B-C example of the *Algorithm specification* across a boundary, 270 GeV with 3
+       subjets, then the same jets with merging off
+   * - ``lrm_dropped_whole``
+     - A local seed with two members that is not kept and merges whole into the neighbour's
+       seed, one member 16 columns from it
+   * - ``lrm_unassigned``
+     - An unassigned subjet that merges into the neighbour's seed, and two that have no seed
+       within R and stay out
+   * - ``lrm_tie``
+     - Equal ET and eta across boundaries 1/2 and 5/0, decided by global phi alike in both
+       instances, and a pair beyond the cut
+   * - ``lrm_phi_7_8``
+     - Pieces at core phi 7 and 8 of one instance, which go out on different ports and merge at
+       different boundaries
+   * - ``lrm_reach``
+     - Pairs 8 and 9 columns apart across a boundary and inside one instance, with merging on
+       and then off
+   * - ``lrm_clips``
+     - 16 subjets across a boundary clipped at 15, and a sum whose ET clips only after merging,
+       with the saturated bit and no saturated tower
+   * - ``lrm_saturated_ring``
+     - Every tower of the ring saturated with merging on, one large-radius jet in instance 0
+   * - ``lrm_neighbour_reset``
+     - One instance of a running ring held in reset and armed again. Its neighbours flag and
+       count the absent side, keep their own pieces and merge again after its switch, and the
+       counters are read back
+   * - ``lrm_align_mismatch``
+     - One instance on another ``ALIGN_DELAY``, whose words carry the crossing ID before. Both
+       sides of its boundaries are absent, flagged and counted, and the counters are read back
+   * - ``lrm_staggered_switch``
+     - Menus armed on either side of an orbit boundary, with a reused menu ID and a cut that
+       moves a pair across R. The boundaries between the two groups are absent on both sides
+       for one orbit, and every jet of the ring is counted exactly once in every crossing
+   * - ``lrm_latency_skew``
+     - Random events on a ring whose latest links arrive over a spread of 8 cycles, with one
+       ``ALIGN_DELAY`` for the ring and no absent side
    * - ``oot_modes``
      - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
        deciding the objects of the frame as well as beat 9. Then an ``OOT_CFG`` write of mode 3
@@ -320,7 +372,9 @@ Every case runs in ``make test``. Under the reset tau menu every frame carries t
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
-10,000 saturated crossings with the reset large-radius menu. Every frame carries beat 9, which
+10,000 saturated crossings with the reset large-radius tables and cut and with merging on.
+Every ``lrm_`` case is a ring case and runs twice, on the single-instance testbench with both
+neighbours modelled through its inputs and on the six-instance ring testbench. Every frame carries beat 9, which
 is zero in the cases without timing bits.
 
 Unit testbenches
