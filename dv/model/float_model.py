@@ -98,11 +98,21 @@ def tau_values(raw_em, raw_had, menu, bad_links=0, timing=None):
     return TauValues(et=tau_et, cone=cone_sum, pileup=pileup, iso_sum=iso_sum, iso=iso)
 
 
-def lrjet_et(jets, lrjets, jet_values):
+def lrjet_et(jets, lrjets, jet_values, neighbours=None):
     """Return the float ET in GeV of each large-radius jet, summed over the members that the
-    fixed-point model found, from the float jet ET of every core centre (jet_et)."""
+    fixed-point model found, from the float jet ET of every core centre (jet_et).
+
+    A jet with pieces merged from a neighbour needs neighbours, which maps SIDE_LOW and
+    SIDE_HIGH to that neighbour's fixed-point result and float jet ET."""
     values = []
     for lrjet in lrjets:
         total = sum(float(jet_values[jets[member].eta, jets[member].phi]) for member in lrjet.members)
+        for side, rank in lrjet.merged:
+            if neighbours is None or side not in neighbours:
+                raise ValueError("a merged large-radius jet needs the results of its neighbours")
+            result, other_values = neighbours[side]
+            for member in result.pieces[rank].members:
+                jet = result.jets_sent[member]
+                total += float(other_values[jet.eta, jet.phi])
         values.append(total / 32)
     return values

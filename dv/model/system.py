@@ -86,6 +86,12 @@ def pattern_ready(seed, t, pct):
     return x % 100 < pct
 
 
+KNOWN_FAULTS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 9)
+FAULT_SILENT = 6
+# Crossings for which a link keeps its frames
+FRAME_MEMORY = 64
+NO_TIMING = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
+
 # A slow design may leave up to two idle cycles between words while the pattern sink is ready
 PATTERN_SLOW_GAP = 3
 
@@ -366,38 +372,62 @@ class Player:
         return self.timing.register_cycles()
 
     def build_link_words(self):
-        self.words = [dict() for _ in range(spec.NUM_LINKS)]
+        """Index the link frames by cycle; the words themselves are made when a link reads them."""
         self.first_timing_start = None
+        self.x_words = {}
+        self.frames = {}
+        self.skews = [self.params[f"skew{link}"] for link in range(spec.NUM_LINKS)]
+        previous = None
         for index, (start, cmd) in enumerate(self.xs):
-            timing = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64) if cmd.timing is None else cmd.timing
-            if self.first_timing_start is None and timing.any():
+            if self.first_timing_start is None and cmd.timing is not None and cmd.timing.any():
                 self.first_timing_start = start
-            for link in range(spec.NUM_LINKS):
-                code = cmd.faults[link]
-                if code == 6:
-                    continue
-                frame = LinkFrame(header_id=cmd.bcid, link_id=link, source_error=False, crc_ok=True,
-                                  em=cmd.em[:, link], had=cmd.had[:, link], timing=timing[:, link], x_index=index)
-                if code == 1:
-                    frame.crc_ok = False
-                elif code == 2:
-                    frame.header_id = cmd.bcid ^ 2
-                    frame.crc_ok = False
-                elif code == 3:
-                    frame.header_id = (cmd.bcid + 2) & 0xFFF
-                elif code == 4:
-                    frame.link_id = link ^ 1
-                elif code == 5:
-                    frame.source_error = True
-                elif code not in (0, 7, 8, 9):
+            for link, code in enumerate(cmd.faults):
+                if code not in KNOWN_FAULTS:
                     raise CaseError(f"unknown fault code {code}")
-                base = start + self.params[f"skew{link}"]
-                for word in range(spec.FRAME_WORDS):
-                    valid = not (code == 8 and word == 5) and not (code == 9 and word == 0)
-                    start_flag = word == 0 or (code == 7 and word == 4) or (code == 9 and word in (3, 6))
-                    if base + word in self.words[link]:
-                        raise CaseError(f"link {link} frames overlap at cycle {base + word}")
-                    self.words[link][base + word] = Word(valid, start_flag, frame, word)
+            if previous is not None and start - previous[0] < spec.FRAME_WORDS:
+                for link in range(spec.NUM_LINKS):
+                    if previous[1].faults[link] != FAULT_SILENT and cmd.faults[link] != FAULT_SILENT:
+                        raise CaseError(f"link {link} frames overlap at cycle {start + self.skews[link]}")
+            for word in range(spec.FRAME_WORDS):
+                self.x_words.setdefault(start + word, []).append((index, word))
+            previous = (start, cmd)
+
+    def link_frame(self, link, index):
+        key = (link, index)
+        frame = self.frames.get(key)
+        if frame is None:
+            # Keep the frames of recent crossings only, because a word refers to its frame by identity
+            self.frames.pop((link, index - FRAME_MEMORY), None)
+            start, cmd = self.xs[index]
+            code = cmd.faults[link]
+            timing = cmd.timing if cmd.timing is not None else NO_TIMING
+            frame = LinkFrame(header_id=cmd.bcid, link_id=link, source_error=False, crc_ok=True,
+                              em=cmd.em[:, link], had=cmd.had[:, link], timing=timing[:, link], x_index=index)
+            if code == 1:
+                frame.crc_ok = False
+            elif code == 2:
+                frame.header_id = cmd.bcid ^ 2
+                frame.crc_ok = False
+            elif code == 3:
+                frame.header_id = (cmd.bcid + 2) & 0xFFF
+            elif code == 4:
+                frame.link_id = link ^ 1
+            elif code == 5:
+                frame.source_error = True
+            self.frames[key] = frame
+        return frame
+
+    def link_word(self, link, t):
+        """The word of a link in cycle t, or None."""
+        entries = [entry for entry in self.x_words.get(t - self.skews[link], ())
+                   if self.xs[entry[0]][1].faults[link] != FAULT_SILENT]
+        if not entries:
+            return None
+        index, word = entries[0]
+        code = self.xs[index][1].faults[link]
+        valid = not (code == 8 and word == 5) and not (code == 9 and word == 0)
+        start_flag = word == 0 or (code == 7 and word == 4) or (code == 9 and word in (3, 6))
+        return Word(valid, start_flag, self.link_frame(link, index), word)
 
     # APB
     def decode(self, addr):
@@ -643,7 +673,7 @@ class Player:
 
     def link_cycle(self, link, t):
         state = self.links[link]
-        word = self.words[link].get(t)
+        word = self.link_word(link, t)
         valid = word is not None and word.valid
         start = word is not None and word.start
         enabled = (self.link_enabled >> link) & 1
@@ -1094,7 +1124,7 @@ class Player:
             self.current = None if not self.phase_locked else self.current
 
         for link in range(spec.NUM_LINKS):
-            if self.links[link].mode != "unlocked" or t in self.words[link]:
+            if self.links[link].mode != "unlocked" or (t - self.skews[link]) in self.x_words:
                 self.link_cycle(link, t)
 
         for crossing in list(self.unread):
