@@ -425,8 +425,9 @@ the testbench from the specification.
      - A ring of six units with the entries of the local rule computed in the testbench. A
        24-seed chain of blocking seeds at every boundary, then random crossings with straddling
        jets, ties across a boundary, clipped counts and ETs, menu switches of the whole ring or
-       of some units, units that miss a crossing, crossing-ID mismatches, and faults on single
-       words (check word, crossing ID, kind and valid bit). Every list, the absent sides and the
+       of some units, units that miss a crossing or are held in reset for a few crossings,
+       crossing-ID mismatches, and faults on single words (check word, crossing ID, kind and
+       valid bit). Every list, the absent sides and the
        check word of every word are compared with a loop model of the boundary rule in the
        testbench.
 

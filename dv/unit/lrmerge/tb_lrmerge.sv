@@ -122,6 +122,9 @@ module tb_lrmerge;
   int merges_closing = 0;
   int faults_laid = 0;
   int entries_listed = 0;
+  int resets = 0;
+  int reset_left[RING];
+  int reset_cycle[RING];
 
   // CRC of the menu fields that the boundary rule reads
   function automatic logic [LRM_CHECK_W-1:0] menu_check(input menu_t m);
@@ -463,6 +466,10 @@ module tb_lrmerge;
   // Present the entries of each crossing, then check every list in its cycle
   always @(negedge clk) begin
     for (int unit = 0; unit < RING; unit++) begin
+      if (!rst_n[unit] && cycle > reset_cycle[unit] && (low_out[unit] !== '0 || high_out[unit] !== '0)) begin
+        errors++;
+        $error("unit %0d cycle %0d: words sent during reset", unit, cycle);
+      end
       if (low_out[unit].valid && (low_out[unit].check !== menu_check(active[unit])
                                   || high_out[unit].check !== menu_check(active[unit]))) begin
         errors++;
@@ -620,6 +627,8 @@ module tb_lrmerge;
       shadow[unit] = MENU_RESET;
       active[unit] = MENU_RESET;
       marker_cycle[unit] = -100;
+      reset_left[unit] = 0;
+      reset_cycle[unit] = 0;
       objects_sb[unit] = '0;
       objects_jets[unit] = '0;
       pieces_sb[unit] = '0;
@@ -648,9 +657,24 @@ module tb_lrmerge;
     send_crossing(XING_CYCLES, '1);
 
     while (crossings < crossings_wanted) begin
+      // Now and then hold one unit in reset for a few crossings, once the ring is idle
+      if ($urandom_range(0, 39) == 0) begin
+        automatic int unit = $urandom_range(0, RING - 1);
+        repeat (DEPTH + 1) @(negedge clk);
+        rst_n[unit] = 1'b0;
+        reset_cycle[unit] = cycle;
+        reset_left[unit] = $urandom_range(1, 4);
+        shadow[unit] = MENU_RESET;
+        active[unit] = MENU_RESET;
+        marker_cycle[unit] = -100;
+        resets++;
+      end
       marked = '0;
       if ($urandom_range(0, 7) == 0) new_menus(marked);
       send_crossing($urandom_range(XING_CYCLES, XING_CYCLES + 3), marked);
+      for (int unit = 0; unit < RING; unit++) begin
+        if (!rst_n[unit] && --reset_left[unit] <= 0) rst_n[unit] = 1'b1;
+      end
       if (crossings % 50 == 0) $display("tb_lrmerge: %0d crossings sent, %0d lists checked, %0d errors",
                                         crossings, lists_checked, errors);
     end
@@ -660,10 +684,10 @@ module tb_lrmerge;
              lists_checked, entries_listed);
     $display("tb_lrmerge: merged low %0d high %0d, seeds dropped %0d, subjets across %0d, ties by phi %0d",
              merged_low, merged_high, seeds_dropped, subjets_across, ties_by_phi);
-    $display("tb_lrmerge: counts clipped %0d, ETs clipped %0d, sides absent %0d, faults %0d, closing merges %0d",
-             counts_clipped, ets_clipped, sides_absent, faults_laid, merges_closing);
+    $display("tb_lrmerge: counts clipped %0d, ETs clipped %0d, sides absent %0d, faults %0d, closing merges %0d, resets %0d",
+             counts_clipped, ets_clipped, sides_absent, faults_laid, merges_closing, resets);
     if (merged_low == 0 || merged_high == 0 || seeds_dropped == 0 || subjets_across == 0
-        || sides_absent == 0 || merges_closing == 0) begin
+        || sides_absent == 0 || merges_closing == 0 || resets == 0) begin
       errors++;
       $error("the crossings missed a case of the rule");
     end
