@@ -103,6 +103,12 @@ Verification limits
        by them. A seed left out of the list is not seen by them either. The bound checker of
        ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
        unit testbench's loop reference and the model judge the membership itself.
+   * - Neighbour words after a resync
+     - Crossings fewer than 6 cycles apart, which only a resync gives, put a jet word and a
+       piece word on one port in the same cycle. ``ery_lrmerge`` sends the older crossing's
+       piece word, so both neighbours see the newer crossing's side as absent. The
+       specification does not define this case. The merging testbench keeps crossings 10 to 13
+       cycles apart, and the merging checker does not check the jet word of such a cycle.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
