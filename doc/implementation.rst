@@ -303,9 +303,10 @@ A word that arrives while two crossings are fewer than 6 cycles apart, which can
 after a resync, meets the other crossing's word on the same port. The older crossing's piece
 word is sent, and both neighbours see the newer crossing's side as absent.
 
-Alone, ``ery_lrmerge`` has 26,710 registers and 150,585 cells after synthesis
-(``make pnr-ery_lrmerge``). Most of the registers hold the pair bits and the other side's
-pieces until the rule is resolved.
+Alone, ``ery_lrmerge`` has 26,710 registers and 150,585 cells after synthesis, and the routed
+unit meets the clock by 802 ps at the slow corner (``make pnr-ery_lrmerge``). Most of the
+registers hold the pair bits and the other side's pieces until the rule is resolved. The
+latest path runs from the kept seeds through the merge selection into the carry-save trees.
 
 Constraints
 -----------
@@ -641,7 +642,9 @@ changed ``ery_readout``, and their rows are those of ``make pnr-ery_lrjet`` and 
 pnr-ery_readout`` at that time. Out-of-time rejection then changed ``ery_link_rx``,
 ``ery_tower_cal``, ``ery_sums`` and ``ery_readout``, and their rows are those of ``make
 pnr-ery_link_rx pnr-ery_sums`` (2 cores each) and ``make pnr-ery_tower_cal pnr-ery_readout``
-(3 cores each) on the present RTL, two layouts side by side. No other top changed. ``make gate-sim`` then ran the netlist tests again on the present block. WNS and TNS are in ps, taken from the routed and extracted
+(3 cores each) on the present RTL, two layouts side by side. No other top changed. ``make gate-sim`` then ran the netlist tests again on the present block. The row of ``ery_lrmerge``, which jet
+merging added, is that of ``make pnr-ery_lrmerge IMPL_CORES=2`` alone, beside other work on the
+machine, and its netlist is not in ``make gate-sim``. WNS and TNS are in ps, taken from the routed and extracted
 layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
 the synthesis of each top, and the routed cells those of the routed netlist without fill,
 decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
@@ -788,6 +791,20 @@ layouts of its round running beside it.
      - 0
      - 0
      - 161
+     - pass
+     - equivalent
+   * - ery_lrmerge
+     - 150585
+     - 22672
+     - 26710
+     - 182918
+     - 802.5 / 0.0
+     - 24.5 / 0.0
+     - 1395.5 / 0.0
+     - 11.9 / 0.0
+     - 0
+     - 0
+     - 3382
      - pass
      - equivalent
    * - ery_link_rx
