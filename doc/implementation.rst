@@ -644,7 +644,7 @@ pnr-ery_readout`` at that time. Out-of-time rejection then changed ``ery_link_rx
 pnr-ery_link_rx pnr-ery_sums`` (2 cores each) and ``make pnr-ery_tower_cal pnr-ery_readout``
 (3 cores each) on the present RTL, two layouts side by side. No other top changed. ``make gate-sim`` then ran the netlist tests again on the present block. The row of ``ery_lrmerge``, which jet
 merging added, is that of ``make pnr-ery_lrmerge IMPL_CORES=2`` alone, beside other work on the
-machine, and its netlist is not in ``make gate-sim``. WNS and TNS are in ps, taken from the routed and extracted
+machine. The netlist tests of ``make gate-sim`` were not run again with it. WNS and TNS are in ps, taken from the routed and extracted
 layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
 the synthesis of each top, and the routed cells those of the routed netlist without fill,
 decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
