@@ -239,7 +239,7 @@ module ery_lrjet
     partial_carry <= partial_carry_next;
   end
 
-  // Finish the sums, count the members and fold their saturation
+  // Finish the sums and form the entry of every jet
   lrpiece_t [JETS-1:0] entry;
 
   always_comb begin
