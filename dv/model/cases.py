@@ -484,7 +484,7 @@ def generate(case):
 
 def conclude(case, builder, commands, fast, fast_view, slow):
     """Refuse a case whose outcome depends on the testbench's timing, and fill in the script."""
-    slow_view = snapshot(commands, slow)
+    slow_view = slow.view if hasattr(slow, "view") else snapshot(commands, slow)
     if fast_view != slow_view:
         names = ("APB results", "crossing numbers", "frames", "events", "figures", "neighbour words")
         for name, a, b in zip(names, fast_view, slow_view):

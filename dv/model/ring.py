@@ -1,6 +1,8 @@
 # Ring of six instances
 
 import copy
+import multiprocessing
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -172,13 +174,36 @@ def play(scripts, slow):
     return [player.finish() for player in players]
 
 
-def generate(case):
-    """Return the script, prediction and builder of every instance of a ring case."""
+@dataclass
+class SlowView:
+    """What the slow play leaves for the timing check: its snapshot and the largest occupancy."""
+    view: tuple
+    occupancy_max: int
+
+
+def slow_views(scripts):
+    predictions = play(scripts, slow=True)
+    return [SlowView(cases.snapshot(commands, prediction), prediction.occupancy_max)
+            for commands, prediction in zip(scripts, predictions)]
+
+
+def generate(case, parallel=True):
+    """Return the script, prediction and builder of every instance of a ring case. With parallel,
+    the slow play runs in a second process beside the fast one."""
     singles, built, _ = builders(case)
     scripts = [builder.build() for builder in built]
+    pool = None
+    if parallel:
+        pool = multiprocessing.get_context("fork").Pool(1)
+        pending = pool.apply_async(slow_views, (scripts,))
     fast = play(scripts, slow=False)
     fast_views = [cases.snapshot(commands, prediction) for commands, prediction in zip(scripts, fast)]
-    slow = play(scripts, slow=True)
+    if pool is not None:
+        slow = pending.get()
+        pool.close()
+        pool.join()
+    else:
+        slow = slow_views(scripts)
     outcome = []
     for instance in range(spec.NUM_INSTANCES):
         try:

@@ -88,6 +88,7 @@ def pattern_ready(seed, t, pct):
 
 KNOWN_FAULTS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 9)
 FAULT_SILENT = 6
+CLEAN_FAULTS = (0, 1, 2, 3, 4, 5)
 # Crossings for which a link keeps its frames
 FRAME_MEMORY = 64
 NO_TIMING = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
@@ -133,7 +134,7 @@ class LinkFrame:
     x_index: int
 
 
-@dataclass
+@dataclass(slots=True)
 class Word:
     valid: bool
     start: bool
@@ -195,6 +196,7 @@ class LinkState:
     frame_data: object = None
     expected: int = None
     stray_counted: int = None
+    skip_until: int = None
 
 
 @dataclass
@@ -377,6 +379,11 @@ class Player:
         self.x_words = {}
         self.frames = {}
         self.skews = [self.params[f"skew{link}"] for link in range(spec.NUM_LINKS)]
+        self.x_faults = [cmd.faults for _, cmd in self.xs]
+        starts = [start for start, _ in self.xs]
+        self.isolated = [(index == 0 or start - starts[index - 1] >= spec.FRAME_WORDS)
+                         and (index + 1 == len(starts) or starts[index + 1] - start >= spec.FRAME_WORDS)
+                         for index, start in enumerate(starts)]
         previous = None
         for index, (start, cmd) in enumerate(self.xs):
             if self.first_timing_start is None and cmd.timing is not None and cmd.timing.any():
@@ -419,12 +426,15 @@ class Player:
 
     def link_word(self, link, t):
         """The word of a link in cycle t, or None."""
-        entries = [entry for entry in self.x_words.get(t - self.skews[link], ())
-                   if self.xs[entry[0]][1].faults[link] != FAULT_SILENT]
-        if not entries:
+        entries = self.x_words.get(t - self.skews[link])
+        if entries is None:
             return None
+        if len(entries) > 1:
+            entries = [entry for entry in entries if self.x_faults[entry[0]][link] != FAULT_SILENT] or entries
         index, word = entries[0]
-        code = self.xs[index][1].faults[link]
+        code = self.x_faults[index][link]
+        if code == FAULT_SILENT:
+            return None
         valid = not (code == 8 and word == 5) and not (code == 9 and word == 0)
         start_flag = word == 0 or (code == 7 and word == 4) or (code == 9 and word in (3, 6))
         return Word(valid, start_flag, self.link_frame(link, index), word)
@@ -665,6 +675,13 @@ class Player:
         state.attempt_crossing = crossing
         state.attempt_lag = lag
         state.attempt_frame = frame
+        self.skip_clean_words(link, state, word, t)
+
+    # The payload words of a frame without a payload fault change nothing until the trailer
+    def skip_clean_words(self, link, state, word, t):
+        index = word.frame.x_index
+        if word.index == 0 and self.isolated[index] and self.x_faults[index][link] in CLEAN_FAULTS:
+            state.skip_until = t + spec.FRAME_WORDS - 1
 
     def store(self, link, target, frame, good, t):
         if target < self.epoch_first:
@@ -739,6 +756,7 @@ class Player:
                 state.frame_target = target
                 state.frame_errors = errors
                 state.frame_data = frame
+                self.skip_clean_words(link, state, word, t)
             else:
                 self.count_link_later(t + MISSING_DELAY, "MISSING", link)
             return
@@ -1123,8 +1141,13 @@ class Player:
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
             self.current = None if not self.phase_locked else self.current
 
+        links, skews, x_words = self.links, self.skews, self.x_words
         for link in range(spec.NUM_LINKS):
-            if self.links[link].mode != "unlocked" or (t - self.skews[link]) in self.x_words:
+            state = links[link]
+            skip = state.skip_until
+            if skip is not None and t < skip:
+                continue
+            if state.mode != "unlocked" or (t - skews[link]) in x_words:
                 self.link_cycle(link, t)
 
         for crossing in list(self.unread):
