@@ -89,7 +89,9 @@ def hex_to_faults(text):
     return [int(text[spec.NUM_LINKS - 1 - i], 16) for i in range(spec.NUM_LINKS)]
 
 
-def format_command(cmd):
+def format_command(cmd, memo=None):
+    """One script line. memo caches the hex text of tower and timing arrays by identity, so it
+    must not outlive the commands."""
     a = cmd.args
     if cmd.kind == "#":
         return "# " + cmd.comment
@@ -101,8 +103,15 @@ def format_command(cmd):
         return f"R {a[0]:04x} {a[1]:08x} {a[2]:08x} {a[3]}"
     if cmd.kind == "X":
         seq = NO_SEQUENCE if a[0] is None else a[0]
-        return (f"X {seq} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {towers_to_hex(cmd.em, cmd.had)} "
-                f"{timing_to_hex(cmd.timing)}")
+        if memo is None:
+            memo = {}
+        key = (id(cmd.em), id(cmd.had))
+        if key not in memo:
+            memo[key] = towers_to_hex(cmd.em, cmd.had)
+        timing_key = ("timing", id(cmd.timing))
+        if timing_key not in memo:
+            memo[timing_key] = timing_to_hex(cmd.timing)
+        return f"X {seq} {a[1]:03x} {a[2]} {faults_to_hex(a[3])} {memo[key]} {memo[timing_key]}"
     if cmd.kind == "K":
         return "K"
     if cmd.kind in ("L", "T", "S", "D", "A"):
@@ -155,9 +164,10 @@ def read_stim(path):
 
 
 def write_stim(path, commands):
+    memo = {}
     with open(path, "w") as handle:
         for cmd in commands:
-            handle.write(format_command(cmd) + "\n")
+            handle.write(format_command(cmd, memo) + "\n")
 
 
 # Expected and actual outputs

@@ -820,22 +820,32 @@ class Player:
         crossing.read_done = True
         crossing.read_time = t
         crossing.frame_time = t + spec.FRAME_OFFSET
-        em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
-        had = np.zeros_like(em)
-        timing = np.zeros_like(em)
+        frames = []
         bad = 0
         for link in range(spec.NUM_LINKS):
-            state = self.links[link]
             entry = self.stored[link].pop(crossing.index, None)
             if self.slots[link].get(crossing.index % spec.SLOTS) == crossing.index:
                 del self.slots[link][crossing.index % spec.SLOTS]
             good = entry is not None and entry[0] and entry[1] <= t - 2 and (self.link_enabled >> link) & 1
-            if good:
-                em[:, link] = entry[2].em
-                had[:, link] = entry[2].had
-                timing[:, link] = entry[2].timing
-            else:
+            frames.append(entry[2] if good else None)
+            if not good:
                 bad |= 1 << link
+
+        # Take the script's arrays whole when every link brings the frame of one X line
+        sources = {frame.x_index for frame in frames if frame is not None}
+        if not bad and len(sources) == 1:
+            cmd = self.xs[sources.pop()][1]
+            em, had = cmd.em, cmd.had
+            timing = cmd.timing if cmd.timing is not None else NO_TIMING
+        else:
+            em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
+            had = np.zeros_like(em)
+            timing = np.zeros_like(em)
+            for link, frame in enumerate(frames):
+                if frame is not None:
+                    em[:, link] = frame.em
+                    had[:, link] = frame.had
+                    timing[:, link] = frame.timing
         crossing.em, crossing.had, crossing.timing, crossing.bad_links = em, had, timing, bad
         if self.spy_armed and self.spy_candidate is None and t > self.spy_arm_time:
             self.spy_candidate = (crossing, t)
@@ -895,9 +905,12 @@ class Player:
     def finish_crossing(self, crossing, inputs):
         menu = crossing.menu
         instance = self.params["instance"]
-        if inputs is None or any(word is None for side in inputs for word in side):
+        undefined = any(word is None for side in inputs for word in side)
+        if undefined and menu.lrj_merge:
             raise CaseError(f"crossing {crossing.seq} samples a neighbour word of undefined content")
-        crossing.inputs = inputs
+
+        # Inputs are ignored with merging off, so an undefined word is driven as zero
+        crossing.inputs = tuple(tuple(word or 0 for word in side) for side in inputs)
         result = crossing.result
         absent = (False, False)
         if menu.lrj_merge:
