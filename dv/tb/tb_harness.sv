@@ -43,8 +43,6 @@ module tb_harness
   localparam int PERCENT = 100;
   localparam longint NO_SEQUENCE = -1;
 
-  initial ring_planned = -1;
-
   // DUT ports
   logic   [INSTANCE_W-1:0]             instance_id = '0;
   logic   [ NUM_LINKS-1:0]             link_valid;
@@ -733,6 +731,7 @@ module tb_harness
     longint apb_transfers;
     longint drain_end;
 
+    ring_planned = -1;
     case_dir = folder;
     tag = name;
     note($sformatf("case %s", case_dir));
