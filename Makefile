@@ -13,10 +13,12 @@ include syn/flow.mk
 
 UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
 CASES := $(notdir $(basename $(wildcard dv/tests/cases/*.json)))
-TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt
+TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
+              dv/tb/tests_ring.txt
+LONG_LISTS := dv/tb/tests_ring_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint elab test vectors synth pnr formal coverage mutants clean
+.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants clean
 
 all: lint elab formal coverage mutants test
 
@@ -53,6 +55,10 @@ $(VECTORS)/%/expect.txt: dv/tests/cases/%.json $(MODEL_SOURCES)
 # Run every unit, model and top-level test
 test: vectors
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --logs $(BUILD)/test $(TEST_LISTS)
+
+# Run the further ring cases, which CI leaves out
+test-long: vectors
+	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --logs $(BUILD)/test-long $(LONG_LISTS)
 
 # Prove the sorter, the overlap matrix and the readout path at small sizes
 FORMAL_PROOFS := sort olr readout
