@@ -62,9 +62,13 @@ Top-level testbench
 
 ``dv/tb`` holds a module-based testbench with a bus-functional model for each port: the
 timing source, 24 link models with skew and every link fault, an APB4 master, an accept
-driver and an AXI4-Stream sink with random ready. A scoreboard checks every trigger frame at
-its exact cycle and every readout event, measures the latency and checks that no crossing is
-lost, duplicated or reordered. ``dv/model/compare.py`` then writes a structured mismatch
+driver, an AXI4-Stream sink with random ready and a model of the neighbour ports. One
+instance with all of its models, its script player and its scoreboard forms a harness
+(``tb_harness.sv``), and ``tb_l1calo`` runs one harness. A scoreboard checks every trigger
+frame at its exact cycle and every readout event, and checks that no crossing is lost,
+duplicated or reordered. It measures the latency from the last payload word of the latest link,
+which must be ``LATENCY`` (72 cycles) with ``ALIGN_DELAY`` at its smallest good value and
+never above 80 cycles. ``dv/model/compare.py`` then writes a structured mismatch
 report (crossing, position, expected, actual, menu) and checks the invariants: every jet is a
 local maximum under the tie rule, every tau is a local maximum of tower ET over 3 x 3 under
 the same rule, and a jet is removed if and only if a qualifying e/gamma lies within the cut.
@@ -79,6 +83,42 @@ derandomizer occupancy at the ports and compares ``busy`` with the occupancy rul
 cycle, the first cycle after a reset included. It also checks the number of dropped accepts
 against the model. It cannot follow a resync or a strobe phase step
 (``doc/known_issues.rst``).
+
+The neighbour model (``dv/tb/tb_neighbour.sv``) computes ``F(n)`` of every crossing that has
+a frame from the testbench's own strobes, in the way the scoreboard places the frame, because
+crossings go on without a strobe once the phase is locked. It drives ``nb_low_in`` and
+``nb_high_in`` with the input words of ``neighbour.txt`` in cycles ``F(n) - 10`` and
+``F(n) - 4``, and with zero in every other cycle. In those two cycles it compares both outputs
+with the expected words, reports the first header field or slot that differs, and writes what
+it saw into ``neighbour_actual.txt`` for ``compare.py``. In every other cycle both outputs must
+be zero. A word outside those cycles is accepted only when a reset within the next 10 cycles
+cut the frame of its crossing, and the words of crossings whose frame falls after the end of the
+frame window are not compared. The crossings of ``neighbour.txt`` must be those of the frames
+of ``expect.txt``. A case without a ring drives all-zero words, so an instance with merging on
+sees both sides absent.
+
+The ring testbench (``tb_ring``) wires six harnesses into a ring as the table of *Interface
+specification*, "Neighbour ports", gives, and plays ``inst0`` to ``inst5`` of a ring case's
+vector folder. The six instances share the clock, the strobe and ``bc0``, and each has its own
+reset, links, APB master, accept driver, sink, scoreboard and recorded output. The strobe and
+``bc0`` follow the script of instance 0, and the run fails in any cycle in which another
+instance's script asks for a different strobe. Every instance starts its traffic in the same
+cycle, the latest that any of them plans after its setup. The input columns of
+``neighbour.txt`` are not driven, and the output words of each instance are checked against
+its own file. The latency of the ring is counted from the latest link of all six instances. It
+must be the same for every instance and equal ``LATENCY`` with ``ALIGN_DELAY`` at its smallest
+good value for the ring, and every instance must see its frames within 80 cycles of its own
+latest link. When the instances run with different ``ALIGN_DELAY`` values, as in
+``lrm_align_mismatch``, the ring latency is not specified, so only each instance's own
+scoreboard checks its latency and the log says so. A ring run passes only when the testbench
+passes and ``compare.py`` passes on all six instance folders.
+
+``dv/tb/tests.txt`` runs every case on the single-instance testbench, the merging cases with
+both neighbours modelled through the inputs. ``dv/tb/tests_ring.txt`` runs three ring cases on
+the ring testbench in ``make test``: the straddle of all six boundaries
+(``lrm_ring_boundaries``), a neighbour in reset (``lrm_neighbour_reset``) and the staggered
+menu switch (``lrm_staggered_switch``). The other ring cases are listed in
+``dv/tb/tests_ring_long.txt``, which ``make test-long`` runs and CI does not.
 
 .. list-table:: Top-level cases (``dv/tests/cases``)
    :header-rows: 1
