@@ -413,9 +413,8 @@ cases written before taus check beat 7 and the tau count of beat 0 too. Under th
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
 10,000 saturated crossings with the reset large-radius tables and cut and with merging on.
-Every ``lrm_`` case is a ring case and runs twice, on the single-instance testbench with both
-neighbours modelled through its inputs and on the six-instance ring testbench. Every frame carries beat 9, which
-is zero in the cases without timing bits.
+Every ``lrm_`` case is a ring case and also runs on the ring testbench, as listed above. Every
+frame carries beat 9, which is zero in the cases without timing bits.
 
 Unit testbenches
 ----------------
