@@ -2,6 +2,9 @@
 
 import numpy as np
 
+from model import fixed
+from model.menu import Menu
+
 
 INSTANCES = 6
 CORE = 16
@@ -49,7 +52,7 @@ def within(menu, eta_a, eta_b, dphi, reach):
     return menu.lrj_deta2[abs(eta_a - eta_b)] + menu.dphi2[dphi] <= menu.lrj_cut
 
 
-# Local rule, one jet at a time in rank order
+# Find the pieces one jet at a time
 def local_pieces(instance, jets, menu):
     reach = merging(menu)
     count = len(jets)
@@ -132,7 +135,7 @@ def ring_sorted(pieces):
     return ordered
 
 
-# Boundary between the high half of instance k and the low half of instance k + 1
+# Resolve one boundary
 def resolve(high_side, low_side, menu):
     def near(a, b):
         lower, upper = (a, b) if a in high_side else (b, a)
@@ -231,7 +234,7 @@ def beat8(words, count):
     return beat
 
 
-# Neighbour words
+# Build the neighbour words
 def jet_slot(jet):
     return 1 | (jet.et << 1) | (jet.phi << 22) | (jet.eta << 26) | (int(jet.sat) << 31)
 
@@ -254,10 +257,8 @@ def words(jets, pieces, menu, bcid, side):
     return jet_word, piece_word
 
 
-# Model side: each instance's words go through the ports of its neighbours
+# Pass each instance's words through its neighbours' ports
 def model_ring(jet_lists, menus, bcid=0x123, in_reset=()):
-    from model import fixed
-
     results = []
     outputs = []
     for k in range(INSTANCES):
@@ -284,7 +285,7 @@ def model_ring(jet_lists, menus, bcid=0x123, in_reset=()):
     return results, outputs, beats, absent
 
 
-# Random rings
+# Draw random rings
 def random_table(rng, entries):
     shape = int(rng.integers(4))
     if shape == 0:
@@ -316,8 +317,6 @@ def random_lists(rng, Jet):
 
 
 def random_ring(rng):
-    from model.menu import Menu
-
     shared = {"lrj_cut": int(rng.choice([0, 511, int(rng.integers(0, 512))])),
               "lrj_deta2": random_table(rng, 32), "dphi2": random_table(rng, CORE), "lrj_merge": 1}
     menus = []
@@ -342,8 +341,6 @@ def random_ring(rng):
 
 
 def test_random_rings_match_the_loop_rule():
-    from model import fixed
-
     rng = np.random.default_rng(4111)
     trials = 300
     seen = {"merged seed": 0, "merged subjet": 0, "blocked by a tie": 0, "absent side": 0, "count clip": 0,
@@ -378,8 +375,6 @@ def test_random_rings_match_the_loop_rule():
 
 
 def test_merging_off_gives_the_local_rule_alone():
-    from model import fixed
-
     rng = np.random.default_rng(4112)
     filled = 0
     for trial in range(200):
