@@ -6,9 +6,9 @@ module tb_neighbour
 #(
     parameter int REPORT_LIMIT = 20
 ) (
-    input  logic            clk,
-    input  longint          cycle,
-    input  logic            rst_n,
+    input  logic              clk,
+    input  longint            cycle,
+    input  logic              rst_n,
     input  logic   [NB_W-1:0] low_out,
     input  logic   [NB_W-1:0] high_out,
     output logic   [NB_W-1:0] low_in,
