@@ -60,7 +60,16 @@ class Images:
                 image.had[eta, phi] = had
         else:
             raise ValueError(f"unknown ring traffic kind {kind}")
-        return image, self.make_timing(segment)
+        timing = self.make_timing(segment)
+        if timing is not self.no_timing and timing is not self.all_timing:
+            timing = timing.astype(np.uint8)
+        if image is self.empty or image is self.saturated:
+            return image, timing
+
+        # Keep drawn images as bytes, because six scripts are built from them one after another
+        compact = events.Ring()
+        compact.em, compact.had = image.em.astype(np.uint8), image.had.astype(np.uint8)
+        return compact, timing
 
     def make_timing(self, segment):
         rule = segment.get("timing")
@@ -93,7 +102,7 @@ class Images:
         key = (id(image), id(timing), instance)
         if key not in self.views:
             columns = global_columns(instance)
-            self.views[key] = (image.em[:, columns].copy(), image.had[:, columns].copy(), timing[:, columns].copy())
+            self.views[key] = tuple(array[:, columns].astype(np.int64) for array in (image.em, image.had, timing))
         return self.views[key]
 
 
