@@ -899,7 +899,10 @@ class Player:
 
     def send(self, t, words):
         if t in self.outputs_by_cycle:
-            raise CaseError(f"two neighbour words fall in cycle {t}")
+            # Only frames of undefined content, after an ALIGN_DELAY write under traffic, can meet
+            if words is not None and self.outputs_by_cycle[t] is not None:
+                raise CaseError(f"two neighbour words fall in cycle {t}")
+            words = None
         self.outputs_by_cycle[t] = words
 
     def finish_crossing(self, crossing, inputs):
