@@ -1,6 +1,8 @@
 # Ring of six instances
 
 import copy
+import multiprocessing
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -58,7 +60,16 @@ class Images:
                 image.had[eta, phi] = had
         else:
             raise ValueError(f"unknown ring traffic kind {kind}")
-        return image, self.make_timing(segment)
+        timing = self.make_timing(segment)
+        if timing is not self.no_timing and timing is not self.all_timing:
+            timing = timing.astype(np.uint8)
+        if image is self.empty or image is self.saturated:
+            return image, timing
+
+        # Keep drawn images as bytes, because six scripts are built from them one after another
+        compact = events.Ring()
+        compact.em, compact.had = image.em.astype(np.uint8), image.had.astype(np.uint8)
+        return compact, timing
 
     def make_timing(self, segment):
         rule = segment.get("timing")
@@ -91,7 +102,7 @@ class Images:
         key = (id(image), id(timing), instance)
         if key not in self.views:
             columns = global_columns(instance)
-            self.views[key] = (image.em[:, columns].copy(), image.had[:, columns].copy(), timing[:, columns].copy())
+            self.views[key] = tuple(array[:, columns].astype(np.int64) for array in (image.em, image.had, timing))
         return self.views[key]
 
 
@@ -172,13 +183,36 @@ def play(scripts, slow):
     return [player.finish() for player in players]
 
 
-def generate(case):
-    """Return the script, prediction and builder of every instance of a ring case."""
+@dataclass
+class SlowView:
+    """What the slow play leaves for the timing check: its snapshot and the largest occupancy."""
+    view: tuple
+    occupancy_max: int
+
+
+def slow_views(scripts):
+    predictions = play(scripts, slow=True)
+    return [SlowView(cases.snapshot(commands, prediction), prediction.occupancy_max)
+            for commands, prediction in zip(scripts, predictions)]
+
+
+def generate(case, parallel=True):
+    """Return the script, prediction and builder of every instance of a ring case. With parallel,
+    the slow play runs in a second process beside the fast one."""
     singles, built, _ = builders(case)
     scripts = [builder.build() for builder in built]
+    pool = None
+    if parallel:
+        pool = multiprocessing.get_context("fork").Pool(1)
+        pending = pool.apply_async(slow_views, (scripts,))
     fast = play(scripts, slow=False)
     fast_views = [cases.snapshot(commands, prediction) for commands, prediction in zip(scripts, fast)]
-    slow = play(scripts, slow=True)
+    if pool is not None:
+        slow = pending.get()
+        pool.close()
+        pool.join()
+    else:
+        slow = slow_views(scripts)
     outcome = []
     for instance in range(spec.NUM_INSTANCES):
         try:

@@ -88,6 +88,7 @@ def pattern_ready(seed, t, pct):
 
 KNOWN_FAULTS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 9)
 FAULT_SILENT = 6
+CLEAN_FAULTS = (0, 1, 2, 3, 4, 5)
 # Crossings for which a link keeps its frames
 FRAME_MEMORY = 64
 NO_TIMING = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
@@ -133,7 +134,7 @@ class LinkFrame:
     x_index: int
 
 
-@dataclass
+@dataclass(slots=True)
 class Word:
     valid: bool
     start: bool
@@ -195,6 +196,7 @@ class LinkState:
     frame_data: object = None
     expected: int = None
     stray_counted: int = None
+    skip_until: int = None
 
 
 @dataclass
@@ -377,6 +379,11 @@ class Player:
         self.x_words = {}
         self.frames = {}
         self.skews = [self.params[f"skew{link}"] for link in range(spec.NUM_LINKS)]
+        self.x_faults = [cmd.faults for _, cmd in self.xs]
+        starts = [start for start, _ in self.xs]
+        self.isolated = [(index == 0 or start - starts[index - 1] >= spec.FRAME_WORDS)
+                         and (index + 1 == len(starts) or starts[index + 1] - start >= spec.FRAME_WORDS)
+                         for index, start in enumerate(starts)]
         previous = None
         for index, (start, cmd) in enumerate(self.xs):
             if self.first_timing_start is None and cmd.timing is not None and cmd.timing.any():
@@ -419,12 +426,15 @@ class Player:
 
     def link_word(self, link, t):
         """The word of a link in cycle t, or None."""
-        entries = [entry for entry in self.x_words.get(t - self.skews[link], ())
-                   if self.xs[entry[0]][1].faults[link] != FAULT_SILENT]
-        if not entries:
+        entries = self.x_words.get(t - self.skews[link])
+        if entries is None:
             return None
+        if len(entries) > 1:
+            entries = [entry for entry in entries if self.x_faults[entry[0]][link] != FAULT_SILENT] or entries
         index, word = entries[0]
-        code = self.xs[index][1].faults[link]
+        code = self.x_faults[index][link]
+        if code == FAULT_SILENT:
+            return None
         valid = not (code == 8 and word == 5) and not (code == 9 and word == 0)
         start_flag = word == 0 or (code == 7 and word == 4) or (code == 9 and word in (3, 6))
         return Word(valid, start_flag, self.link_frame(link, index), word)
@@ -665,6 +675,13 @@ class Player:
         state.attempt_crossing = crossing
         state.attempt_lag = lag
         state.attempt_frame = frame
+        self.skip_clean_words(link, state, word, t)
+
+    # The payload words of a frame without a payload fault change nothing until the trailer
+    def skip_clean_words(self, link, state, word, t):
+        index = word.frame.x_index
+        if word.index == 0 and self.isolated[index] and self.x_faults[index][link] in CLEAN_FAULTS:
+            state.skip_until = t + spec.FRAME_WORDS - 1
 
     def store(self, link, target, frame, good, t):
         if target < self.epoch_first:
@@ -739,6 +756,7 @@ class Player:
                 state.frame_target = target
                 state.frame_errors = errors
                 state.frame_data = frame
+                self.skip_clean_words(link, state, word, t)
             else:
                 self.count_link_later(t + MISSING_DELAY, "MISSING", link)
             return
@@ -802,22 +820,32 @@ class Player:
         crossing.read_done = True
         crossing.read_time = t
         crossing.frame_time = t + spec.FRAME_OFFSET
-        em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
-        had = np.zeros_like(em)
-        timing = np.zeros_like(em)
+        frames = []
         bad = 0
         for link in range(spec.NUM_LINKS):
-            state = self.links[link]
             entry = self.stored[link].pop(crossing.index, None)
             if self.slots[link].get(crossing.index % spec.SLOTS) == crossing.index:
                 del self.slots[link][crossing.index % spec.SLOTS]
             good = entry is not None and entry[0] and entry[1] <= t - 2 and (self.link_enabled >> link) & 1
-            if good:
-                em[:, link] = entry[2].em
-                had[:, link] = entry[2].had
-                timing[:, link] = entry[2].timing
-            else:
+            frames.append(entry[2] if good else None)
+            if not good:
                 bad |= 1 << link
+
+        # Take the script's arrays whole when every link brings the frame of one X line
+        sources = {frame.x_index for frame in frames if frame is not None}
+        if not bad and len(sources) == 1:
+            cmd = self.xs[sources.pop()][1]
+            em, had = cmd.em, cmd.had
+            timing = cmd.timing if cmd.timing is not None else NO_TIMING
+        else:
+            em = np.zeros((spec.NUM_ROWS, spec.NUM_COLS), dtype=np.int64)
+            had = np.zeros_like(em)
+            timing = np.zeros_like(em)
+            for link, frame in enumerate(frames):
+                if frame is not None:
+                    em[:, link] = frame.em
+                    had[:, link] = frame.had
+                    timing[:, link] = frame.timing
         crossing.em, crossing.had, crossing.timing, crossing.bad_links = em, had, timing, bad
         if self.spy_armed and self.spy_candidate is None and t > self.spy_arm_time:
             self.spy_candidate = (crossing, t)
@@ -871,15 +899,21 @@ class Player:
 
     def send(self, t, words):
         if t in self.outputs_by_cycle:
-            raise CaseError(f"two neighbour words fall in cycle {t}")
+            # Only frames of undefined content, after an ALIGN_DELAY write under traffic, can meet
+            if words is not None and self.outputs_by_cycle[t] is not None:
+                raise CaseError(f"two neighbour words fall in cycle {t}")
+            words = None
         self.outputs_by_cycle[t] = words
 
     def finish_crossing(self, crossing, inputs):
         menu = crossing.menu
         instance = self.params["instance"]
-        if inputs is None or any(word is None for side in inputs for word in side):
+        undefined = any(word is None for side in inputs for word in side)
+        if undefined and menu.lrj_merge:
             raise CaseError(f"crossing {crossing.seq} samples a neighbour word of undefined content")
-        crossing.inputs = inputs
+
+        # Inputs are ignored with merging off, so an undefined word is driven as zero
+        crossing.inputs = tuple(tuple(word or 0 for word in side) for side in inputs)
         result = crossing.result
         absent = (False, False)
         if menu.lrj_merge:
@@ -1123,8 +1157,13 @@ class Player:
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
             self.current = None if not self.phase_locked else self.current
 
+        links, skews, x_words = self.links, self.skews, self.x_words
         for link in range(spec.NUM_LINKS):
-            if self.links[link].mode != "unlocked" or (t - self.skews[link]) in self.x_words:
+            state = links[link]
+            skip = state.skip_until
+            if skip is not None and t < skip:
+                continue
+            if state.mode != "unlocked" or (t - skews[link]) in x_words:
                 self.link_cycle(link, t)
 
         for crossing in list(self.unread):
