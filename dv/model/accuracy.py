@@ -194,7 +194,7 @@ def main(argv=None):
         failed |= not report("large-radius jets", size_code, checked, misses)
     for size_code in range(4):
         checked, _, misses = measure_ring_lrjets(size_code, max(1, args.crossings // 6), args.seed + 200 + size_code)
-        failed |= not report("merged large-radius jets", size_code, checked, misses)
+        failed |= not report("large-radius jets with merging on", size_code, checked, misses)
     return 1 if failed else 0
 
 
