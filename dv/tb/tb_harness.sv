@@ -1,4 +1,4 @@
-// Harness of one instance: the DUT, its port models, script and scoreboard
+// Harness of one instance
 
 module tb_harness
   import ery_pkg::*;
@@ -454,7 +454,7 @@ module tb_harness
     end
     if (!parameter_set.exists("align_delay")) begin
       errors++;
-      complain($sformatf("stim.txt: parameter align_delay missing"));
+      complain("stim.txt: parameter align_delay missing");
       ok = 0;
       return;
     end
@@ -485,14 +485,14 @@ module tb_harness
     if (parameter_set.exists("ready_pct")) begin
       if (parameter_set["ready_pct"] > PERCENT) begin
         errors++;
-        complain($sformatf("stim.txt: ready_pct out of range"));
+        complain("stim.txt: ready_pct out of range");
         ok = 0;
       end
       u_sink.set_ready_percent(0, parameter_set["ready_pct"]);
     end
     if (parameter_set.exists("ready_pattern") && parameter_set["ready_pattern"] != 0) begin
       u_sink.use_pattern(parameter_set.exists("seed") ? parameter_set["seed"] : 0);
-      note($sformatf("sink ready from the fixed pattern"));
+      note("sink ready from the fixed pattern");
     end
     if (parameter_set.exists("busy_check") && parameter_set["busy_check"] != 0) u_busy_chk.enable();
     u_scoreboard.configure(longint'(align), longint'(skew_max), end_cycle);
@@ -685,7 +685,7 @@ module tb_harness
     end
     if (pending.size() != 0) begin
       errors++;
-      complain($sformatf("stim.txt: commands after the last crossing are never played"));
+      complain("stim.txt: commands after the last crossing are never played");
     end
   endtask
 
@@ -760,7 +760,7 @@ module tb_harness
     end
     if (crossings_total == 0) begin
       errors++;
-      complain($sformatf("stim.txt plays no crossing"));
+      complain("stim.txt plays no crossing");
       return;
     end
     note($sformatf("%0d commands, %0d crossings, %0d frames and %0d events expected, script ends at cycle %0d",
