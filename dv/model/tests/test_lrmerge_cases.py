@@ -16,7 +16,7 @@ LRJ_CASES = sorted(path.stem for path in CASES.glob("lrj_*.json"))
 ABSENT_LOW_BIT, ABSENT_HIGH_BIT = 96, 97
 KNOWN = {"lrm_ring_boundaries", "lrm_abc", "lrm_dropped_whole", "lrm_unassigned", "lrm_tie", "lrm_phi_7_8",
          "lrm_reach", "lrm_clips", "lrm_saturated_ring", "lrm_neighbour_reset", "lrm_align_mismatch",
-         "lrm_staggered_switch", "lrm_latency_skew"}
+         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random"}
 MIN_CROSSINGS = 8
 REG_LOW_ABSENT, REG_HIGH_ABSENT = 0x005C, 0x0060
 
@@ -334,3 +334,22 @@ def test_long_throughput_merges_with_its_neighbours_modelled():
     print(f"long_throughput: merging {menu.lrj_merge}, saturated crossings {saturated[0]['to'] - saturated[0]['from']}")
     assert menu.lrj_merge == 1 and "traffic" not in case
     assert saturated[0]["to"] - saturated[0]["from"] >= 10000
+
+
+def test_random_ring_merges_at_every_boundary():
+    seen = {"seed": [0] * 6, "subjet": [0] * 6}
+    full = 0
+    for instance in range(6):
+        for crossing in merging_in("lrm_random", instance):
+            assert crossing.absent == (False, False)
+            full += len(crossing.result.jets_sent) == 12
+            for lrjet in crossing.result.lrjets_all:
+                for side, rank in lrjet.merged:
+                    boundary = (instance - 1) % 6 if side == spec.SIDE_LOW else instance
+                    neighbour = (instance - 1) % 6 if side == spec.SIDE_LOW else (instance + 1) % 6
+                    _, outcome = play_ring("lrm_random")
+                    other = {c.index: c for c in framed(outcome[neighbour][1])}[crossing.index]
+                    kind = "seed" if other.result.pieces[rank].kind == spec.PIECE_SEED else "subjet"
+                    seen[kind][boundary] += 1
+    print(f"lrm_random: merges by boundary {seen}, {full} full jet lists")
+    assert all(count >= 1 for counts in seen.values() for count in counts) and full >= MIN_CROSSINGS
