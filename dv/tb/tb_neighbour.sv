@@ -79,6 +79,7 @@ module tb_neighbour
   longint words_unchecked = 0;
   longint words_spurious = 0;
   longint lines_missed = 0;
+  longint words_met = 0;
   int     errors = 0;
   int     reported = 0;
 
@@ -205,14 +206,27 @@ module tb_neighbour
     end
   endtask
 
+  function automatic bit defined(input int index, input bit pieces);
+    return lines[index].checked[OUT_LOW_JETS+int'(pieces)]
+        || lines[index].checked[OUT_HIGH_JETS+int'(pieces)];
+  endfunction
+
   function automatic void place(input int index, input longint frame_cycle);
     lines[index].frame_cycle = frame_cycle;
     for (int pieces = 0; pieces < 2; pieces++) begin
       longint at;
       at = frame_cycle - (pieces ? PIECES_LEAD : JETS_LEAD);
       if (at <= cycle) fail($sformatf("crossing %0d placed late, at cycle %0d", lines[index].seq, cycle));
-      if (slots.exists(at)) fail($sformatf("crossings share the word cycle %0d", at));
-      slots[at] = '{index: index, pieces: pieces};
+      if (!slots.exists(at)) begin
+        slots[at] = '{index: index, pieces: pieces};
+      end else if (defined(slots[at].index, slots[at].pieces) || defined(index, pieces)) begin
+        fail($sformatf("crossings %0d and %0d share the word cycle %0d", lines[slots[at].index].seq,
+                       lines[index].seq, at));
+      end else begin
+        // Words of frames without content can meet after an ALIGN_DELAY change, and neither
+        // is compared
+        words_met++;
+      end
     end
   endfunction
 
@@ -333,9 +347,9 @@ module tb_neighbour
                 word_text(lines[index].seen[OUT_HIGH_JETS+1]), lines[index].frame_cycle);
     end
     $display(
-        "%s: lines %0d, words checked %0d, wrong %0d, not compared %0d, spurious %0d, crossings never played %0d",
+        "%s: lines %0d, words checked %0d, wrong %0d, not compared %0d, spurious %0d, crossings never played %0d, word cycles shared by frames without content %0d",
         label, lines.size(), words_checked, words_wrong, words_unchecked, words_spurious,
-        lines_missed);
+        lines_missed, words_met);
   endtask
 
   task automatic publish();
