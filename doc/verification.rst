@@ -364,6 +364,9 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
    * - ``lrm_latency_skew``
      - Random events on a ring whose latest links arrive over a spread of 8 cycles, with one
        ``ALIGN_DELAY`` for the ring and no absent side
+   * - ``lrm_random``
+     - Random events with about 80 jets over the ring, so that most jet lists are full and
+       every boundary merges dropped seeds and unassigned subjets
    * - ``oot_modes``
      - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
        deciding the objects of the frame as well as beat 9. Then an ``OOT_CFG`` write of mode 3
