@@ -135,6 +135,13 @@ def test_every_lrm_case_is_checked_and_generated_as_a_ring():
     for name in sorted(files):
         assert "ring" in cases.load(CASES / f"{name}.json"), name
 
+    # List every case on the single-instance testbench and on the ring testbench
+    def listed(*lists):
+        lines = [line for path in lists for line in (ROOT / "dv" / "tb" / path).read_text().splitlines()]
+        return {line.split()[0] for line in lines if line.strip() and not line.startswith("#")}
+    assert KNOWN <= listed("tests.txt")
+    assert {f"{name}_ring" for name in KNOWN} <= listed("tests_ring.txt", "tests_ring_long.txt")
+
 
 def test_ring_boundaries_each_reported_once():
     for k in range(6):
