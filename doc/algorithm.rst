@@ -345,8 +345,8 @@ instance 0 have the lower ``g``.
    local seed of the other side that comes before it is within R of it. Local seeds of one side
    are never within R of each other, so they never block each other.
 2. Every piece that is not kept (a local seed that is not kept, or an unassigned subjet) merges
-   whole into the first kept local seed of the other side, in ring order, that is within R of
-   it. An unassigned subjet with no such seed stays out, as without merging.
+   whole into the kept local seed of the other side, within R of it, that comes first in ring
+   order. An unassigned subjet with no such seed stays out, as without merging.
 3. The final ``SUM`` of a kept seed is its own ``SUM`` plus the ``SUM`` of every piece merged into
    it, exact in 26 bits. Its ``SUBJETS`` is the sum of their ``SUBJETS``, clipped at 15. It is
    saturated when any of them is.

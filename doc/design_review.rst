@@ -227,3 +227,41 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        and the tower calibration checker asserts every field of a rejected tower.
      - ``oot_pileup_zero``, and ``test_oot_fixed.py``, which compares the density and jets of a
        rejected tower with those of a raw zero tower
+   * - 25
+     - With a 15-column reach, a seed at core phi 7 of instance 1 and a subjet at core phi 0 of
+       instance 2 are 9 columns apart. The seed takes part only at boundary 0/1 and the subjet
+       only at 1/2, so two large-radius jets within R of each other are both reported.
+     - High
+     - With merging on, the large-radius reach is 8 columns everywhere, inside an instance and
+       across a boundary, so every pair within reach lies between two facing halves. With
+       merging off the reach stays the whole instance.
+     - ``lrm_reach_on``, ``lrm_reach_off`` (pairs 8 and 9 columns apart across a boundary and
+       inside one instance), ``test_lrmerge_fixed.py``
+   * - 26
+     - A (100 GeV, instance k, core phi 14), B (90 GeV, k + 1, phi 2) and C (80 GeV, k + 1,
+       phi 8), with a cut that admits 6 columns. B seeds with C as its member, then merges whole
+       into A, giving 270 GeV and no C, where one instance would give A with B, and C.
+     - Medium
+     - Whole-piece merging is the stated rule across a boundary, and the algorithm document
+       says that the split can differ from that of one instance.
+     - ``lrm_abc_whole``, ``test_lrmerge_fixed.py``
+   * - 27
+     - Six APB ports are armed one by one. An orbit boundary between two arms leaves neighbours
+       on different cuts for an orbit, and with a reused menu ID one side merges a piece into the
+       other while the other keeps it, counting it twice.
+     - High
+     - Each word carries a check word that the hardware computes from the active fields the
+       boundary decision reads. A mismatch makes the side absent on both sides, and it is
+       flagged in beat 9 and counted.
+     - ``lrm_staggered_switch``, ``lrm_neighbour_reset``
+   * - 28
+     - The boundary adds about 10 cycles, and the chain coded as the rule reads is a
+       combinational loop. A common ``ALIGN_DELAY`` makes an instance whose links arrive early
+       exceed its own 80-cycle figure.
+     - Medium
+     - The jets are exchanged early so that the cross distances and order are ready when the
+       pieces arrive, the chain is unrolled and pipelined, the latency is 72 cycles from the
+       ring's latest link, and the interface document gives the arrival spread of 8 cycles
+       that the limit leaves.
+     - ``lrm_ring_latency`` (ring testbench, instances whose links arrive at different
+       offsets), ``make synth`` and ``make pnr-ery_lrmerge``

@@ -686,9 +686,14 @@ piece word it holds the jet's piece.
    * - 31
      - Saturated.
 
+A piece slot of kind none is zero.
+
 For crossing ``n``, whose frame starts in cycle ``F(n)`` (section *Latency*), the jet word is on
 both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Both are sent for
 every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
+When two crossings start fewer than 6 cycles apart, which only a resync allows, the piece word
+of the earlier crossing is sent and the jet word of the later one is not, so both neighbours
+treat the later crossing's side as absent.
 
 Check word
 ~~~~~~~~~~
@@ -723,9 +728,10 @@ Reset and menu switches in a ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An instance in reset sends no valid word and ignores its inputs. Its neighbours see that side as
-absent, flag it and count it. After reset its menu has ``LRJ_MERGE`` clear, so it merges again
-from the first crossing of a menu switch that brings it a menu whose check word equals its
-neighbours'.
+absent, flag it and count it. After reset its menu has ``LRJ_MERGE`` clear and ``ALIGN_DELAY``
+its reset value, so software must write ``ALIGN_DELAY`` again before it arms the menu. The
+instance merges again from the first crossing of a menu switch that brings it a menu whose check
+word equals its neighbours'.
 
 Software arms the six instances one after another, so an orbit boundary can fall between two
 arms. For up to one orbit two neighbours then compute with different menus. When their check
