@@ -143,7 +143,7 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        sends the taus of crossing n + 1 in frame n, and a ring of two is overwritten before it is
        read. Nothing flags it.
      - Medium
-     - The lists wait in ``TAU_HOLD_DEPTH`` = 4 entries, each tagged with its crossing sequence
+     - The lists wait in ``TAU_HOLD_DEPTH`` entries (8 since jet merging), each tagged with its crossing sequence
        number, and the frame builder takes the list whose tag is its crossing. The readout
        checker asserts the tag of every list placed in a frame and that no list is overwritten
        before it is taken.

@@ -167,50 +167,48 @@ density of a group one cycle after it. The unit takes ``TAU_DEPTH`` = 6 stages:
    keys are spread from these registers to the 64 position slots of ``cand`` without a further
    register, as in ``ery_seed``.
 
-The tau list leaves its sorter ``TAU_LIST_WAIT`` = ``SEED_DEPTH + OLR_DEPTH - TAU_DEPTH`` =
-22 cycles before the frame builder takes the objects of its crossing. A list comes every 10
-cycles, so up to three lists wait. ``rtl/ery_ro_tau_hold.sv`` keeps them in
-``TAU_HOLD_DEPTH`` = 4 entries of the list items, each tagged with its crossing sequence
-number and a valid flag, written in arrival order. The frame builder takes the waiting entry
-whose tag is its crossing, the oldest if two match. From reset the entry is the one that the
-low bits of the sequence number give, but a resync restarts the sequence while lists of older
-crossings still wait, and indexing by the sequence number would then overwrite one of them.
-The readout checker asserts that the list placed in each frame carries the frame's crossing
-and that no list is overwritten before it is taken. The four entries cost about 500
-registers. Two entries would need a wait below 20 cycles, which means three more stages in
-``ery_tau``. Added at the output, the three would hold 23 bits for each of the 16 quad
-candidates, about 1,100 registers.
+The tau list leaves its sorter ``TAU_LIST_WAIT`` =
+``SEED_DEPTH + OLR_DEPTH - TAU_DEPTH + FRAME_WAIT`` = 31 cycles before the frame builder takes
+the objects of its crossing. A list comes every 10 cycles, so up to four lists wait.
+``rtl/ery_ro_tau_hold.sv`` keeps them in ``TAU_HOLD_DEPTH`` = 8 entries of the list items,
+each tagged with its crossing sequence number and a valid flag, written in arrival order. The
+frame builder takes the waiting entry whose tag is its crossing, the oldest if two match. From
+reset the entry is the one that the low bits of the sequence number give, but a resync
+restarts the sequence while lists of older crossings still wait, and indexing by the sequence
+number would then overwrite one of them. The readout checker asserts that the list placed in
+each frame carries the frame's crossing and that no list is overwritten before it is taken.
 
 Large-radius jets
 ~~~~~~~~~~~~~~~~~
 
-``ery_lrjet`` reads the 12 jets that ``ery_olr`` sends and presents the list of large-radius
-jets ``LRJET_DEPTH`` = 8 cycles after them. The frame builder selects beat 8 nine cycles after
-the objects, so the list is held in time and the latency does not change. The unit is a
-feed-forward pipeline with no state across crossings other than its menu copies, so a crossing
-that follows the last one by fewer than 10 cycles after a resync still gets its own list. Its
-stages are:
+``ery_lrjet`` reads the 12 jets that ``ery_olr`` sends and presents the 12 local entries
+``LRJET_DEPTH`` = 6 cycles after them, for ``ery_lrmerge``. The unit is a feed-forward pipeline
+with no state across crossings other than its menu copies, so a crossing that follows the last
+one by fewer than 10 cycles after a resync still gets its own entries. Its stages are:
 
 1. The 12 jets and the absolute eta and phi differences of the 66 pairs.
-2. The subjet and seed-candidate compares, and the reads of ``LRJ_DETA2`` and ``DPHI2`` for
-   every pair.
+2. The subjet and seed-candidate compares, the reads of ``LRJ_DETA2`` and ``DPHI2`` for every
+   pair, and, with merging on, the mark of every pair beyond the 8-column reach.
 3. The 9-bit distance of each pair and its compare with the cut.
 4. The greedy chain of seeds in rank order, 12 steps of an AND-OR in one stage.
-5. The membership of each subjet (the seed of lowest index that reaches it) and, per seed, a
-   carry-save tree of the 12 masked jet ETs (``rtl/ery_wsum_csa.sv``).
-6. The carry-propagate add of each sum, the subjet counts and the saturation.
-7. The threshold, the rounding and clip to 17 bits, and the 66 compares of the sums that order
-   the candidates.
-8. The rank of each candidate and the one-hot selection of the best four.
+5. The membership of each subjet (the seed of lowest index that reaches it), the subjets that
+   join no seed, and, per seed, a carry-save tree of the 12 masked jet ETs
+   (``rtl/ery_wsum_csa.sv``).
+6. The carry-propagate add of each sum, the subjet counts and the saturation, formed into the
+   entries.
 
 The unit keeps its own copy of every menu field it uses and loads it from the shadow menu one
-cycle before the marker reaches the stage that uses it: the tables and the two jet thresholds
-at stage 2, the cut at stage 3 and the large-radius threshold at stage 7. It never uses the
-``DPHI2`` copy of ``ery_olr``, which loads the table of the next crossing about a cycle before
-``ery_lrjet`` computes the distances of the last crossing of the old menu. The frame builder
-keeps the large-radius count with the other counts, clears its held list when the objects of a
-new crossing arrive, and holds the list that arrives before beat 8 with the slots past the
-count cleared.
+cycle before the marker reaches the stage that uses it: the tables, the two jet thresholds and
+the merge bit at stage 2 and the cut at stage 3. It never uses the ``DPHI2`` copy of
+``ery_olr``, which loads the table of the next crossing about a cycle before ``ery_lrjet``
+computes the distances of the last crossing of the old menu.
+
+The list of large-radius jets reaches the readout from ``ery_lrmerge`` 17 cycles after the
+objects, so the objects and the sums of the crossing wait ``FRAME_WAIT`` = 9 cycles in
+``rtl/ery_ro_wait.sv``, a store of two crossings each, and the frame builder selects beat 8 in
+the cycle after the list arrives. The frame builder keeps the large-radius count with the
+other counts, clears its held list and absent sides when the delayed objects of a new crossing
+arrive, and holds the list that arrives before beat 8 with the slots past the count cleared.
 
 Out-of-time rejection
 ~~~~~~~~~~~~~~~~~~~~~
