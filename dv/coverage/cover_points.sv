@@ -539,49 +539,39 @@ bind ery_ro_frame ery_ro_frame_tau_cov u_ro_frame_tau_cov (
 module ery_lrjet_cov
   import ery_pkg::*;
 (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       table_valid,
-    input jet_t      [               OUT_JETS-1:0]                    table_jets,
-    input logic      [               OUT_JETS-1:0]                    table_subjet,
-    input logic      [               OUT_JETS-1:0]                    table_candidate,
-    input logic      [OUT_JETS*(OUT_JETS-1)/2-1:0][        DR2_W-1:0] pair_distance,
-    input logic      [                  DR2_W-1:0]                    cut,
-    input logic                                                       near_valid,
-    input logic      [               OUT_JETS-1:0]                    near_candidate,
-    input logic      [               OUT_JETS-1:0][     OUT_JETS-1:0] near_matrix,
-    input logic      [               OUT_JETS-1:0]                    seed_next,
-    input logic                                                       sum_valid,
-    input logic      [               OUT_JETS-1:0]                    seed_sum,
-    input logic      [               OUT_JETS-1:0][    LRJ_SUM_W-1:0] sum,
-    input logic      [               OUT_JETS-1:0][LRJ_SUBJETS_W-1:0] subjets,
-    input logic      [                 WSUM_W-1:0]                    lrj_thr,
-    input sideband_t                                                  out_sb,
-    input lrjet_t    [             OUT_LRJETS-1:0]                    out_jets
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  table_valid,
+    input jet_t [               OUT_JETS-1:0]                    table_jets,
+    input logic [               OUT_JETS-1:0]                    table_subjet,
+    input logic [               OUT_JETS-1:0]                    table_candidate,
+    input logic [OUT_JETS*(OUT_JETS-1)/2-1:0][        DR2_W-1:0] pair_distance,
+    input logic [OUT_JETS*(OUT_JETS-1)/2-1:0]                    pair_far,
+    input logic [                  DR2_W-1:0]                    cut,
+    input logic                                                  near_valid,
+    input logic [               OUT_JETS-1:0]                    near_candidate,
+    input logic [               OUT_JETS-1:0][     OUT_JETS-1:0] near_matrix,
+    input logic [               OUT_JETS-1:0]                    seed_next,
+    input logic                                                  entry_valid,
+    input logic [               OUT_JETS-1:0]                    unassigned
 );
 
   localparam int JETS = OUT_JETS;
-  localparam logic [LRJ_SUM_W-1:0] CLIP_SUM = LRJ_SUM_W'(((1 << LRJ_ET_W) << LRJ_ET_SHIFT) - 2);
 
   logic on_cut;
   logic beyond_cut;
+  logic beyond_reach;
   logic below_subjet;
   logic subjet_not_candidate;
   logic suppressed;
   logic chain;
-  logic twelve;
-  logic clipped;
-  logic rounds_up;
-  logic equal_sum;
-  logic list_cut;
-  logic [JETS-1:0] listed;
-  logic [4:0] seed_edges;
 
   // Fold the pairs and jets of the table stage
   always_comb begin
     automatic int pair = 0;
     on_cut = 1'b0;
     beyond_cut = 1'b0;
+    beyond_reach = 1'b0;
     below_subjet = 1'b0;
     subjet_not_candidate = 1'b0;
     for (int first = 0; first < JETS; first++) begin
@@ -591,6 +581,7 @@ module ery_lrjet_cov
         automatic logic both = table_subjet[first] && table_subjet[second];
         on_cut |= both && pair_distance[pair] == cut;
         beyond_cut |= both && {1'b0, pair_distance[pair]} == {1'b0, cut} + 1'b1;
+        beyond_reach |= both && pair_far[pair] && pair_distance[pair] <= cut;
         pair++;
       end
     end
@@ -611,6 +602,69 @@ module ery_lrjet_cov
     end
   end
 
+  lrj_pair_on_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && on_cut);
+  lrj_pair_beyond_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && beyond_cut);
+  lrj_pair_beyond_reach :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && beyond_reach);
+  lrj_below_subjet :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && below_subjet);
+  lrj_subjet_not_cand :
+  cover property (@(posedge clk) disable iff (!rst_n) table_valid && subjet_not_candidate);
+  lrj_cand_suppressed :
+  cover property (@(posedge clk) disable iff (!rst_n) near_valid && suppressed);
+  lrj_chain_abc :
+  cover property (@(posedge clk) disable iff (!rst_n) near_valid && chain);
+  lrj_unassigned :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_valid && |unassigned);
+
+endmodule
+
+bind ery_lrjet ery_lrjet_cov u_lrjet_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .table_valid    (sideband[STAGE_TABLE].valid),
+    .table_jets     (jet_table),
+    .table_subjet   (subjet_table),
+    .table_candidate(candidate_table),
+    .pair_distance  (pair_distance),
+    .pair_far       (pair_far),
+    .cut            (cut),
+    .near_valid     (sideband[STAGE_NEAR].valid),
+    .near_candidate (candidate_near),
+    .near_matrix    (near_matrix),
+    .seed_next      (seed_next),
+    .entry_valid    (sideband[STAGE_ENTRY-1].valid),
+    .unassigned     (unassigned)
+);
+
+// Large-radius list after merging
+module ery_lrj_list_cov
+  import ery_pkg::*;
+(
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 sum_valid,
+    input logic      [  OUT_JETS-1:0]                           seed_sum,
+    input logic      [  OUT_JETS-1:0][    LRM_SUM_W-1:0]        sum,
+    input logic      [  OUT_JETS-1:0][LRJ_SUBJETS_W-1:0]        subjets,
+    input logic      [    WSUM_W-1:0]                           lrj_thr,
+    input sideband_t                                            out_sb,
+    input lrjet_t    [OUT_LRJETS-1:0]                           out_jets
+);
+
+  localparam int JETS = OUT_JETS;
+  localparam logic [LRM_SUM_W-1:0] CLIP_SUM = LRM_SUM_W'(((1 << LRJ_ET_W) << LRJ_ET_SHIFT) - 2);
+
+  logic twelve;
+  logic clipped;
+  logic rounds_up;
+  logic equal_sum;
+  logic list_cut;
+  logic [JETS-1:0] listed;
+  logic [4:0] seed_edges;
+
   // Fold the sums of the candidates
   always_comb begin
     automatic int count = 0;
@@ -619,7 +673,7 @@ module ery_lrjet_cov
     rounds_up = 1'b0;
     equal_sum = 1'b0;
     for (int owner = 0; owner < JETS; owner++) begin
-      listed[owner] = seed_sum[owner] && sum[owner] >= LRJ_SUM_W'(lrj_thr);
+      listed[owner] = seed_sum[owner] && sum[owner] >= LRM_SUM_W'(lrj_thr);
       count += int'(listed[owner]);
       twelve |= listed[owner] && subjets[owner] == LRJ_SUBJETS_W'(JETS);
       clipped |= listed[owner] && sum[owner] >= CLIP_SUM;
@@ -643,18 +697,6 @@ module ery_lrjet_cov
     end
   end
 
-  lrj_pair_on_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) table_valid && on_cut);
-  lrj_pair_beyond_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) table_valid && beyond_cut);
-  lrj_below_subjet :
-  cover property (@(posedge clk) disable iff (!rst_n) table_valid && below_subjet);
-  lrj_subjet_not_cand :
-  cover property (@(posedge clk) disable iff (!rst_n) table_valid && subjet_not_candidate);
-  lrj_cand_suppressed :
-  cover property (@(posedge clk) disable iff (!rst_n) near_valid && suppressed);
-  lrj_chain_abc :
-  cover property (@(posedge clk) disable iff (!rst_n) near_valid && chain);
   lrj_twelve_subjets :
   cover property (@(posedge clk) disable iff (!rst_n) sum_valid && twelve);
   lrj_et_clipped :
@@ -680,26 +722,16 @@ module ery_lrjet_cov
 
 endmodule
 
-bind ery_lrjet ery_lrjet_cov u_lrjet_cov (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .table_valid    (sideband[STAGE_TABLE].valid),
-    .table_jets     (jet_table),
-    .table_subjet   (subjet_table),
-    .table_candidate(candidate_table),
-    .pair_distance  (pair_distance),
-    .cut            (cut),
-    .near_valid     (sideband[STAGE_NEAR].valid),
-    .near_candidate (candidate_near),
-    .near_matrix    (near_matrix),
-    .seed_next      (seed_next),
-    .sum_valid      (sideband[STAGE_ORDER-1].valid),
-    .seed_sum       (seed_sum),
-    .sum            (sum),
-    .subjets        (subjets),
-    .lrj_thr        (lrj_thr),
-    .out_sb         (lrjets.sb),
-    .out_jets       (lrjets.jets)
+bind ery_lrmerge ery_lrj_list_cov u_lrj_list_cov (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .sum_valid(sideband[STAGE_ORDER-1].valid),
+    .seed_sum (kept_sum),
+    .sum      (sum),
+    .subjets  (subjets),
+    .lrj_thr  (lrj_thr),
+    .out_sb   (lrjets.sb),
+    .out_jets (lrjets.jets)
 );
 
 // Large-radius counts against the lists
