@@ -364,6 +364,9 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
    * - ``lrm_latency_skew``
      - Random events on a ring whose latest links arrive over a spread of 8 cycles, with one
        ``ALIGN_DELAY`` for the ring and no absent side
+   * - ``lrm_random``
+     - Random events with about 80 jets over the ring, so that most jet lists are full and
+       every boundary merges dropped seeds and unassigned subjets
    * - ``oot_modes``
      - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
        deciding the objects of the frame as well as beat 9. Then an ``OOT_CFG`` write of mode 3
@@ -464,8 +467,9 @@ the testbench from the specification.
      - A ring of six units with the entries of the local rule computed in the testbench. A
        24-seed chain of blocking seeds at every boundary, then random crossings with straddling
        jets, ties across a boundary, clipped counts and ETs, menu switches of the whole ring or
-       of some units, units that miss a crossing, crossing-ID mismatches, and faults on single
-       words (check word, crossing ID, kind and valid bit). Every list, the absent sides and the
+       of some units, units that miss a crossing or are held in reset for a few crossings,
+       crossing-ID mismatches, and faults on single words (check word, crossing ID, kind and
+       valid bit). Every list, the absent sides and the
        check word of every word are compared with a loop model of the boundary rule in the
        testbench.
 
