@@ -693,7 +693,8 @@ both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Bo
 every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
 When two crossings start fewer than 6 cycles apart, which only a resync allows, the piece word
 of the earlier crossing is sent and the jet word of the later one is not, so both neighbours
-treat the later crossing's side as absent.
+treat the later crossing's side as absent. A reset between a crossing's word cycles and its
+frame cuts the frame but not a word already sent.
 
 Check word
 ~~~~~~~~~~
