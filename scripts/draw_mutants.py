@@ -25,12 +25,13 @@ UNIT_FILES = {
     "egamma": ("ery_egamma.sv",),
     "tau": ("ery_tau.sv",),
     "lrjet": ("ery_lrjet.sv",),
+    "lrmerge": ("ery_lrmerge.sv", "ery_lrmerge_side.sv"),
     "sort": ("ery_sort.sv", "ery_sort_core.sv", "ery_sort_merge.sv", "ery_sort_rank.sv"),
     "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_olr_table.sv"),
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
     "readout": ("ery_readout.sv", "ery_ro_counter.sv", "ery_ro_counters.sv", "ery_ro_derand.sv",
                 "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv",
-                "ery_ro_tau_hold.sv"),
+                "ery_ro_tau_hold.sv", "ery_ro_wait.sv"),
 }
 
 # The test that should catch a fault in each unit. Units with their own testbench use a unit
@@ -45,6 +46,7 @@ UNIT_TEST = {
     "egamma": "egamma_cuts",
     "tau": "tau_cones_pu_on",
     "lrjet": "lrjet_seed1",
+    "lrmerge": "lrmerge_seed1",
     "sort": "sort_jet_random",
     "olr": "olr_seed1",
     "sums": "basic_n3_chk",
