@@ -235,8 +235,8 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
      - With merging on, the large-radius reach is 8 columns everywhere, inside an instance and
        across a boundary, so every pair within reach lies between two facing halves. With
        merging off the reach stays the whole instance.
-     - ``lrm_reach_on``, ``lrm_reach_off`` (pairs 8 and 9 columns apart across a boundary and
-       inside one instance), ``test_lrmerge_fixed.py``
+     - ``lrm_reach`` and ``lrm_reach_ring`` (pairs 8 and 9 columns apart across a boundary and
+       inside one instance, merging on and off), ``test_lrmerge_fixed.py``
    * - 26
      - A (100 GeV, instance k, core phi 14), B (90 GeV, k + 1, phi 2) and C (80 GeV, k + 1,
        phi 8), with a cut that admits 6 columns. B seeds with C as its member, then merges whole
@@ -244,7 +244,7 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
      - Medium
      - Whole-piece merging is the stated rule across a boundary, and the algorithm document
        says that the split can differ from that of one instance.
-     - ``lrm_abc_whole``, ``test_lrmerge_fixed.py``
+     - ``lrm_abc`` and ``lrm_abc_ring``, ``test_lrmerge_fixed.py``
    * - 27
      - Six APB ports are armed one by one. An orbit boundary between two arms leaves neighbours
        on different cuts for an orbit, and with a reused menu ID one side merges a piece into the
@@ -253,7 +253,8 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
      - Each word carries a check word that the hardware computes from the active fields the
        boundary decision reads. A mismatch makes the side absent on both sides, and it is
        flagged in beat 9 and counted.
-     - ``lrm_staggered_switch``, ``lrm_neighbour_reset``
+     - ``lrm_staggered_switch_ring`` (same menu ID, a cut that moves a pair across R, no piece
+       counted twice), ``lrm_neighbour_reset_ring``, ``lrm_align_mismatch``
    * - 28
      - The boundary adds about 10 cycles, and the chain coded as the rule reads is a
        combinational loop. A common ``ALIGN_DELAY`` makes an instance whose links arrive early
@@ -263,5 +264,5 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        pieces arrive, the chain is unrolled and pipelined, the latency is 72 cycles from the
        ring's latest link, and the interface document gives the arrival spread of 8 cycles
        that the limit leaves.
-     - ``lrm_ring_latency`` (ring testbench, instances whose links arrive at different
+     - ``lrm_latency_skew_ring`` (ring testbench, instances whose links arrive at different
        offsets), ``make synth`` and ``make pnr-ery_lrmerge``

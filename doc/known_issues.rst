@@ -91,12 +91,14 @@ Verification limits
        reset, points before the first crossing of the new lock, while the latency buffer still
        holds frames from before the resync. The specification does not define that event, and
        the model refuses such scripts.
-   * - Large-radius jets at a phi edge
-     - ``ery_lrjet`` sees only the jets of its own instance, so a large-radius jet near core phi
-       0 or 15 is cut at the edge of the instance. Its members in the neighbouring sector are
-       not counted, and the neighbour can report an overlapping large-radius jet of its own.
-       Jet merging across instance boundaries is a later feature of the requirements and is not
-       built.
+   * - Limits of jet merging
+     - With merging on, the large-radius reach is 8 columns in phi, inside an instance as across
+       a boundary, so pairs 9 to 15 columns apart are never joined. Across a boundary whole
+       pieces merge, so the same jets can split differently than inside one instance
+       (*Algorithm specification*, "Jet merging across instances"). After software arms the six
+       instances one by one, a boundary between two menus whose check words differ runs
+       unmerged, flagged and counted, for up to one orbit. With merging off, a large-radius jet
+       near core phi 0 or 15 is cut at the edge of its instance, as before.
    * - Large-radius invariants
      - The invariants of ``dv/model/compare.py`` judge the large-radius jets of a frame against
        the jets of the same frame, so a wrong jet list is caught by the frame comparison and not
@@ -106,9 +108,10 @@ Verification limits
    * - Neighbour words after a resync
      - Crossings fewer than 6 cycles apart, which only a resync gives, put a jet word and a
        piece word on one port in the same cycle. ``ery_lrmerge`` sends the older crossing's
-       piece word, so both neighbours see the newer crossing's side as absent. The
-       specification does not define this case. The merging testbench keeps crossings 10 to 13
-       cycles apart, and the merging checker does not check the jet word of such a cycle.
+       piece word, so both neighbours see the newer crossing's side as absent, as the interface
+       specification states. No test makes two crossings start fewer than 6 cycles apart: the
+       merging unit testbench keeps crossings 10 to 13 cycles apart, and the merging checker
+       does not check the jet word of such a cycle.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
