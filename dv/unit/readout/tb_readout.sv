@@ -316,6 +316,9 @@ module tb_readout;
   lrj_send_t lrj_queue[$];
   int lrj_fill_max = OUT_LRJETS;
   int lrj_lists_sent = 0;
+  int lrj_skip_percent = 0;
+  logic lrj_skipped[int];
+  int lrj_skipped_frames = 0;
 
   always @(posedge clk) begin
     lrjets.sb <= '0;
@@ -429,7 +432,15 @@ module tb_readout;
       lrj_send.absent = random_absent();
       lrj_send.sb  = sb;
       lrj_send.due = cycle + LRJ_LIST_DEPTH;
-      lrj_queue.push_back(lrj_send);
+
+      // Leave some crossings without a list, whose frame then shows none
+      if (lrj_skip_percent != 0 && $urandom_range(0, 99) < lrj_skip_percent) begin
+        lrj_send.list   = '0;
+        lrj_send.absent = '0;
+        lrj_skipped[frame_xing] = 1'b1;
+      end else begin
+        lrj_queue.push_back(lrj_send);
+      end
       expected_frame[frame_xing] = model_frame(
         frame_xing,
         jets,
@@ -522,6 +533,10 @@ module tb_readout;
         end
         if (beat_of_frame == FRAME_BEATS - 1) begin
           frames_checked++;
+          if (lrj_skipped.exists(out_xing)) begin
+            lrj_skipped_frames++;
+            lrj_skipped.delete(out_xing);
+          end
         end
       end
       beat_of_frame++;
@@ -1263,6 +1278,32 @@ module tb_readout;
                  1'b1);
   endtask
 
+  // Leave about one crossing in three without a large-radius list, with every slot sent
+  task automatic test_lrj_missing(input int crossings);
+    int start_frames;
+    $display("[%0t] crossings without a large-radius list", $time);
+
+    // Stop the checker's list following, which expects one list for every crossing and loses
+    // its place after a crossing without one. The frame check below still covers beat 8.
+    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_owed);
+    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_once);
+    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_crossing);
+    $assertoff(0, u_dut.u_readout_chk.g_lrj_lane);
+    switch_lrj_count(OUT_LRJETS, 2);
+    start_frames = frames_checked;
+    lrj_skip_percent = 35;
+    wait_xings(crossings);
+    lrj_skip_percent = 0;
+    wait_xings(OBJ_DELAY_XINGS + 4);
+
+    // Require frames of both kinds
+    $display("[%0t] %0d frames without a large-radius list", $time, lrj_skipped_frames);
+    expect_equal("frames without a large-radius list", lrj_skipped_frames > 0, 1'b1);
+    expect_equal("frames with a large-radius list",
+                 frames_checked - start_frames > lrj_skipped_frames, 1'b1);
+    expect_equal("crossings without a list left unchecked", lrj_skipped.size(), 0);
+  endtask
+
   task automatic test_counters();
     logic [31:0] data;
     $display("[%0t] link and strobe counters", $time);
@@ -1533,6 +1574,9 @@ module tb_readout;
     end
     if (test_name == "all" || test_name == "lrjets") begin
       test_lrjets();
+    end
+    if (test_name == "lrj_missing") begin
+      test_lrj_missing(crossings);
     end
     reg_check(REG_L1A_COUNT, 32'(accepts_received));
     reg_check(REG_EVENT_COUNT, 32'(accepts_taken));
