@@ -8,7 +8,7 @@ JOBS=${ERY_PROOF_JOBS:-4}
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  ids=(M03 M17 M28 M33 M43)
+  ids=(M03 M17 M28 M33 M43 M52)
 fi
 failed=()
 
