@@ -132,6 +132,13 @@ module ery_ro_regfile
   logic [LRJ_DETA_SPAN_LSB-WORD_LSB-1:0] lrj_deta_word;
   logic [ETA_W-1:0] cal_row;
   logic cal_had;
+  localparam int HOT_INDEX_W = $clog2(NUM_COLS);
+  localparam int LINK_ERR_KIND_INDEX_W = $clog2(LINK_ERR_KINDS);
+  localparam int LINK_INDEX_W = $clog2(NUM_LINKS);
+
+  logic [HOT_INDEX_W-1:0] hot_index;
+  logic [LINK_ERR_KIND_INDEX_W-1:0] link_err_kind_index;
+  logic [LINK_INDEX_W-1:0] link_err_link_index;
   logic [HOT_SPAN_LSB-WORD_LSB-1:0] hot_col;
   logic [SPY_INDEX_W-1:0] spy_index;
 
@@ -156,6 +163,13 @@ module ery_ro_regfile
   assign cal_hit = addr[APB_ADDR_W-1:CAL_SPAN_LSB] == REG_CAL_BASE[APB_ADDR_W-1:CAL_SPAN_LSB];
   assign cal_row = addr[CAL_SPAN_LSB-1:CAL_ROW_LSB];
   assign cal_had = addr[CAL_HAD_BIT];
+  // Index the hot mask and the link counters directly, so the read is a balanced mux
+  // A loop of compares here becomes a priority chain of every column and counter, which
+  // synthesis of the whole block could not close at the port budget of paddr.
+  assign hot_index = hot_col[HOT_INDEX_W-1:0];
+  assign link_err_kind_index = link_err_kind_field[LINK_ERR_KIND_INDEX_W-1:0];
+  assign link_err_link_index = link_err_link_field[LINK_INDEX_W-1:0];
+
   assign hot_col = addr[HOT_SPAN_LSB-1:WORD_LSB];
   assign hot_hit = addr[APB_ADDR_W-1:HOT_SPAN_LSB] == REG_HOT_MASK_BASE[APB_ADDR_W-1:HOT_SPAN_LSB]
                 && hot_col < ($bits(
@@ -388,25 +402,11 @@ module ery_ro_regfile
         if (hot_hit) begin
           mapped   = 1'b1;
           menu_hit = 1'b1;
-          for (int col = 0; col < NUM_COLS; col++) begin
-            if (hot_col == ($bits(hot_col))'(col)) begin
-              read_value = shadow.hot_mask[col];
-            end
-          end
+          read_value = APB_DATA_W'(shadow.hot_mask[hot_index]);
         end
         if (link_err_hit) begin
           mapped = 1'b1;
-          for (int kind = 0; kind < LINK_ERR_KINDS; kind++) begin
-            for (int link = 0; link < NUM_LINKS; link++) begin
-              if (link_err_kind_field == ($bits(
-                      link_err_kind_field
-                  ))'(kind) && link_err_link_field == ($bits(
-                      link_err_link_field
-                  ))'(link)) begin
-                read_value = APB_DATA_W'(link_err_count[kind][link]);
-              end
-            end
-          end
+          read_value = APB_DATA_W'(link_err_count[link_err_kind_index][link_err_link_index]);
         end
         if (table_hit) begin
           mapped   = 1'b1;
