@@ -155,6 +155,10 @@ testbench both count them.
    * - ``lrj_pair_on_cut``, ``lrj_pair_beyond_cut``
      - ``ery_lrjet``
      - Two subjets at a distance equal to the cut, and one count beyond it
+   * - ``lrj_pair_beyond_reach``, ``lrj_unassigned``
+     - ``ery_lrjet``
+     - Two subjets within the cut but 9 or more columns apart with merging on, and an entry of
+       a subjet that joined no seed
    * - ``lrj_below_subjet``, ``lrj_subjet_not_cand``
      - ``ery_lrjet``
      - A valid jet below the subjet threshold, and a subjet below the seed threshold
@@ -163,24 +167,46 @@ testbench both count them.
      - A seed candidate within R of a higher seed, and a chain A-B-C in which B is suppressed
        and C seeds within R of B
    * - ``lrj_twelve_subjets``, ``lrj_et_clipped``, ``lrj_rounds_up``
-     - ``ery_lrjet``
+     - ``ery_lrmerge``
      - A large-radius candidate with 12 subjets, one whose ET is clipped, and one whose sum
        rounds up
    * - ``lrj_equal_et``, ``lrj_list_cut``
-     - ``ery_lrjet``
+     - ``ery_lrmerge``
      - Two candidates with equal sums, and more than four candidates
    * - ``lrj_seed_eta0``, ``lrj_seed_eta31``, ``lrj_seed_phi0``, ``lrj_seed_phi15``,
        ``lrj_saturated``
-     - ``ery_lrjet``
+     - ``ery_lrmerge``
      - A large-radius jet in the list with its seed at eta 0, eta 31, core phi 0 and core phi
        15, and a saturated one
    * - ``lrj_menu_switch``
-     - ``ery_lrjet``
+     - ``ery_lrmerge``
      - The list of the first crossing of a new menu
    * - ``lrj_count_zero``, ``lrj_count_full``, ``lrj_count_cut``
      - ``ery_ro_frame``
      - A list with valid entries and a large-radius count of 0, four valid entries and a count
        of 4, and more valid entries than a count of 1 or 2
+   * - ``lrm_straddle_low``, ``lrm_straddle_high``
+     - ``ery_lrmerge``
+     - A piece of the neighbour merged into a kept seed at the low and at the high boundary
+   * - ``lrm_seed_merged_whole``, ``lrm_subjet_merged``
+     - ``ery_lrmerge``
+     - A local seed that is not kept merged whole across a boundary, and an unassigned subjet
+       merged across
+   * - ``lrm_tie_by_phi``
+     - ``ery_lrmerge``
+     - Two seeds of the two sides with equal ET and eta, ordered by global phi
+   * - ``lrm_count_clipped``, ``lrm_et_clipped``
+     - ``ery_lrmerge``
+     - A merged subjet count clipped at 15, and a merged ET clipped
+   * - ``lrm_low_absent``, ``lrm_high_absent``
+     - ``ery_lrmerge``
+     - A side absent with merging on, at each boundary
+   * - ``lrm_id_mismatch``, ``lrm_check_mismatch``
+     - ``ery_lrmerge``
+     - A neighbour word with another crossing ID, and one with another check word
+   * - ``lrm_ring_closing``
+     - ``ery_lrmerge``
+     - A merge at the boundary between instances 5 and 0
    * - ``oot_beat_rejected``, ``oot_count_at_clear``
      - ``ery_readout``
      - Beat 9 with rejected towers, and such a beat in the cycle of a ``COUNTER_CLEAR``

@@ -10,8 +10,9 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal``, ``make coverage`` or ``make mutants`` fails, and
-``dv/known_failures.txt`` holds no entry.
+No test of ``make test``, ``make formal`` or ``make coverage`` fails. ``dv/known_failures.txt``
+holds one entry, the surviving mutant M52 (below), so ``make mutants`` reports it without
+failing.
 
 Implementation
 --------------
@@ -45,6 +46,14 @@ Mutants
      - M17 is proved equivalent with Yosys's equivalence passes, not with eqy or mcy. M25 is
        waived on its written argument, because eqy leaves partitions of the lane multiplier
        undecided (``doc/mutants.rst``).
+   * - Mutant M52 survives
+     - The reset value of the entry numbers of ``ery_ro_wait`` cannot reach a port, so no test
+       can kill it. Its equivalence proof at the readout's ports (``M52.eqy``) has not been
+       decided in the time it was given, because the partition of the 8-entry tau list hold
+       runs long. Until it passes, M52 is a known survivor.
+   * - Proofs of M28 and M43 on the present readout
+     - Both were proved on the readout before jet merging. Jet merging added the frame wait and
+       beat 9 bits to the readout, and the proofs were not decided again on it.
 
 Verification limits
 -------------------

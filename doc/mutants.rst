@@ -9,7 +9,7 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 43 mutants, one a row, from five draws of
+The table ``dv/mutants/mutants.tsv`` holds 47 mutants, one a row, from six draws of
 ``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
 mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
 fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
@@ -27,7 +27,14 @@ rows, 2 of each class. The fifth draw added M45 to M48 from the lines of out-of-
 alone: the timing bits of the link receiver, the rejection and group counts of
 ``ery_tower_cal``, the crossing totals of ``ery_sums``, and beat 9, the counter and the spy's
 timing words in the readout. The feature has 97 candidate lines, which gives 1.8 rows at the
-first draw's density, so this draw took 4 rows, 2 of each class, as well.
+first draw's density, so this draw took 4 rows, 2 of each class, as well. The sixth draw added
+M49 to M52 from the lines of jet merging alone: the new unit ``ery_lrmerge`` with
+``ery_lrmerge_side`` (unit ``lrmerge``, caught by ``lrmerge_seed1``), the entries of
+``ery_lrjet``, the frame wait ``ery_ro_wait`` and the merging lines of the frame builder and
+register file. The feature has 211 candidate lines, which gives 3.8 rows at the first draw's
+density, so this draw took 4 rows, 2 of each class. ``ery_lrjet`` now ends at its entries, so
+the line of M42 (the list register, its valid select swapped) moved to the entry register,
+which has the same select, and M42 follows it there. M41 followed its line as it moved.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +42,7 @@ first draw's density, so this draw took 4 rows, 2 of each class, as well.
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M48``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M52``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -56,7 +63,8 @@ The draw works as follows:
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
    ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third,
-   ``erinys-jet-mutants-4`` for the fourth and ``erinys-jet-mutants-5`` for the fifth), so
+   ``erinys-jet-mutants-4`` for the fourth, ``erinys-jet-mutants-5`` for the fifth and
+   ``erinys-jet-mutants-6`` for the sixth), so
    each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
    two in the second, until the draw has its number of control and datapath lines: 15 of
@@ -289,14 +297,13 @@ Results
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``scripts/run_mutants.py --record`` (the script of ``make mutants``) on the present RTL, with
-out-of-time rejection. Its run first dropped M01 and M02, whose lines in
-``rtl/ery_link_lane.sv`` had moved with the timing bits, so their line numbers were updated
-and the two rows run again with ``--only M01 M02``. Together the runs give 37 killed, M03,
-M28, M33 and M43 proved equivalent, and M17 and M25 waived. The rows of the fifth draw were
-all killed: M45 by the count assertion of the tower calibration checker, M46 and M47 by the
-total assertion of the energy sums checker, and M48 by ``readout_counter``. The link
-receiver and the readout both changed, so M03, M28 and M43 were proved again
-(``dv/mutants/proofs/run.sh M03 M28 M43``).
+jet merging. Together the runs give 40 killed, M03, M28, M33 and M43 recorded equivalent, M17
+and M25 waived, and M52 surviving as a known survivor (``dv/known_failures.txt``). The rows of
+the sixth draw: M49 and M50 were killed by ``lrmerge_seed1``, M51 by ``readout_lrj_missing``,
+a readout test written for it in which some crossings get no large-radius list, and M52 is
+the reset value of the entry numbers of ``ery_ro_wait``, which are read only under their
+delayed strobes (below). M41 and M42 were killed again on their moved lines by
+``lrjet_seed1``.
 
 .. list-table::
    :header-rows: 1
@@ -351,6 +358,11 @@ receiver and the readout both changed, so M03, M28 and M43 were proved again
      -
      -
      -
+   * - lrmerge
+     - M49, M50
+     -
+     -
+     -
    * - sort
      - M18, M19, M20
      - M17
@@ -367,10 +379,10 @@ receiver and the readout both changed, so M03, M28 and M43 were proved again
      - M33
      -
    * - readout
-     - M27, M29, M30, M35, M36, M39, M40, M44, M48
+     - M27, M29, M30, M35, M36, M39, M40, M44, M48, M51
      -
      - M28, M43
-     -
+     - M52 (known survivor)
 
 M33 flips the reset value of ``product_pair_first`` in ``ery_sums_xy``. The flag is 1 in the
 first cycle after reset and follows ``operand_first`` from then on. Its only readers are the
@@ -386,6 +398,16 @@ The draw names ``basic_n3_chk`` for the tower calibration and sums units, and th
 no timing bits, so M45 to M47 name ``oot_random_all``, which rejects towers in every crossing.
 M48 breaks the saturation of the counters, which no simulation reaches at 32 bits, so the row
 names ``readout_counter``, which runs the counter at 4 and 6 bits until it saturates.
+
+M52 flips the reset value of ``objects_entry``, the delayed entry numbers of the objects' store
+in ``ery_ro_wait``. The entry is read only when its delayed strobe ``objects_due`` is set, and
+the strobes reset to zero, so no port of the readout shows it and no test can kill it.
+``M52.eqy`` proves it at the readout's ports like M43. The proof has not been decided: the
+partition of the tau list hold, which jet merging made 8 entries deep, ran for more than 20
+minutes without a verdict, so M52 stays a known survivor until the proof passes. M28 and M43
+keep the status of their proofs on the readout with out-of-time rejection. Their proofs on
+the readout with the frame wait were started again and had not finished when these results
+were recorded, so they are not counted as proved again.
 
 M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
 The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until
