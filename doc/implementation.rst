@@ -374,9 +374,9 @@ Synthesis
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
 from registers. The first column is the block before the pipeline registers were narrowed,
 the second the first release after it, the third the block with the tau path, the fourth the
-block with large-radius jets and the fifth the block with out-of-time rejection, all
-measured by ``make synth`` (the third and the fifth by the synthesis step of ``make gate-sim``,
-which runs ``make synth``).
+block with large-radius jets, the fifth the block with out-of-time rejection and the sixth the
+block with jet merging, all measured by ``make synth`` (the third, the fifth and the sixth by
+the synthesis step of ``make gate-sim``, which runs ``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -386,6 +386,7 @@ which runs ``make synth``).
      - Without taus
      - With taus
      - With large-radius jets
+     - With out-of-time rejection
      - Now
    * - Cells
      - 751,762
@@ -393,20 +394,24 @@ which runs ``make synth``).
      - 697,937
      - 748,031
      - 790,157
+     - 933,456
    * - Registers
      - 163,680
      - 85,107
      - 101,943
      - 108,536
      - 119,406
+     - 147,222
    * - Area
      - 132,389 um2
      - 103,962 um2
      - 120,852 um2
      - 127,937 um2
      - 134,325 um2
+     - 156,329 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+     - The same
      - The same
      - The same
      - The same
@@ -417,12 +422,26 @@ which runs ``make synth``).
      - 10 ps
      - 6 ps
      - 4 ps
+     - 5 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
      - -149 ps (total -5,701 ps)
      - -245 ps (total -5,097 ps)
      - -190 ps (total -4,386 ps)
+     - -159 ps (total -5,044 ps)
+
+Jet merging adds 27,816 registers to the block. ``u_lrmerge`` has 25,987, most of them the
+pair bits of the two boundaries and the other side's pieces, held until the seeds are
+resolved, and ``u_readout`` 2,201 more for the wait of the objects and sums (``ery_ro_wait``)
+and the tau list hold, now 8 entries deep. ``u_lrjet`` has 209 fewer without its threshold and
+ordering stages. Alone, ``ery_lrmerge`` has 26,710 registers and ``ery_lrjet`` 6,064
+(``make pnr-ery_lrmerge``, ``make pnr-ery_lrjet``). The latest path of the layout estimate is
+the one-stage compare of ``ery_seed`` as before. A first synthesis with jet merging missed the
+clock by 781 ps by the estimate, on the register read from ``paddr`` to ``prdata``: the reads
+of the hot mask and the link counters were loops of compares, which became a priority chain of
+every column and counter. They are now indexed directly, synthesis builds a balanced mux, and
+that path has 200 ps to spare in the block.
 
 Out-of-time rejection adds 10,870 registers to the block. ``u_link_rx`` has 7,776 more for
 the side arrays of the timing bits, the header holds, the read-side copy and the timing bits of
@@ -460,6 +479,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - Without taus
      - With taus
      - With large-radius jets
+     - With out-of-time rejection
      - Now
    * - ``u_seed``
      - 55,325
@@ -467,35 +487,41 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 7,124
      - 7,124
      - 6,924
+     - 7,229
    * - ``u_egamma``
      - 28,256
      - 4,427
      - 3,911
      - 3,911
      - 3,911
+     - 3,811
    * - ``u_tower_cal``
      - 12,656
      - 12,832
      - 12,832
      - 12,832
      - 14,547
+     - 14,447
    * - ``u_jet_sort``
      - 11,858
      - 11,233
      - 11,330
      - 11,746
      - 11,848
+     - 11,603
    * - ``u_win_sum``
      - 9,774
      - 5,557
      - 5,557
      - 5,557
      - 5,555
+     - 6,420
    * - ``u_link_rx``
      - 8,851
      - 8,851
      - 8,851
      - 8,851
+     - 16,627
      - 16,627
    * - ``u_readout``
      - 8,019
@@ -503,26 +529,31 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 8,710
      - 9,178
      - 10,115
+     - 12,316
    * - ``u_line_buf``
      - 7,748
      - 7,748
      - 7,750
      - 7,750
      - 7,650
+     - 7,750
    * - ``u_eg_sort``
      - 6,750
      - 6,521
      - 6,521
      - 6,521
      - 6,521
+     - 6,516
    * - ``u_sums``
      - 5,873
      - 6,474
      - 6,474
      - 6,474
      - 6,908
+     - 6,011
    * - ``u_pileup``
      - 5,040
+     - 1,925
      - 1,925
      - 1,925
      - 1,925
@@ -533,36 +564,49 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 3,746
      - 3,746
      - 3,746
+     - 3,746
    * - ``u_tau``
      -
      -
      - 7,435
      - 7,435
      - 7,615
+     - 7,435
    * - ``u_tau_sort``
      -
      -
      - 4,958
      - 4,958
      - 4,984
+     - 5,048
    * - ``u_cone_sum``
      -
      -
      - 4,819
      - 4,819
      - 4,821
+     - 4,851
    * - ``u_lrjet``
      -
      -
      -
      - 5,709
      - 5,709
+     - 5,500
+   * - ``u_lrmerge``
+     -
+     -
+     -
+     -
+     -
+     - 25,987
    * - Total
      - 163,680
      - 85,107
      - 101,943
      - 108,536
      - 119,406
+     - 147,222
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
@@ -630,23 +674,20 @@ slow corner, where its latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-Every row was measured by one run of ``make pnr IMPL_CORES=6`` from an empty build folder,
-which laid out the fifteen tops three at a time on 2 cores each and ran the netlist tests, in
-41 minutes of wall time. Two tops were then laid out again. ``ery_line_buf`` had stopped at
-its last stage when the disk filled up, and it passed with ``make pnr-ery_line_buf``.
-``ery_tau`` changed after the run (one candidate per quad after the seed stage), and its row
-is that of ``make pnr-ery_tau`` on the present RTL. Large-radius jets added ``ery_lrjet`` and
-changed ``ery_readout``, and their rows are those of ``make pnr-ery_lrjet`` and ``make
-pnr-ery_readout`` at that time. Out-of-time rejection then changed ``ery_link_rx``,
-``ery_tower_cal``, ``ery_sums`` and ``ery_readout``, and their rows are those of ``make
-pnr-ery_link_rx pnr-ery_sums`` (2 cores each) and ``make pnr-ery_tower_cal pnr-ery_readout``
-(3 cores each) on the present RTL, two layouts side by side. No other top changed. ``make gate-sim`` then ran the netlist tests again on the present block. The row of ``ery_lrmerge``, which jet
-merging added, is that of ``make pnr-ery_lrmerge IMPL_CORES=2`` alone, beside other work on the
-machine. The netlist tests of ``make gate-sim`` were not run again with it. WNS and TNS are in ps, taken from the routed and extracted
-layout at the slow (WC) and fast (BC) corners. The cells, area and registers are those of
-the synthesis of each top, and the routed cells those of the routed netlist without fill,
-decap and tap cells. The flow time is that of the stock flow on 2 cores, with the other two
-layouts of its round running beside it.
+The rows were measured by two runs of ``make pnr`` and one of ``make pnr-<top>``. The first
+laid out the 14 tops whose RTL jet merging left unchanged (``PNR_UNITS`` without
+``ery_lrmerge``, ``ery_lrjet`` and ``ery_readout``, ``IMPL_CORES=4 PNR_JOBS=2``) on the RTL
+before jet merging, in 128 minutes of wall time beside other work on the machine. Jet merging
+changed only the package in their file lists, with new types and one menu bit that they do not
+read. The second laid out ``ery_lrmerge``, ``ery_lrjet`` and ``ery_readout`` on the RTL with jet
+merging (``IMPL_CORES=6 PNR_JOBS=3``) and ran the netlist tests. The register read of the
+readout was then changed (see Synthesis), and ``make gate-sim pnr-ery_readout`` gave the
+readout row, the block synthesis and the netlist tests on the present RTL. ``syn/pnr_summary.py``
+was then run over the folders of all 17 tops and passed. WNS and TNS are in ps, taken from the
+routed and extracted layout at the slow (WC) and fast (BC) corners. The cells, area and
+registers are those of the synthesis of each top, and the routed cells those of the routed
+netlist without fill, decap and tap cells. The flow time is that of the stock flow on 2 or 3
+cores, with other layouts and tests running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -666,17 +707,17 @@ layouts of its round running beside it.
      - Layout check
      - Equivalence
    * - ery_seed
-     - 102404
-     - 12822
+     - 102529
+     - 12820
      - 8397
-     - 137533
-     - 304.5 / 0.0
-     - 31.3 / 0.0
-     - 1314.9 / 0.0
-     - 10.9 / 0.0
+     - 137557
+     - 318.4 / 0.0
+     - 24.9 / 0.0
+     - 1255.3 / 0.0
+     - 11.8 / 0.0
      - 0
      - 0
-     - 758
+     - 956
      - pass
      - equivalent
    * - ery_sort
@@ -690,35 +731,35 @@ layouts of its round running beside it.
      - 13.5 / 0.0
      - 0
      - 0
-     - 1048
+     - 2399
      - pass
      - equivalent
    * - ery_egamma
-     - 82544
-     - 11632
+     - 82452
+     - 11628
      - 5995
-     - 111000
-     - 448.3 / 0.0
-     - 30.5 / 0.0
-     - 1216.5 / 0.0
-     - 13.8 / 0.0
+     - 109177
+     - 423.8 / 0.0
+     - 33.5 / 0.0
+     - 1193.3 / 0.0
+     - 14.9 / 0.0
      - 0
      - 0
-     - 598
+     - 1679
      - pass
      - equivalent
    * - ery_tau
-     - 52480
-     - 7481
+     - 52493
+     - 7482
      - 7658
-     - 67481
-     - 299.0 / 0.0
-     - 18.9 / 0.0
-     - 1153.7 / 0.0
-     - 12.5 / 0.0
+     - 70229
+     - 259.5 / 0.0
+     - 9.3 / 0.0
+     - 1140.9 / 0.0
+     - 12.3 / 0.0
      - 0
      - 0
-     - 391
+     - 1144
      - pass
      - equivalent
    * - ery_tower_cal
@@ -732,77 +773,49 @@ layouts of its round running beside it.
      - 12.3 / 0.0
      - 0
      - 0
-     - 334
+     - 1234
      - pass
      - equivalent
    * - ery_win_sum
-     - 59557
-     - 8084
+     - 59556
+     - 8082
      - 6724
-     - 68286
-     - 485.2 / 0.0
-     - 21.7 / 0.0
-     - 1501.0 / 0.0
-     - 12.5 / 0.0
-     - 0
-     - 0
-     - 211
-     - pass
-     - equivalent
-   * - ery_win_sum_cone
-     - 59581
-     - 8084
-     - 6724
-     - 67992
-     - 512.8 / 0.0
-     - 20.7 / 0.0
-     - 1503.6 / 0.0
+     - 68142
+     - 512.4 / 0.0
+     - 19.8 / 0.0
+     - 1470.5 / 0.0
      - 12.3 / 0.0
      - 0
      - 0
-     - 228
+     - 595
+     - pass
+     - equivalent
+   * - ery_win_sum_cone
+     - 59566
+     - 8085
+     - 6724
+     - 68318
+     - 524.9 / 0.0
+     - 27.5 / 0.0
+     - 1471.2 / 0.0
+     - 12.5 / 0.0
+     - 0
+     - 0
+     - 566
      - pass
      - equivalent
    * - ery_readout
-     - 43156
-     - 20707
-     - 10120
-     - 56756
-     - 624.1 / 0.0
-     - 20.3 / 0.0
-     - 1185.2 / 0.0
-     - 15.3 / 0.0
+     - 50528
+     - 21823
+     - 12334
+     - 64158
+     - 482.7 / 0.0
+     - 32.0 / 0.0
+     - 1161.7 / 0.0
+     - 14.5 / 0.0
      - 0
      - 0
-     - 263
-     - pass
-     - equivalent
-   * - ery_lrjet
-     - 40496
-     - 5928
-     - 6096
-     - 46879
-     - 1006.4 / 0.0
-     - 16.2 / 0.0
-     - 1570.4 / 0.0
-     - 11.6 / 0.0
-     - 0
-     - 0
-     - 161
-     - pass
-     - equivalent
-   * - ery_lrmerge
-     - 150585
-     - 22672
-     - 26710
-     - 182918
-     - 802.5 / 0.0
-     - 24.5 / 0.0
-     - 1395.5 / 0.0
-     - 11.9 / 0.0
-     - 0
-     - 0
-     - 3382
+     - 583
      - pass
      - equivalent
    * - ery_link_rx
@@ -816,7 +829,7 @@ layouts of its round running beside it.
      - 10.1 / 0.0
      - 0
      - 0
-     - 267
+     - 416
      - pass
      - equivalent
    * - ery_sort_eg
@@ -830,7 +843,7 @@ layouts of its round running beside it.
      - 13.2 / 0.0
      - 0
      - 0
-     - 430
+     - 599
      - pass
      - equivalent
    * - ery_sort_tau
@@ -844,7 +857,7 @@ layouts of its round running beside it.
      - 14.8 / 0.0
      - 0
      - 0
-     - 254
+     - 329
      - pass
      - equivalent
    * - ery_sums
@@ -858,35 +871,63 @@ layouts of its round running beside it.
      - 9.9 / 0.0
      - 0
      - 0
-     - 207
+     - 260
      - pass
      - equivalent
    * - ery_pileup
-     - 21539
-     - 2923
+     - 21482
+     - 2916
      - 2126
-     - 29652
-     - 267.6 / 0.0
-     - 22.9 / 0.0
-     - 1143.2 / 0.0
+     - 28155
+     - 270.9 / 0.0
      - 18.1 / 0.0
+     - 1140.7 / 0.0
+     - 15.3 / 0.0
      - 0
      - 0
-     - 163
+     - 229
      - pass
      - equivalent
    * - ery_olr
-     - 17333
-     - 4095
+     - 17339
+     - 4096
      - 3755
-     - 20549
-     - 1493.0 / 0.0
-     - 37.2 / 0.0
-     - 1714.8 / 0.0
-     - 12.9 / 0.0
+     - 20650
+     - 1535.4 / 0.0
+     - 39.7 / 0.0
+     - 1723.1 / 0.0
+     - 14.0 / 0.0
      - 0
      - 0
-     - 146
+     - 982
+     - pass
+     - equivalent
+   * - ery_lrjet
+     - 38350
+     - 5576
+     - 6064
+     - 45348
+     - 1126.8 / 0.0
+     - 18.2 / 0.0
+     - 1586.4 / 0.0
+     - 14.2 / 0.0
+     - 0
+     - 0
+     - 436
+     - pass
+     - equivalent
+   * - ery_lrmerge
+     - 150585
+     - 22672
+     - 26710
+     - 182918
+     - 802.5 / 0.0
+     - 24.5 / 0.0
+     - 1395.5 / 0.0
+     - 11.9 / 0.0
+     - 0
+     - 0
+     - 1956
      - pass
      - equivalent
    * - ery_line_buf
@@ -900,14 +941,9 @@ layouts of its round running beside it.
      - 11.4 / 0.0
      - 0
      - 0
-     - 200
+     - 993
      - pass
      - equivalent
-
-After that, the sideband delay lines of ``ery_seed``, ``ery_egamma`` and ``ery_tau`` became one
-module, ``rtl/ery_sb_delay.sv``, which each of them instantiates. The equivalence step of
-``make pnr-<unit>`` (``tools/eq_unit.sh``) then proved the routed netlists of the three units
-above equal to the new RTL. The three layouts and ``make synth`` were not run again.
 
 Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
 laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``),
@@ -921,12 +957,10 @@ the cone size of the tau path. The two differ only in the menu field that sets t
 Every top passes: every net is routed, the router reports no violation, setup and hold slack
 are positive at both corners, and the routed netlist is proved equal to the RTL of the top
 (the file list in ``syn/top`` for the three wrappers). The least setup slack at the slow
-corner is that of ``ery_pileup``, 268 ps, and the least hold slack is 9.9 ps, in
-``ery_sums`` at the fast corner. ``ery_tower_cal`` meets the clock by 329 ps at the slow
-corner with the rejection compare in its last stage. ``ery_lrjet`` meets the clock by 1,006 ps
-at the slow corner,
-so its stages have room to spare. Its latest path runs from the seed flags through the
-membership and the carry-save tree of stage 5.
+corner is that of ``ery_tau``, 259 ps, and the least hold slack is 9.3 ps, in ``ery_tau`` at
+the slow corner. ``ery_lrmerge`` meets the clock by 802 ps at the slow corner with six rounds of
+the boundary rule in each of its four chain stages. ``ery_lrjet`` meets it by 1,127 ps, so its
+stages have room to spare.
 
 Hold repair after the clock tree and after global routing aims at 15 ps of slack
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the flow does not repair timing after
@@ -962,7 +996,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 790,157 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 933,456 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 4 ps.
+       estimate by 5 ps.
