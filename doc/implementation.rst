@@ -980,8 +980,10 @@ starts unknown.
      - Result
    * - ``syn/sim/ery_reset_x_tb.sv``: reset held 16 cycles, reset values checked in reset,
        then ``trig_valid``, ``trig_sof``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
-       ``pslverr`` and ``busy`` checked known on each of 400 cycles after reset
-     - Passed
+       ``pslverr``, ``busy`` and the valid and kind bits of ``nb_low_out`` and ``nb_high_out``
+       checked known on each of 400 cycles after reset, with the neighbour inputs at zero
+     - Passed. The neighbour ports joined the test after ``make gate-sim`` had run, and the
+       test was run again alone on the same block netlist.
    * - ``tb_l1calo`` with the case ``basic_n3`` (90 crossings, 76 APB writes, 13 reads)
      - Passed
 

@@ -7,7 +7,7 @@ module ery_reset_x_tb;
   localparam int RESET_CYCLES = 16;
   localparam int RUN_CYCLES = 400;
   localparam int WATCHDOG_CYCLES = RESET_CYCLES + RUN_CYCLES + 100;
-  localparam int CONTROLS = 7;
+  localparam int CONTROLS = 11;
 
   logic                                clk = 1'b0;
   logic                                rst_n = 1'b0;
@@ -36,6 +36,10 @@ module ery_reset_x_tb;
   logic   [APB_DATA_W-1:0]             prdata;
   logic                                pready;
   logic                                pslverr;
+  logic   [      NB_W-1:0]             nb_low_out;
+  logic   [      NB_W-1:0]             nb_high_out;
+  logic   [      NB_W-1:0]             nb_low_in = '0;
+  logic   [      NB_W-1:0]             nb_high_in = '0;
 
   int cycle = 0;
   int errors = 0;
@@ -54,6 +58,10 @@ module ery_reset_x_tb;
       .trig_valid   (trig_valid),
       .trig_sof     (trig_sof),
       .trig_data    (trig_data),
+      .nb_low_out   (nb_low_out),
+      .nb_high_out  (nb_high_out),
+      .nb_low_in    (nb_low_in),
+      .nb_high_in   (nb_high_in),
       .l1a          (l1a),
       .busy         (busy),
       .m_axis_tvalid(m_axis_tvalid),
@@ -72,7 +80,11 @@ module ery_reset_x_tb;
       .pslverr      (pslverr)
   );
 
-  assign controls = {trig_valid, trig_sof, m_axis_tvalid, m_axis_tlast, pready, pslverr, busy};
+  // The valid and kind bits of the neighbour words are controls as well
+  assign controls = {
+    nb_low_out[1:0], nb_high_out[1:0], trig_valid, trig_sof, m_axis_tvalid, m_axis_tlast, pready,
+    pslverr, busy
+  };
 
   // Reset values of the controls, busy alone high
   assign controls_in_reset = CONTROLS'(1);
