@@ -264,7 +264,8 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-167 tests of the lists named above, every one of them passing.
+185 tests of the lists named above, every one of them passing, in the run of ``.ci/run`` on a
+clean clone with jet merging.
 
 .. list-table::
    :header-rows: 1
@@ -322,23 +323,27 @@ These figures were measured with ``make coverage`` (``python3 scripts/coverage.p
      - 90 / 90 (100.0%)
      - 0 / 0
    * - Large-radius jets
-     - 132 / 132 (100.0%)
-     - 18 / 18 (100.0%)
+     - 113 / 113 (100.0%)
+     - 16 / 16 (100.0%)
      - 0 / 0
+   * - Jet merging
+     - 226 / 226 (100.0%)
+     - 30 / 30 (100.0%)
+     - 14 / 0
    * - Readout
-     - 740 / 740 (100.0%)
-     - 214 / 214 (100.0%)
+     - 779 / 779 (100.0%)
+     - 228 / 228 (100.0%)
      - 0 / 0
    * - RAM models
      - 12 / 12 (100.0%)
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2749 / 2752 (99.9%)
-     - 680 / 680 (100.0%)
-     - 34 / 2
+     - 2995 / 2998 (99.9%)
+     - 722 / 722 (100.0%)
+     - 48 / 2
 
-All 64 cover points were hit.
+All 78 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
