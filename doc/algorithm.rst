@@ -73,6 +73,21 @@ Boundary table
      - 26-bit sum, 4-bit subjet count clipped at 15
      - exact sum of up to 24 jet ETs, 24 x (2^21 - 1) < 2^26
      - none
+   * - Anomaly regions
+     - 32 regions of 4 x 4 core towers, a region row per cycle
+     - 18-bit exact sum, 10-bit region value at 0.5 GeV
+     - exact, 16 x 16382 < 2^18, rounded once and clipped at 1023
+     - none
+   * - Anomaly layer 1
+     - 16 hidden units x 32 regions, 64 products per cycle
+     - 10-bit unsigned region times 8-bit signed weight, 20-bit signed bias
+     - 24-bit signed, 32 x 1023 x 128 + 2^19 < 2^23
+     - none
+   * - Anomaly layer 2
+     - 16 products per crossing
+     - 8-bit hidden value times 8-bit signed weight, 20-bit signed offset
+     - 21-bit signed, 16 x 255 x 128 + 2^19 < 2^20, score clipped at 65535
+     - none
    * - Energy sums
      - 512 core towers per crossing
      - 23-bit ET, 30-bit HT, 24-bit signed Ex and Ey
@@ -386,6 +401,41 @@ Over the 512 core towers of the crossing with ``ET >= SUM_TOWER_THR``:
 ``SUM_HT`` is the sum of the ET of every jet candidate of the crossing, before sorting and
 overlap removal, with ``JET_ET >= HT_THR``. It is 30 bits and saturated if any of those jets is
 saturated.
+
+Anomaly score
+-------------
+
+The anomaly score is a small integer network over the tower image of the crossing. Its inputs
+are 32 regions of 4 x 4 core towers: region ``i = 4k + m`` covers eta rows ``4k`` to ``4k + 3``
+and core phi ``4m`` to ``4m + 3`` (columns ``4m + 4`` to ``4m + 7``), for ``k`` = 0 to 7
+and ``m`` = 0 to 3. The towers are those of every later step, after calibration, the hot mask,
+bad links and out-of-time rejection, so a masked, bad-link or rejected tower adds nothing and
+never saturates its region.
+
+* ``S_i`` is the sum of the ET of the 16 towers of region ``i``, exact in 18 bits.
+* The region value ``x_i`` is 1023 when any of its towers is saturated, and otherwise
+  ``min(1023, round(S_i / 2^4))``, the sum at 0.5 GeV rounded once.
+
+The hidden layer has 16 units. ``W[j][i]`` is the 8-bit signed weight of region ``i`` in unit
+``j``, held in the weight RAM, and ``b_j`` the 20-bit signed bias of ``ANOMALY_BIAS[j]``. With the
+shift ``s1`` of ``ANOMALY_CFG``:
+
+* ``a_j = b_j + sum over i of W[j][i] * x_i``, exact and signed in 24 bits;
+* ``h_j = min(255, round(max(0, a_j) / 2^s1))``, 8 bits unsigned.
+
+The output has 16 signed 8-bit weights ``v_j`` (``ANOMALY_OUT``), the 20-bit signed offset ``c``
+(``ANOMALY_OFFSET``) and the shift ``s2``:
+
+* ``z = c + sum over j of v_j * h_j``, exact and signed in 21 bits;
+* ``score = min(65535, round(max(0, z) / 2^s2))``, 16 bits unsigned.
+
+The ReLU comes before the rounding, so ``round`` always sees a non-negative value, and a shift
+of 0 leaves the value as it is. The crossing is *flagged* when ``score >= ANOMALY_THR``, and
+*saturated* when any ``x_i`` came from a saturated tower. With ``ANOMALY_CFG.ENABLE`` clear the
+score, the flag and the saturated bit are all zero.
+
+The score is integer arithmetic from the calibrated towers on, so it has no float counterpart
+and no accuracy target. The model's tests cross-check ``a_j`` with a matrix product.
 
 Float model
 -----------

@@ -483,6 +483,12 @@ and slots without an object, are zero.
      - 57
      - First crossing of a new menu.
    * -
+     - 58
+     - Anomaly flag of the crossing, a copy of beat 9 bit 80.
+   * -
+     - 59
+     - No anomaly score of the crossing was found (see below).
+   * -
      - 67:64
      - Number of jets sent.
    * -
@@ -531,6 +537,15 @@ and slots without an object, are zero.
      - 54:32
      - Calibrated ET of the rejected core towers, 1/32 GeV.
    * -
+     - 79:64
+     - Anomaly score.
+   * -
+     - 80
+     - Anomaly flag: the score is at or above ``ANOMALY_THR``.
+   * -
+     - 81
+     - An input region of the anomaly score was saturated.
+   * -
      - 96
      - The low side was absent for merging (merging on).
    * -
@@ -541,7 +556,13 @@ and slots without an object, are zero.
      - Zero.
 
 Beat 0 carries no count of large-radius jets, because it leaves before their list is formed.
-The valid bits of beat 8 give the number sent. The counts of beat 9 cover the 16 core columns
+The valid bits of beat 8 give the number sent. The anomaly score is ready long before its frame,
+so its flag is also placed in beat 0. The score waits in the block tagged with the crossing's
+sequence number, and the frame takes the score whose tag is its own. A frame that finds none has
+beat 9 bits 81:64 and beat 0 bit 58 zero and beat 0 bit 59 set. Normal operation never leaves a
+frame without its score, so bit 59 marks a fault, or a frame after a write to ``ALIGN_DELAY``
+under traffic. *Algorithm specification*, "Anomaly score", defines the score, the flag and the
+saturated bit. The counts of beat 9 cover the 16 core columns
 only, so each tower is counted by exactly one instance of the ring. *Algorithm specification*,
 "Out-of-time rejection", defines which towers are flagged and rejected.
 
@@ -803,18 +824,20 @@ Configuration port
 ------------------
 
 The APB4 slave answers every transfer. Registers complete with no wait state. Delta-eta table
-accesses wait for a free slot of the overlap-removal unit and complete within 24 wait states.
+accesses wait for a free slot of the overlap-removal unit, and weight RAM accesses for cycles in
+which the anomaly network does not read its weights. Both complete within 24 wait states.
 Spy RAM reads complete within 4 wait states.
 
 A transfer is refused with ``pslverr`` high, and then changes nothing and reads zero, when:
 
 * its address is not in the map below;
 * it writes a read-only register or the spy RAM;
-* it writes a register (not the delta-eta table) with ``pstrb`` other than ``4'b1111``;
+* it writes a register (not the delta-eta table or the weight RAM) with ``pstrb`` other than
+  ``4'b1111``;
 * it writes a value outside a field's legal range;
 * it writes the shadow menu (``0x0800`` to ``0x0AFF``) while a menu switch is armed or in flight;
 * it writes ``CTRL`` with ``MENU_ARM`` set while a switch is armed or in flight;
-* it writes a delta-eta bank that is in use (see below);
+* it writes a delta-eta bank or a weight bank that is in use (see below);
 * it reads the spy RAM while a capture is armed.
 
 A register transfer has its access phase in the cycle after its setup phase. A write whose
@@ -846,7 +869,7 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010400
+     - 0x00010500
      - Register map version.
    * - 0x0008
      - ``CTRL``
@@ -951,6 +974,11 @@ Register map
      - RO
      - 0
      - Frames sent with beat 9 bit 97 set.
+   * - 0x0064
+     - ``ANOMALY_COUNT``
+     - RO
+     - 0
+     - Frames sent with beat 9 bit 80 set.
    * - 0x0100 + 0x80 k + 4 i
      - ``LINK_ERR[k][i]``
      - RO
@@ -1095,6 +1123,22 @@ Register map
      - RW menu
      - 0
      - Bit 0, merging of large-radius jets with the neighbour instances.
+   * - 0x08CC
+     - ``ANOMALY_CFG``
+     - RW menu
+     - 0
+     - Bit 0 ``ENABLE`` of the anomaly score, bit 4 weight bank select, bits 11:8 shift ``s1``,
+       bits 15:12 shift ``s2``.
+   * - 0x08D0
+     - ``ANOMALY_THR``
+     - RW menu
+     - 0
+     - Bits 15:0, score threshold of the anomaly flag.
+   * - 0x08D4
+     - ``ANOMALY_OFFSET``
+     - RW menu
+     - 0
+     - Bits 19:0, output offset ``c``, two's complement.
    * - 0x0900 + 8 r
      - ``CAL_EM[r]``
      - RW menu
@@ -1111,6 +1155,17 @@ Register map
      - RW menu
      - 0
      - Column ``c`` = 0 to 23. Bit ``r`` masks the tower at eta row ``r``.
+   * - 0x0A60 + 4 j
+     - ``ANOMALY_BIAS[j]``
+     - RW menu
+     - 0
+     - Hidden unit ``j`` = 0 to 15. Bits 19:0, bias ``b_j``, two's complement.
+   * - 0x0AA0 + 4 w
+     - ``ANOMALY_OUT[w]``
+     - RW menu
+     - 0
+     - ``w`` = 0 to 3. Byte ``k`` is the output weight ``v_j`` of hidden unit ``j = 4w + k``, two's
+       complement.
    * - 0x1000 + 0x400 b + 0x20 r + 4 w
      - ``DETA2[b][r][w]``
      - RW table
@@ -1128,9 +1183,22 @@ Register map
      - RO
      - none
      - Column ``c`` = 0 to 23. Bit ``r`` is the timing bit of the tower at eta row ``r``.
+   * - 0x3000 + 0x200 b + 0x40 g + 4 w
+     - ``ANOMALY_W[b][g][w]``
+     - RW table
+     - none
+     - Bank ``b``, region row ``g`` = 0 to 7, ``w`` = 0 to 15. Byte ``k`` is the weight
+       ``W[j][i]`` of hidden unit ``j = 4 (w mod 4) + k`` and region ``i = 4g + w div 4``, two's
+       complement. Byte strobes apply.
 
 The delta-eta table is not reset. Software must write every entry of a bank before a menu
 selects it.
+
+The weight RAM holds two banks of 8 rows of 512 bits, one row per region row with the 64
+weights of its four regions, and is not reset either. Software must write every word of a bank
+before a menu with ``ANOMALY_CFG.ENABLE`` set selects it. A write is a read-modify-write of one
+row, so a word with some strobes low keeps its other bytes. A read returns the word as last
+written.
 
 The spy RAM is ``SPY`` and ``SPY_TIMING`` together. Both hold the captured crossing as the read
 side delivers it, so a link that is bad in that crossing reads zero in both.
@@ -1138,8 +1206,8 @@ side delivers it, so a link that is bad in that crossing reads zero in both.
 Menu switch
 ~~~~~~~~~~~
 
-Every setting that shapes trigger results is in the shadow menu (``0x0800`` to ``0x0AFF``), and
-``OLR_CFG`` selects the delta-eta bank. The trigger path computes with an active menu, which
+Every setting that shapes trigger results is in the shadow menu (``0x0800`` to ``0x0AFF``).
+``OLR_CFG`` selects the delta-eta bank and ``ANOMALY_CFG`` the weight bank. The trigger path computes with an active menu, which
 software cannot write. A menu switch copies the shadow menu to the active menu for whole
 crossings only.
 
@@ -1174,6 +1242,13 @@ Defined outcomes where requests meet
        switch is armed or in flight, is refused. Any other write, and every read, takes a cycle
        that the matrix does not use, and completes within 24 wait states. No crossing ever sees
        a partly written row.
+   * - APB write to the weight RAM against the network's reads
+     - A write to the active weight bank, or to the bank selected by the shadow ``ANOMALY_CFG``
+       while a switch is armed or in flight, is refused. Any other write, and every read, takes
+       cycles in which the network does not read the RAM, and completes within 24 wait states.
+       The network reads a row for every row group that the read side delivers, also across a
+       resync that locks less than 10 cycles after the last crossing start, and no crossing ever
+       sees a partly written row.
    * - Spy capture against an APB read of the spy RAM
      - A spy RAM read whose setup phase is in a cycle in which ``SPY_ARMED`` is set is refused.
        This is from cycle ``t + 1`` after a ``SPY_ARM`` write in cycle ``t`` up to cycle
@@ -1254,8 +1329,12 @@ cycle includes it.
    * - ``MERGE_LOW_ABSENT``, ``MERGE_HIGH_ABSENT``
      - A frame with beat 9 bit 96 or 97 set
      - The cycle in which beat 9 of that frame is on ``trig_data``
+   * - ``ANOMALY_COUNT``
+     - A frame with beat 9 bit 80 set
+     - The cycle in which beat 9 of that frame is on ``trig_data``
 
-A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED`` or the merge counters. After a frame whose
+A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED``, the merge counters or
+``ANOMALY_COUNT``. After a frame whose
 content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` is undefined
 until the next ``COUNTER_CLEAR``.
 

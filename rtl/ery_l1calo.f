@@ -13,6 +13,8 @@ rtl/ery_raw_if.sv
 rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
 rtl/ery_table_if.sv
+rtl/ery_weight_if.sv
+rtl/ery_score_if.sv
 rtl/ery_win_if.sv
 rtl/ery_rho_if.sv
 rtl/ery_ram_1r1w_model.sv
@@ -48,6 +50,7 @@ rtl/ery_trig_rom.sv
 rtl/ery_sums_xy.sv
 rtl/ery_sums_ht.sv
 rtl/ery_sums.sv
+rtl/ery_anomaly.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv

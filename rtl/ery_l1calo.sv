@@ -54,6 +54,7 @@ module ery_l1calo
   ery_ctrl_if ctrl ();
   ery_menu_if menu ();
   ery_table_if table_access ();
+  ery_weight_if weight_access ();
   ery_raw_if raw ();
   ery_cal_if cal ();
   ery_oot_if oot_counts ();
@@ -81,6 +82,7 @@ module ery_l1calo
   ery_lrpiece_if lrpieces ();
   ery_lrjet_if lrjets ();
   ery_sums_if energy_sums ();
+  ery_score_if anomaly_score ();
 
   // Input path
   ery_link_rx u_link_rx (
@@ -247,6 +249,16 @@ module ery_l1calo
       .sums(energy_sums.src)
   );
 
+  // Anomaly score
+  ery_anomaly u_anomaly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .menu(menu.unit),
+      .cal(cal.dst),
+      .weight_access(weight_access.anomaly),
+      .score(anomaly_score.src)
+  );
+
   // Frame, readout and registers
   ery_readout u_readout (
       .clk(clk),
@@ -255,11 +267,13 @@ module ery_l1calo
       .ctrl(ctrl.regs),
       .menu(menu.regs),
       .table_access(table_access.regs),
+      .weight_access(weight_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(tau_sorted.dst),
       .lrjets(lrjets.dst),
       .sums(energy_sums.dst),
+      .score(anomaly_score.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),

@@ -266,6 +266,42 @@ package ery_pkg;
 
   localparam int NB_W = $bits(nb_word_t);
 
+  // Anomaly score: 32 regions of 4 x 4 core towers, 8 eta by 4 phi, a region row per group
+  localparam int ANOMALY_REGION_SIDE = 4;
+  localparam int ANOMALY_REGIONS_PER_GROUP = CORE_COLS / ANOMALY_REGION_SIDE;
+  localparam int ANOMALY_REGIONS = NUM_GROUPS * ANOMALY_REGIONS_PER_GROUP;
+  localparam int ANOMALY_REGION_SUM_W = TOWER_ET_W + 4;
+  localparam int ANOMALY_REGION_SHIFT = 4;
+  localparam int ANOMALY_REGION_W = 10;
+  localparam logic [ANOMALY_REGION_W-1:0] ANOMALY_REGION_MAX = '1;
+
+  // Anomaly network: 16 hidden units, 8-bit signed weights, menu shifts
+  localparam int ANOMALY_HIDDEN = 16;
+  localparam int ANOMALY_WEIGHT_W = 8;
+  localparam int ANOMALY_BIAS_W = 20;
+  localparam int ANOMALY_OFFSET_W = 20;
+  localparam int ANOMALY_SHIFT_W = 4;
+  localparam int ANOMALY_HIDDEN_W = 8;
+  localparam int ANOMALY_LAYER1_W = 24;
+  localparam int ANOMALY_LAYER2_W = 21;
+  localparam int ANOMALY_SCORE_W = 16;
+
+  // Weight RAM: two banks of one row per region row, the 64 weights of its four regions
+  localparam int ANOMALY_RAM_WORDS = 2 * NUM_GROUPS;
+  localparam int ANOMALY_RAM_W = ANOMALY_REGIONS_PER_GROUP * ANOMALY_HIDDEN * ANOMALY_WEIGHT_W;
+  localparam int ANOMALY_RAM_ADDR_W = $clog2(ANOMALY_RAM_WORDS);
+  localparam int ANOMALY_ROW_WORDS = ANOMALY_RAM_W / 32;
+  localparam int ANOMALY_WORD_W = $clog2(ANOMALY_ROW_WORDS);
+
+  // Score of one crossing, as placed in beat 9 bits 81:64
+  typedef struct packed {
+    logic                       sat;
+    logic                       flag;
+    logic [ANOMALY_SCORE_W-1:0] score;
+  } anomaly_t;
+
+  localparam int ANOMALY_T_W = $bits(anomaly_t);
+
   // Energy sums
   localparam int SUM_ET_W = 23;
   localparam int SUM_HT_W = 30;
@@ -353,6 +389,15 @@ package ery_pkg;
     // out-of-time rejection
     logic [OOT_MODE_W-1:0]             oot_mode;
     logic [TOWER_ET_W-1:0]             oot_thr;
+    // anomaly score
+    logic                                                 anomaly_enable;
+    logic                                                 anomaly_bank;
+    logic [ANOMALY_SHIFT_W-1:0]                           anomaly_shift1;
+    logic [ANOMALY_SHIFT_W-1:0]                           anomaly_shift2;
+    logic [ANOMALY_SCORE_W-1:0]                           anomaly_thr;
+    logic [ANOMALY_OFFSET_W-1:0]                          anomaly_offset;
+    logic [ANOMALY_HIDDEN-1:0][ANOMALY_BIAS_W-1:0]        anomaly_bias;
+    logic [ANOMALY_HIDDEN-1:0][ANOMALY_WEIGHT_W-1:0]      anomaly_out_weight;
     // calibration
     cal_row_t [NUM_ROWS-1:0]           cal;
     logic [NUM_COLS-1:0][NUM_ROWS-1:0] hot_mask;
@@ -439,6 +484,12 @@ package ery_pkg;
   localparam int TAU_LIST_WAIT = SEED_DEPTH + OLR_DEPTH - TAU_DEPTH + FRAME_WAIT;
   localparam int TAU_HOLD_DEPTH = 8;
   localparam int SUMS_DEPTH = LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH;
+  // Anomaly score after the last group of its crossing on the calibrated stream, its wait for
+  // the objects of its crossing in the readout, and the scores held there
+  localparam int ANOMALY_DEPTH = 16;
+  localparam int ANOMALY_WAIT = LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH + FRAME_WAIT
+                              - ANOMALY_DEPTH;
+  localparam int ANOMALY_HOLD_DEPTH = 8;
   localparam int FRAME_OFFSET = LINK_RX_READ_DEPTH + TOWER_CAL_DEPTH + LINE_BUF_DEPTH
                               + SEED_DEPTH + (NUM_GROUPS - 1) + SORT_DEPTH + OLR_DEPTH
                               + FRAME_WAIT + FRAME_DEPTH;

@@ -3,6 +3,8 @@ rtl/ery_regs_pkg.sv
 rtl/ery_ctrl_if.sv
 rtl/ery_menu_if.sv
 rtl/ery_table_if.sv
+rtl/ery_weight_if.sv
+rtl/ery_score_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv
 rtl/ery_lrjet_if.sv

@@ -8,14 +8,16 @@ module ery_readout
     input logic [INSTANCE_W-1:0] instance_id,
 
     // Unit connections
-    ery_ctrl_if.regs  ctrl,
-    ery_menu_if.regs  menu,
-    ery_table_if.regs table_access,
-    ery_raw_if.dst    raw,
-    ery_olr_if.dst    objects,
-    ery_sorted_if.dst taus,
-    ery_lrjet_if.dst  lrjets,
-    ery_sums_if.dst   sums,
+    ery_ctrl_if.regs   ctrl,
+    ery_menu_if.regs   menu,
+    ery_table_if.regs  table_access,
+    ery_weight_if.regs weight_access,
+    ery_raw_if.dst     raw,
+    ery_olr_if.dst     objects,
+    ery_sorted_if.dst  taus,
+    ery_lrjet_if.dst   lrjets,
+    ery_sums_if.dst    sums,
+    ery_score_if.dst   score,
 
     // Trigger output
     output logic              trig_valid,
@@ -346,5 +348,14 @@ module ery_readout
       .rd_valid(spy_rd_valid),
       .rd_data(spy_rd_data)
   );
+
+  // Weight RAM access and score, not yet served
+  assign weight_access.req = 1'b0;
+  assign weight_access.write = 1'b0;
+  assign weight_access.bank = 1'b0;
+  assign weight_access.row = '0;
+  assign weight_access.word = '0;
+  assign weight_access.wdata = '0;
+  assign weight_access.wstrb = '0;
 
 endmodule

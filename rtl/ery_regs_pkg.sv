@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0400;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0500;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;
@@ -46,6 +46,7 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_OOT_REJECTED = 16'h0058;
   localparam logic [15:0] REG_MERGE_LOW_ABSENT = 16'h005C;
   localparam logic [15:0] REG_MERGE_HIGH_ABSENT = 16'h0060;
+  localparam logic [15:0] REG_ANOMALY_COUNT = 16'h0064;
 
   // Link error counters, one block of 24 words per kind
   localparam logic [15:0] REG_LINK_ERR_BASE = 16'h0100;
@@ -79,8 +80,13 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_OOT_CFG = 16'h08C0;
   localparam logic [15:0] REG_OOT_THR = 16'h08C4;
   localparam logic [15:0] REG_LRJ_MERGE = 16'h08C8;
+  localparam logic [15:0] REG_ANOMALY_CFG = 16'h08CC;
+  localparam logic [15:0] REG_ANOMALY_THR = 16'h08D0;
+  localparam logic [15:0] REG_ANOMALY_OFFSET = 16'h08D4;
   localparam logic [15:0] REG_CAL_BASE = 16'h0900;
   localparam logic [15:0] REG_HOT_MASK_BASE = 16'h0A00;
+  localparam logic [15:0] REG_ANOMALY_BIAS_BASE = 16'h0A60;
+  localparam logic [15:0] REG_ANOMALY_OUT_BASE = 16'h0AA0;
 
   // JET_CFG fields
   localparam int JET_CFG_SIZE_LSB = 0;
@@ -116,6 +122,12 @@ package ery_regs_pkg;
   // OOT_CFG fields
   localparam int OOT_CFG_MODE_LSB = 0;
 
+  // ANOMALY_CFG fields
+  localparam int ANOMALY_CFG_ENABLE = 0;
+  localparam int ANOMALY_CFG_BANK = 4;
+  localparam int ANOMALY_CFG_SHIFT1_LSB = 8;
+  localparam int ANOMALY_CFG_SHIFT2_LSB = 12;
+
   // CAL word fields, EM at row offset 0 and hadronic at 4
   localparam int CAL_GAIN_LSB = 0;
   localparam int CAL_OFFSET_LSB = 16;
@@ -124,6 +136,9 @@ package ery_regs_pkg;
   localparam logic [15:0] REG_DETA_BASE = 16'h1000;
   localparam logic [15:0] REG_DETA_BANK_STRIDE = 16'h0400;
   localparam logic [15:0] REG_SPY_BASE = 16'h2000;
+  localparam logic [15:0] REG_ANOMALY_W_BASE = 16'h3000;
+  localparam logic [15:0] REG_ANOMALY_W_BANK_STRIDE = 16'h0200;
+  localparam logic [15:0] REG_ANOMALY_W_ROW_STRIDE = 16'h0040;
   localparam int SPY_TOWER_WORDS = 384;
   localparam int SPY_TIMING_WORDS = 24;
   localparam int SPY_WORDS = SPY_TOWER_WORDS + SPY_TIMING_WORDS;

@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00010400u
+#define ERY_VERSION_VALUE               0x00010500u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u
@@ -77,6 +77,7 @@
 #define ERY_REG_OOT_REJECTED            0x0058u
 #define ERY_REG_MERGE_LOW_ABSENT        0x005Cu
 #define ERY_REG_MERGE_HIGH_ABSENT       0x0060u
+#define ERY_REG_ANOMALY_COUNT           0x0064u
 
 /* Link error counters, 16 bits, saturating, reset 0 */
 #define ERY_REG_LINK_ERR_BASE           0x0100u
@@ -124,11 +125,20 @@
 #define ERY_REG_OOT_CFG                 0x08C0u
 #define ERY_REG_OOT_THR                 0x08C4u
 #define ERY_REG_LRJ_MERGE               0x08C8u
+#define ERY_REG_ANOMALY_CFG             0x08CCu
+#define ERY_REG_ANOMALY_THR             0x08D0u
+#define ERY_REG_ANOMALY_OFFSET          0x08D4u
 #define ERY_REG_CAL_BASE                0x0900u
 #define ERY_REG_CAL_EM(row)             (ERY_REG_CAL_BASE + 8u * (row))
 #define ERY_REG_CAL_HAD(row)            (ERY_REG_CAL_BASE + 8u * (row) + 4u)
 #define ERY_REG_HOT_MASK_BASE           0x0A00u
 #define ERY_REG_HOT_MASK(col)           (ERY_REG_HOT_MASK_BASE + 4u * (col))
+#define ERY_REG_ANOMALY_BIAS_BASE       0x0A60u
+#define ERY_REG_ANOMALY_BIAS(unit)      (ERY_REG_ANOMALY_BIAS_BASE + 4u * (unit))
+#define ERY_REG_ANOMALY_OUT_BASE        0x0AA0u
+#define ERY_REG_ANOMALY_OUT(w)          (ERY_REG_ANOMALY_OUT_BASE + 4u * (w))
+#define ERY_ANOMALY_HIDDEN              16u
+#define ERY_ANOMALY_OUT_WORDS           4u
 #define ERY_MENU_FIRST                  0x0800u
 #define ERY_MENU_LAST                   0x0AFFu
 
@@ -192,6 +202,14 @@
 #define ERY_OOT_MODE_ALL                2u
 #define ERY_OOT_THR_MASK                0x3FFFu
 #define ERY_LRJ_MERGE_ENABLE            (1u << 0)
+#define ERY_ANOMALY_CFG_ENABLE          (1u << 0)
+#define ERY_ANOMALY_CFG_BANK            (1u << 4)
+#define ERY_ANOMALY_CFG_SHIFT1_SHIFT    8u
+#define ERY_ANOMALY_CFG_SHIFT1_MASK     (0xFu << ERY_ANOMALY_CFG_SHIFT1_SHIFT)
+#define ERY_ANOMALY_CFG_SHIFT2_SHIFT    12u
+#define ERY_ANOMALY_CFG_SHIFT2_MASK     (0xFu << ERY_ANOMALY_CFG_SHIFT2_SHIFT)
+#define ERY_ANOMALY_THR_MASK            0xFFFFu
+#define ERY_ANOMALY_SIGNED_MASK         0xFFFFFu
 #define ERY_CAL_GAIN_SHIFT              0u
 #define ERY_CAL_GAIN_MASK               (0x7FFu << ERY_CAL_GAIN_SHIFT)
 #define ERY_CAL_OFFSET_SHIFT            16u
@@ -208,6 +226,14 @@
 #define ERY_REG_DETA_BASE               0x1000u
 #define ERY_REG_DETA_BANK_STRIDE        0x0400u
 #define ERY_REG_DETA2(bank, row, w)     (ERY_REG_DETA_BASE + ERY_REG_DETA_BANK_STRIDE * (bank) + 0x20u * (row) + 4u * (w))
+
+/* Anomaly weight RAM, not reset, byte strobes apply. Byte k of word w of region row g is the
+   weight of hidden unit 4 (w % 4) + k and region 4 g + w / 4. */
+#define ERY_REG_ANOMALY_W_BASE          0x3000u
+#define ERY_REG_ANOMALY_W_BANK_STRIDE   0x0200u
+#define ERY_ANOMALY_W_ROWS              8u
+#define ERY_ANOMALY_W_WORDS             16u
+#define ERY_REG_ANOMALY_W(bank, row, w) (ERY_REG_ANOMALY_W_BASE + ERY_REG_ANOMALY_W_BANK_STRIDE * (bank) + 0x40u * (row) + 4u * (w))
 
 /* Tower spy, read only */
 #define ERY_REG_SPY_BASE                0x2000u
