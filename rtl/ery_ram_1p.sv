@@ -27,6 +27,21 @@ module ery_ram_1p #(
         .addr_in(addr),
         .wd_in(wdata)
     );
+  end else if (DEPTH <= 64 && WIDTH == 512) begin : g_ram_64x512
+    localparam int HALF_W = 256;
+    localparam int MACRO_ADDR_W = 6;
+
+    // Two macros side by side, each holding one half of the word
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      fakeram7_64x256 u_macro (
+          .clk(clk),
+          .rd_out(rdata[HALF_W*half+:HALF_W]),
+          .we_in(we),
+          .ce_in(en),
+          .addr_in(MACRO_ADDR_W'(addr)),
+          .wd_in(wdata[HALF_W*half+:HALF_W])
+      );
+    end
   end else if (DEPTH > BANK_DEPTH && WIDTH == 256) begin : g_ram_banked
     localparam int SELECTS = 2 ** (ADDR_W - BANK_ADDR_W);
 

@@ -23,7 +23,7 @@ SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
 # top. ery_win_sum_cone is the cone instance of ery_win_sum, likewise.
 PNR_TOPS := ery_seed ery_sort ery_egamma ery_tau ery_tower_cal ery_win_sum ery_win_sum_cone \
 	ery_readout ery_link_rx ery_sort_eg ery_sort_tau ery_sums ery_pileup ery_olr ery_lrjet \
-	ery_lrmerge ery_line_buf
+	ery_lrmerge ery_line_buf ery_anomaly
 PNR_WRAPPERS := ery_sort_eg ery_sort_tau ery_win_sum_cone
 PNR_UNITS ?= $(PNR_TOPS)
 
