@@ -18,7 +18,6 @@ ROOT = Path(__file__).resolve().parent.parent
 DEFAULT_LISTS = ["dv/tb/tests.txt", *sorted(str(path.relative_to(ROOT))
                                               for path in ROOT.glob("dv/unit/*/tests.txt"))]
 COVER_LIST = "dv/coverage/cover.f"
-COVER_SOURCE = "dv/coverage/cover_points.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 KNOWN = "dv/known_failures.txt"
 TARGET = 90.0
@@ -533,10 +532,13 @@ def report(files, out):
 
 
 def cover_labels():
-    source = (ROOT / COVER_SOURCE).read_text()
-    labels = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", source, re.MULTILINE)
-    if not labels:
-        raise Failure(f"{COVER_SOURCE} holds no cover property")
+    labels = []
+    for name in (ROOT / COVER_LIST).read_text().split():
+        source = (ROOT / name).read_text()
+        found = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", source, re.MULTILINE)
+        if not found:
+            raise Failure(f"{name} holds no cover property")
+        labels += found
     twice = sorted({label for label in labels if labels.count(label) > 1})
     if twice:
         raise Failure(f"cover labels used twice: {', '.join(twice)}")

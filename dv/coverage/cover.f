@@ -1,1 +1,2 @@
 dv/coverage/cover_points.sv
+dv/coverage/cover_anomaly.sv
