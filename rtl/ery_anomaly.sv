@@ -316,22 +316,28 @@ module ery_anomaly
     product_sat <= value_sat;
   end
 
-  // Bias copy, loaded as the marker reaches the products
+  // Bias copy, loaded as the marker reaches the region values
   logic [HIDDEN-1:0][ANOMALY_BIAS_W-1:0] bias;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bias <= MENU_RESET.anomaly_bias;
-    end else if (value_step.valid && value_step.group == '0 && value_step.switched) begin
+    end else if (sum_step.valid && sum_step.group == '0 && sum_step.switched) begin
       bias <= menu.shadow.anomaly_bias;
     end
   end
 
-  // Stage 5: accumulators, started from the bias by group 0
+  // Stage 5: accumulators
+  // Each accumulator takes the bias while group 0 is still a stage away, so that the select of
+  // all 384 bits stays off the adder's path. Crossings are at least one idle cycle apart, so
+  // the sum of the last group is read before the next bias replaces it.
   logic [HIDDEN-1:0][ACC_W-1:0] accumulator;
+  logic preload;
   logic crossing_sat;
   logic crossing_sat_next;
   logic product_last;
+
+  assign preload = value_step.valid && value_step.group == '0;
 
   assign crossing_sat_next = (product_step.group != '0 && crossing_sat) || product_sat;
   assign product_last = product_step.valid && product_step.group == LAST_GROUP;
@@ -341,8 +347,7 @@ module ery_anomaly
     logic [ACC_W-1:0] partial_sum;
     logic [ACC_W-1:0] partial_carry;
 
-    assign operands[REGIONS] = product_step.group == '0 ? ACC_W'($signed(bias[unit]))
-                                                        : accumulator[unit];
+    assign operands[REGIONS] = accumulator[unit];
     for (genvar region = 0; region < REGIONS; region++) begin : g_product
       assign operands[region] = ACC_W'($signed(product[region][unit]));
     end
@@ -357,7 +362,9 @@ module ery_anomaly
     );
 
     always_ff @(posedge clk) begin
-      if (product_step.valid) begin
+      if (preload) begin
+        accumulator[unit] <= ACC_W'($signed(bias[unit]));
+      end else if (product_step.valid) begin
         accumulator[unit] <= partial_sum + partial_carry;
       end
     end

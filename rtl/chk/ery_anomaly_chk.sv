@@ -42,7 +42,7 @@ module ery_anomaly_chk
   // Cycles from the marker on cal until each copy holds the new menu: the read copies and the
   // bias count from group 0, the others from the last group of the marked crossing
   localparam int READ_COPY_LAG = 2;
-  localparam int BIAS_COPY_LAG = 4;
+  localparam int BIAS_COPY_LAG = 3;
   localparam int SHIFT1_COPY_LAG = 5;
   localparam int OUT_WEIGHT_COPY_LAG = 7;
   localparam int OFFSET_COPY_LAG = 8;
