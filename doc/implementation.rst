@@ -306,6 +306,217 @@ unit meets the clock by 802 ps at the slow corner (``make pnr-ery_lrmerge``). Mo
 registers hold the pair bits and the other side's pieces until the rule is resolved. The
 latest path runs from the kept seeds through the merge selection into the carry-save trees.
 
+Anomaly score unit
+~~~~~~~~~~~~~~~~~~
+
+``ery_anomaly`` sits beside ``ery_sums`` on the calibrated stream. It sums the core towers of
+each row group into four regions, multiplies them with one row of the weight RAM, and adds the
+products into 16 accumulators. After the last group of a crossing it runs the hidden layer, the
+output layer and the threshold, and presents the score ``ANOMALY_DEPTH`` = 16 cycles after
+that group was on ``cal``. The readout holds the score for ``ANOMALY_WAIT`` cycles, until the
+objects of its crossing reach the frame builder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cal``
+     - in
+     - Row groups of the calibrated stream. Only core columns 4 to 19 are read, with tower ET
+       ``em + had`` and the saturation bit ``sat``.
+   * - ``menu``
+     - in
+     - The shadow menu, copied as the marker passes (see below).
+   * - ``weight_access``
+     - in, out
+     - Register-file access to the weight RAM, and the bank the network reads.
+   * - ``score``
+     - out
+     - The sideband and ``anomaly_t`` result of one crossing, valid for one cycle.
+
+The unit takes its timing from the valid bits and group numbers of the stream, never from the
+crossing phase. Groups 0 to 7 of a crossing arrive in 8 consecutive cycles. Crossings are
+normally 10 cycles apart, but after a resync a crossing can start 2 cycles after the last group
+of the one before. Every crossing that brings all its groups gets exactly one score. Its
+sideband is that of group 7 with ``valid`` set, and ``menu_switch`` set when the crossing is
+the first of a new menu. The sideband and result are zero in every other cycle.
+
+Pipeline
+^^^^^^^^
+
+The first five stages run once per row group. The cycle is counted from the group on ``cal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - What it does
+   * - 1
+     - 1
+     - Tower ET and saturation of the 64 core towers.
+   * - 2
+     - 2
+     - For each region, a carry-save tree of its 16 towers and the rounding half (8), then
+       one add. The RAM reads the weight row ``{bank, group}``.
+   * - 3
+     - 3
+     - The region value, the sum shifted by 4 and clipped at 1023, or 1023 when a tower is
+       saturated. The weight row leaves the RAM.
+   * - 4
+     - 4
+     - The 64 products of a 10-bit region value and an 8-bit signed weight.
+   * - 5
+     - 5
+     - For each hidden unit, a carry-save tree of the accumulator and its four products, then
+       one add.
+
+The remaining stages run once per crossing. The cycle is counted from group 7 on ``cal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - What it does
+   * - 6
+     - 6
+     - ReLU of each accumulator, plus the rounding half of ``s1``.
+   * - 7
+     - 7
+     - Shift right by ``s1`` and clip at 255.
+   * - 8
+     - 8
+     - The 16 products of a hidden value and its signed output weight.
+   * - 9
+     - 9
+     - A carry-save tree of the 16 products and the offset.
+   * - 10
+     - 10
+     - One add, which gives ``z`` in 21 bits.
+   * - 11
+     - 11
+     - ReLU of ``z``, plus the rounding half of ``s2``.
+   * - 12
+     - 12
+     - Shift right by ``s2`` and clip at 65535.
+   * - 13
+     - 13
+     - The compare with the threshold, and zero for a crossing with ``ENABLE`` clear.
+   * - 14 to 16
+     - 14 to 16
+     - Delay registers, then the output register with the sideband of the crossing.
+
+Each accumulator is loaded with its bias when group 0 is in stage 3, a cycle before its first
+products arrive, so the wide select between bias and sum stays behind the adder. The last sum
+of a crossing is read in the cycle after group 7, which comes before the next preload, because
+two crossings are at least one idle cycle apart. The sidebands of group 7 wait in four slots
+written in arrival order, and are read with the result. At most two crossings are in flight
+after their last group.
+
+Menu copies
+^^^^^^^^^^^
+
+The marker is group 0 of a crossing with ``menu_switch`` set. The unit keeps a copy of every
+anomaly field it uses, and loads each copy from the shadow menu as the marker reaches the
+stage before the one that reads it. The fields read after the last group are loaded as group 7
+of the marked crossing reaches that stage. The shadow menu cannot change while a switch is in
+flight, so every crossing is computed with one menu.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Loaded when the marked crossing is at
+     - Read in
+   * - ``ENABLE``, bank
+     - Stage 1, group 0
+     - Stage 2, every group
+   * - Biases
+     - Stage 2, group 0
+     - The preload of stage 5
+   * - ``s1``
+     - Stage 4, group 7
+     - Stages 6 and 7
+   * - Output weights
+     - Stage 6
+     - Stage 8
+   * - Offset
+     - Stage 7
+     - Stage 9
+   * - ``s2``
+     - Stage 9
+     - Stages 11 and 12
+   * - Threshold
+     - Stage 11
+     - Stage 13
+
+A crossing with ``ENABLE`` clear reads no weight row, and its result is all zero.
+
+Weight RAM
+^^^^^^^^^^
+
+The weights are held in one single-port RAM of ``ANOMALY_RAM_WORDS`` = 16 rows of
+``ANOMALY_RAM_W`` = 512 bits behind ``rtl/ery_ram_1p.sv``, addressed by ``{bank, group}``.
+Bits ``128 m + 8 j + 7`` to ``128 m + 8 j`` of row ``g`` hold ``W[j][4 g + m]``, the layout of
+``ANOMALY_W`` in the interface specification. For layout, the wrapper maps the RAM to two
+``fakeram7_64x256`` macros side by side, with the address bits above bit 3 tied to zero.
+
+The network reads one row per group of an enabled crossing, in stage 2. The read strobe is a
+register set from the valid bit of stage 1, so the access logic knows a cycle ahead which
+cycles are taken. A resync that starts a crossing less than 10 cycles after the last therefore
+still puts no access on a network read.
+
+The register file follows the protocol of the delta-eta table of ``ery_olr``. A request holds
+``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
+without a network read. A read returns word ``word`` of the row in ``rdata`` with ``ack``. A
+write merges ``wdata`` into the row under the byte strobes ``wstrb`` and writes the whole row
+back, in the next cycle without a network read, so a crossing never sees a partly written
+row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
+is acknowledged within 20 cycles of its request, inside the 24 the interface allows. The unit
+reports the bank of the read copy on ``active_bank``, and the register file refuses writes to
+it.
+
+Checks and cover points
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``rtl/chk/ery_anomaly_chk.sv`` is bound to the unit. It keeps its own copy of the weight rows
+as the register file writes them, computes the score of every crossing from ``cal`` with the
+menu of its marker, and asserts the result, the sideband and the exact timing of each score.
+It also asserts that no RAM write meets a network read, that no write goes to the active bank,
+that every access is acknowledged within 24 cycles, and that each menu copy takes the shadow
+field as the marker passes and holds it until the next marker.
+
+``dv/coverage/cover_anomaly.sv`` holds the unit's cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``anomaly_relu_zero``
+     - A hidden unit clipped to zero by its ReLU.
+   * - ``anomaly_hidden_clipped``
+     - A hidden unit clipped at 255.
+   * - ``anomaly_score_clipped``
+     - The score clipped at 65535.
+   * - ``anomaly_on_threshold``
+     - A score equal to the threshold.
+   * - ``anomaly_saturated``
+     - A score with a saturated region.
+   * - ``anomaly_accumulator_max``
+     - An accumulator at its bias plus ``32 x 1023 x 127``.
+   * - ``anomaly_accumulator_min``
+     - An accumulator at its bias minus ``32 x 1023 x 128``.
+   * - ``anomaly_write_held``
+     - A register-file write held off by a network read.
+   * - ``anomaly_write_short_lock``
+     - A RAM write after a crossing that the next one follows by less than 10 cycles.
+   * - ``anomaly_bank_switch``
+     - A marker that selects the other bank.
+
 Constraints
 -----------
 
