@@ -66,7 +66,7 @@ module ery_anomaly
     ACCESS_ACK
   } access_state_e;
 
-  // Round half up by 2^shift; a shift of 0 leaves the value
+  // Half of 2^shift, added to round half up; none for a shift of 0
   function automatic logic [ACC_W-1:0] half_of(input logic [SHIFT_W-1:0] shift);
     return shift == '0 ? '0 : ACC_W'(1) << (shift - 1'b1);
   endfunction
@@ -394,22 +394,28 @@ module ery_anomaly
   end
 
   // Late menu copies, each loaded as the marker reaches the stage that uses it
+  // The rounding halves are decoded as the shifts load, to keep the decoder off the adders
   logic [SHIFT_W-1:0] shift1;
+  logic [ACC_W-1:0] half1;
   logic [HIDDEN-1:0][WEIGHT_W-1:0] out_weight;
   logic [ANOMALY_OFFSET_W-1:0] offset;
   logic [SHIFT_W-1:0] shift2;
+  logic [Z_W-1:0] half2;
   logic [SCORE_W-1:0] threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shift1 <= MENU_RESET.anomaly_shift1;
+      half1 <= half_of(MENU_RESET.anomaly_shift1);
       out_weight <= MENU_RESET.anomaly_out_weight;
       offset <= MENU_RESET.anomaly_offset;
       shift2 <= MENU_RESET.anomaly_shift2;
+      half2 <= Z_W'(half_of(MENU_RESET.anomaly_shift2));
       threshold <= MENU_RESET.anomaly_thr;
     end else begin
       if (product_last && product_step.switched) begin
         shift1 <= menu.shadow.anomaly_shift1;
+        half1  <= half_of(menu.shadow.anomaly_shift1);
       end
       if (done[6].valid && done[6].switched) begin
         out_weight <= menu.shadow.anomaly_out_weight;
@@ -419,6 +425,7 @@ module ery_anomaly
       end
       if (done[9].valid && done[9].switched) begin
         shift2 <= menu.shadow.anomaly_shift2;
+        half2  <= Z_W'(half_of(menu.shadow.anomaly_shift2));
       end
       if (done[11].valid && done[11].switched) begin
         threshold <= menu.shadow.anomaly_thr;
@@ -432,7 +439,7 @@ module ery_anomaly
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < HIDDEN; unit++) begin
       hidden_rounded[unit] <= (accumulator[unit][ACC_W-1] ? '0 : accumulator[unit])
-                            + half_of(shift1);
+                            + half1;
     end
   end
 
@@ -493,7 +500,7 @@ module ery_anomaly
   logic [Z_W-1:0] score_rounded;
 
   always_ff @(posedge clk) begin
-    score_rounded <= (z[Z_W-1] ? '0 : z) + Z_W'(half_of(shift2));
+    score_rounded <= (z[Z_W-1] ? '0 : z) + half2;
   end
 
   // Stage 12: shift and clip to 16 bits
