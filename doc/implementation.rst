@@ -341,7 +341,8 @@ crossing phase. Groups 0 to 7 of a crossing arrive in 8 consecutive cycles. Cros
 normally 10 cycles apart, but after a resync a crossing can start 2 cycles after the last group
 of the one before. Every crossing that brings all its groups gets exactly one score. Its
 sideband is that of group 7 with ``valid`` set, and ``menu_switch`` set when the crossing is
-the first of a new menu. The sideband and result are zero in every other cycle.
+the first of a new menu. The sideband and result are zero in every other cycle. A crossing cut
+short before its group 7 gets no score.
 
 Pipeline
 ^^^^^^^^
