@@ -303,7 +303,8 @@ module tb_anomaly;
     end
   end
 
-  // Send one crossing, its first group space cycles after the last group of the previous one
+  // Send one crossing, its first group space cycles after the last group of the previous one.
+  // A marked crossing loads the shadow with its menu unless arming already wrote it.
   task automatic send_crossing(input image_t image, input int space = NORMAL_SPACE);
     int start;
     bit marked;
@@ -349,7 +350,9 @@ module tb_anomaly;
     crossings_sent++;
     next_seq++;
     last_group7 = start + NUM_GROUPS - 1;
-    while (cycle < last_group7) @(negedge clk);
+
+    // Return up to six groups early, so that a shadow write can fall inside this crossing
+    while (cycle < last_group7 - int'($urandom_range(0, 6))) @(negedge clk);
   endtask
 
   // Score monitor
@@ -537,8 +540,11 @@ module tb_anomaly;
         row  = $urandom_range(0, NUM_GROUPS - 1);
         word = $urandom_range(0, ROW_WORDS - 1);
         if ($urandom_range(0, 1) == 0) begin
-          weight_op(1'b1, !weight_access.active_bank, row, word, fill_word(FILL_RANDOM, row, word),
+          bit bank;
+          bank = !weight_access.active_bank;
+          weight_op(1'b1, bank, row, word, fill_word(FILL_RANDOM, row, word),
                     APB_STRB_W'($urandom_range(1, 15)));
+          if ($urandom_range(0, 3) == 0) weight_op(1'b0, bank, row, word, '0, '0);
         end else begin
           weight_op(1'b0, 1'($urandom), row, word, '0, '0);
         end
@@ -887,6 +893,21 @@ module tb_anomaly;
 
   // Bank switches at markers while the other bank is written
   task automatic case_bank_switch();
+    $display("case: a switch to a bank just after a write to each of its rows");
+    for (int row = 0; row < NUM_GROUPS; row++) begin
+      image_t image;
+      bit bank;
+      image = random_image(1);
+      while (armed) @(negedge clk);
+      wait_writable(bank);
+      for (int n = 0; n < 2; n++) begin
+        weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1),
+                  fill_word(FILL_RANDOM, row, 0), APB_STRB_W'($urandom_range(1, 15)));
+      end
+      arm_switch(random_menu(bank, image));
+      send_crossing(image, 2);
+      send_crossing(random_image(0));
+    end
     $display("case: bank switches at markers with writes to the free bank");
     traffic_on = 1'b1;
     for (int n = 0; n < 12; n++) begin
@@ -904,11 +925,11 @@ module tb_anomaly;
     $display("case: short locks with weight accesses in flight");
     foreach (written[b, r, w]) written[b][r][w] = 1'b0;
     traffic_on = 1'b1;
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 6; round++) begin
       for (int space = 2; space <= 9; space++) begin
         image_t image;
         image = random_image(0);
-        if (space == 5 && !armed) arm_switch(random_menu(!model_active.anomaly_bank, image));
+        if ((space == 5 || (space == 2 && round % 2 == 1)) && !armed) arm_switch(random_menu(!model_active.anomaly_bank, image));
         send_crossing(image, space);
         for (int k = 0; k < 2; k++) send_crossing(random_image(0));
       end
