@@ -933,7 +933,7 @@ module tb_anomaly;
         send_crossing(image, space);
         for (int k = 0; k < 2; k++) send_crossing(random_image(0));
       end
-      for (int k = 0; k < 4; k++) send_crossing(random_image(0), 2);
+      for (int k = 0; k < 20; k++) send_crossing(random_image(0), 2);
     end
     traffic_on = 1'b0;
     while (access_busy) @(negedge clk);
