@@ -1,3 +1,4 @@
 -f rtl/ery_anomaly.f
+rtl/chk/ery_anomaly_chk.sv
 dv/tb/tb_watchdog.sv
 dv/unit/anomaly/tb_anomaly.sv
