@@ -69,7 +69,7 @@ module tb_anomaly;
   // Count cycles for the schedule
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Reference state: weight RAM, active menu and the scores due
+  // Hold the weight RAM, the active menu and the scores due
   logic [APB_DATA_W-1:0] weight_model[BANKS][NUM_GROUPS][ROW_WORDS];
   bit written[BANKS][NUM_GROUPS][ROW_WORDS];
   menu_t model_active;
@@ -80,14 +80,14 @@ module tb_anomaly;
   int short_last = -100;
   logic [SEQ_W-1:0] next_seq = '0;
 
-  // Menu switch in progress, as the register file tracks it
+  // Track a menu switch as the register file does
   bit armed = 1'b0;
   bit armed_bank = 1'b0;
   bit switch_pending = 1'b0;
   menu_t pending_menu;
   bit pending_early = 1'b0;
 
-  // Shapes that the reference met, to show each case did what it was built for
+  // Count the shapes that the reference met, to show each case did its work
   int regions_clipped = 0;
   int regions_saturated = 0;
   int hidden_relu_zero = 0;
@@ -101,7 +101,7 @@ module tb_anomaly;
   int flags_clear = 0;
   int crossings_saturated = 0;
   int crossings_disabled = 0;
-  int short_spaces = 0;
+  int other_spaces = 0;
   int bank_switches = 0;
   int weight_reads = 0;
   int weight_writes = 0;
@@ -110,7 +110,7 @@ module tb_anomaly;
   int short_lock_ops = 0;
   int worst_ack = 0;
 
-  // Reference of the score, written from the algorithm specification
+  // Compute the score as the algorithm specification defines it
   function automatic longint round_shift(longint value, int shift);
     if (shift == 0) return value;
     return (value + (longint'(1) << (shift - 1))) >>> shift;
@@ -197,7 +197,7 @@ module tb_anomaly;
     return score_value(layer2_sum(a, m), m.anomaly_shift2);
   endfunction
 
-  // Score of a crossing, with the statistics of every clip it meets
+  // Score a crossing and count every clip it meets
   function automatic anomaly_t model_crossing(image_t image, menu_t m);
     anomaly_t result;
     region_values_t x;
@@ -246,7 +246,7 @@ module tb_anomaly;
     return result;
   endfunction
 
-  // Stream driver: one beat a cycle from the queue, random halo and idle rows
+  // Drive one beat a cycle from the queue, and random rows when idle
   function automatic cal_tower_t random_tower(int kind);
     cal_tower_t tower;
     tower = '0;
@@ -312,7 +312,7 @@ module tb_anomaly;
     expected_t expected;
     start = last_group7 + space;
     if (start < cycle + 1) start = cycle + 1;
-    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) short_spaces++;
+    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) other_spaces++;
     marked = switch_pending;
     if (marked) begin
       if (pending_menu.anomaly_bank != model_active.anomaly_bank) bank_switches++;
@@ -355,7 +355,7 @@ module tb_anomaly;
     while (cycle < last_group7 - int'($urandom_range(0, 6))) @(negedge clk);
   endtask
 
-  // Score monitor
+  // Check every score, its cycle and tag, and zero between scores
   always @(posedge clk) begin
     if (rst_n) begin
       if (expected_queue.size() > 0 && expected_queue[0].cycle == cycle) begin
@@ -380,7 +380,7 @@ module tb_anomaly;
     end
   end
 
-  // Active bank: that of the last crossing on the stream, from its third group on
+  // Check the active bank against the last crossing on the stream, from its third group on
   always @(posedge clk) begin
     if (rst_n && !(cal.sb.valid && cal.sb.group < 2) && weight_access.active_bank !== stream_bank) begin
       errors++;
@@ -389,7 +389,7 @@ module tb_anomaly;
     end
   end
 
-  // Register-file side of the weight RAM
+  // Act as the register file on the weight port
   bit access_busy = 1'b0;
 
   task automatic acquire_access();
@@ -479,7 +479,7 @@ module tb_anomaly;
     end
   end
 
-  // Bank that software may write now: the one in use by neither the unit nor a switch
+  // Wait for a bank that neither the unit nor a switch uses
   task automatic wait_writable(output bit bank);
     forever begin
       @(negedge clk);
@@ -499,7 +499,8 @@ module tb_anomaly;
     FILL_DIAGONAL
   } fill_e;
 
-  // Weights of one word; the diagonal fill gives unit j the weight 1 on regions j and j + 16
+  // Build one word of weights. The diagonal fill gives unit j the weight 1 on regions j and
+  // j + 16 and 0 elsewhere, so each region value shows alone in the score.
   function automatic logic [APB_DATA_W-1:0] fill_word(fill_e fill, int row, int word);
     logic [APB_DATA_W-1:0] value;
     for (int lane = 0; lane < APB_STRB_W; lane++) begin
@@ -518,7 +519,7 @@ module tb_anomaly;
     return value;
   endfunction
 
-  // Write every word of the bank that no crossing uses, and return it
+  // Fill every word of the free bank
   task automatic fill_bank(input fill_e fill, output bit bank);
     wait_writable(bank);
     for (int row = 0; row < NUM_GROUPS; row++) begin
@@ -528,7 +529,7 @@ module tb_anomaly;
     end
   endtask
 
-  // Background traffic: reads of both banks and partial writes of the free bank
+  // Read both banks and write bytes of the free bank in the background
   bit traffic_on = 1'b0;
 
   initial begin
@@ -564,7 +565,7 @@ module tb_anomaly;
     end
   endtask
 
-  // Menu switch: arm, then the next crossing sent carries the marker
+  // Arm a switch, so that the next crossing sent carries the marker
   task automatic arm_switch(input menu_t m);
     while (armed || switch_pending) @(negedge clk);
     acquire_access();
@@ -578,7 +579,7 @@ module tb_anomaly;
     access_busy = 1'b0;
   endtask
 
-  // Image builders
+  // Build tower images
   function automatic image_t random_image(int mode);
     image_t image;
     int sat_towers;
@@ -604,7 +605,7 @@ module tb_anomaly;
     return image;
   endfunction
 
-  // Core towers that give the wanted region sums, spread over a random tower of each region
+  // Put each wanted region sum in one random tower of its region
   function automatic image_t image_of_sums(region_values_t sums);
     image_t image;
     for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
@@ -631,7 +632,7 @@ module tb_anomaly;
     return image;
   endfunction
 
-  // Region values given exactly, each sum anywhere in the rounding interval of its value
+  // Give exact region values, each sum anywhere in its rounding interval
   function automatic image_t image_of_regions(region_values_t x);
     region_values_t sums;
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
@@ -659,7 +660,7 @@ module tb_anomaly;
     return image;
   endfunction
 
-  // Menu builders
+  // Build menus
   function automatic menu_t anomaly_menu(bit bank, int shift1, int shift2, int bias, int out_weight,
                                          int offset, int threshold);
     menu_t m;
@@ -683,7 +684,7 @@ module tb_anomaly;
     return int'(value);
   endfunction
 
-  // Smallest shift that brings the value near the wanted size
+  // Find the smallest shift that brings a value near the wanted size
   function automatic int fitted_shift(longint value, int size);
     int shift;
     shift = 0;
@@ -691,7 +692,8 @@ module tb_anomaly;
     return shift;
   endfunction
 
-  // Random menu on a bank, with shifts and threshold fitted to a sample image half the time
+  // Draw a menu on a bank, with shifts fitted to a sample image half the time and a
+  // threshold near its score
   function automatic menu_t random_menu(bit bank, image_t sample);
     menu_t m;
     region_values_t x;
@@ -723,14 +725,14 @@ module tb_anomaly;
     return m;
   endfunction
 
-  // Switch to a menu and send one crossing with it, the threshold on, below or above its score
+  // Switch to a menu and send one crossing, the threshold on, below or above its score
   task automatic send_with_menu(input image_t image, input menu_t m, input int threshold_step);
     m.anomaly_thr = ANOMALY_SCORE_W'(clamp(raw_score(image, m) + threshold_step, 0, SCORE_FULL));
     arm_switch(m);
     send_crossing(image);
   endtask
 
-  // Directed cases
+  // Run the directed cases
   task automatic case_reset_values();
     $display("case: crossings with the reset menu give zero");
     for (int n = 0; n < 3; n++) send_crossing(random_image(1));
@@ -762,7 +764,7 @@ module tb_anomaly;
     full_et = uniform_image(8191, 8191, 1'b0);
     fill_bank(FILL_MAX, bank);
 
-    // Largest hidden sums, with every pair of extreme shifts
+    // Reach the largest sums with every pair of extreme shifts
     for (int shifts = 0; shifts < 4; shifts++) begin
       menu_t m;
       m = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX, 127,
@@ -772,12 +774,12 @@ module tb_anomaly;
     end
     send_with_menu(full_et, anomaly_menu(bank, 12, 4, BIAS_MAX, 127, OFFSET_MAX, 0), -1);
 
-    // Largest negative output sum
+    // Reach the lowest output sums
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, -128, OFFSET_MIN, 0), 0);
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MIN, -128, OFFSET_MAX, 0), 1);
 
 
-    // Lowest sums with the weights -128
+    // Reach the lowest hidden sums with the weights -128
     fill_bank(FILL_MIN, bank);
     for (int shifts = 0; shifts < 4; shifts++) begin
       menu_t m;
@@ -789,7 +791,7 @@ module tb_anomaly;
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, 127, OFFSET_MIN, 0), 0);
   endtask
 
-  // Region sums on the rounding and clip edges, each seen alone through the diagonal weights
+  // Put region sums on the rounding and clip edges
   task automatic case_region_edges();
     bit bank;
     region_values_t sums;
@@ -811,7 +813,7 @@ module tb_anomaly;
       else send_crossing(image_of_sums(sums));
     end
 
-    // One saturated tower in a region of small sums
+    // Saturate one tower in a region of small sums
     foreach (sums[i]) sums[i] = low_sums[$urandom_range(0, 7)];
     for (int n = 0; n < 3; n++) begin
       image_t image;
@@ -824,7 +826,7 @@ module tb_anomaly;
     end
   endtask
 
-  // Bias of each hidden unit set so that its sum lands on a clip or rounding edge
+  // Set each bias so that its hidden sum lands on a clip or rounding edge
   task automatic case_hidden_edges();
     bit bank;
     int shifts[5] = '{0, 1, 3, 6, 10};
@@ -860,7 +862,7 @@ module tb_anomaly;
     end
   endtask
 
-  // Offset set so that the output sum lands on a clip or rounding edge
+  // Set the offset so that the output sum lands on a clip or rounding edge
   task automatic case_score_edges();
     bit bank;
     image_t image;
@@ -891,7 +893,7 @@ module tb_anomaly;
     end
   endtask
 
-  // Bank switches at markers while the other bank is written
+  // Switch banks at markers while the free bank is written
   task automatic case_bank_switch();
     $display("case: a switch to a bank just after a write to each of its rows");
     for (int row = 0; row < NUM_GROUPS; row++) begin
@@ -920,7 +922,7 @@ module tb_anomaly;
     traffic_on = 1'b0;
   endtask
 
-  // Crossings that start 2 to 9 cycles after the last group of the previous one
+  // Start crossings 2 to 9 cycles after the last group of the previous one
   task automatic case_short_lock();
     $display("case: short locks with weight accesses in flight");
     foreach (written[b, r, w]) written[b][r][w] = 1'b0;
@@ -940,7 +942,7 @@ module tb_anomaly;
     read_back_all();
   endtask
 
-  // Random crossings with menu switches, gaps, short locks and weight traffic
+  // Send random crossings with menu switches, gaps, short locks and weight traffic
   task automatic case_random(input int count);
     $display("case: %0d random crossings with weight traffic", count);
     traffic_on = 1'b1;
@@ -963,7 +965,7 @@ module tb_anomaly;
     traffic_on = 1'b0;
   endtask
 
-  // Sequence
+  // Run the sequence
   initial begin
     int random_count;
     if (!$value$plusargs("crossings=%d", random_count)) random_count = 300;
@@ -1002,9 +1004,9 @@ module tb_anomaly;
     foreach (written[b, r, w]) written[b][r][w] = 1'b1;
     read_back_all();
 
-    $display("crossings sent %0d, checked %0d; disabled %0d, saturated %0d, short spaces %0d, bank switches %0d",
+    $display("crossings sent %0d, checked %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
              crossings_sent, crossings_checked, crossings_disabled, crossings_saturated,
-             short_spaces, bank_switches);
+             other_spaces, bank_switches);
     $display("regions clipped %0d, saturated %0d; hidden zero %0d, clipped %0d, between %0d",
              regions_clipped, regions_saturated, hidden_relu_zero, hidden_clipped, hidden_mid);
     $display("scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
