@@ -18,7 +18,7 @@ rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv
 rtl/ery_ro_wait.sv
-rtl/ery_ro_tau_hold.sv
+rtl/ery_ro_hold.sv
 rtl/ery_ro_frame.sv
 rtl/ery_ro_latbuf.sv
 rtl/ery_ro_derand.sv

@@ -80,9 +80,12 @@ module ery_readout
   ery_olr_if objects_wait ();
   ery_sums_if sums_wait ();
 
-  // Tau list of the crossing at the frame builder
+  // Tau list and anomaly score of the crossing at the frame builder
+  tau_t [OUT_TAUS-1:0] tau_items;
   tau_t [OUT_TAUS-1:0] tau_list;
   logic tau_list_valid;
+  anomaly_t score_held;
+  logic score_found;
 
   // Latency buffer
   logic lat_we;
@@ -107,6 +110,7 @@ module ery_readout
   logic busy_cycle;
   logic [OOT_COUNT_W-1:0] oot_rejected;
   logic [LRM_SIDES-1:0] merge_absent;
+  logic anomaly_flag;
   logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count;
   logic [COUNTER_W-1:0] strobe_err_count;
   logic [COUNTER_W-1:0] bc0_err_count;
@@ -117,6 +121,7 @@ module ery_readout
   logic [COUNTER_W-1:0] oot_rejected_count;
   logic [COUNTER_W-1:0] merge_low_absent_count;
   logic [COUNTER_W-1:0] merge_high_absent_count;
+  logic [COUNTER_W-1:0] anomaly_count;
 
   // Tower spy
   logic [BCID_W-1:0] spy_bcid;
@@ -193,6 +198,7 @@ module ery_readout
       .oot_rejected_count(oot_rejected_count),
       .merge_low_absent_count(merge_low_absent_count),
       .merge_high_absent_count(merge_high_absent_count),
+      .anomaly_count(anomaly_count),
       .spy_bcid(spy_bcid),
       .spy_arm(spy_arm),
       .spy_armed(spy_armed),
@@ -210,7 +216,17 @@ module ery_readout
       .table_wstrb(table_wstrb),
       .table_ack(table_access.ack),
       .table_rdata(table_access.rdata),
-      .table_active_bank(table_access.active_bank)
+      .table_active_bank(table_access.active_bank),
+      .weight_req(weight_access.req),
+      .weight_write(weight_access.write),
+      .weight_bank(weight_access.bank),
+      .weight_row(weight_access.row),
+      .weight_word(weight_access.word),
+      .weight_wdata(weight_access.wdata),
+      .weight_wstrb(weight_access.wstrb),
+      .weight_ack(weight_access.ack),
+      .weight_rdata(weight_access.rdata),
+      .weight_active_bank(weight_access.active_bank)
   );
 
   ery_ro_counters u_counters (
@@ -226,6 +242,7 @@ module ery_readout
       .busy_cycle(busy_cycle),
       .oot_rejected(oot_rejected),
       .merge_absent(merge_absent),
+      .anomaly_flag(anomaly_flag),
       .link_err_count(link_err_count),
       .strobe_err_count(strobe_err_count),
       .bc0_err_count(bc0_err_count),
@@ -235,7 +252,8 @@ module ery_readout
       .busy_cycle_count(busy_cycle_count),
       .oot_rejected_count(oot_rejected_count),
       .merge_low_absent_count(merge_low_absent_count),
-      .merge_high_absent_count(merge_high_absent_count)
+      .merge_high_absent_count(merge_high_absent_count),
+      .anomaly_count(anomaly_count)
   );
 
   ery_ro_wait u_wait (
@@ -247,14 +265,43 @@ module ery_readout
       .sums_out(sums_wait.src)
   );
 
-  ery_ro_tau_hold u_tau_hold (
+  // Keep the tau slots that the frame sends
+  always_comb begin
+    for (int slot = 0; slot < OUT_TAUS; slot++) begin
+      tau_items[slot] = tau_t'(taus.item[slot][TAU_W-1:0]);
+    end
+  end
+
+  ery_ro_hold #(
+      .WIDTH($bits(tau_items)),
+      .DEPTH(TAU_HOLD_DEPTH),
+      .WAIT (TAU_LIST_WAIT)
+  ) u_tau_hold (
       .clk(clk),
       .rst_n(rst_n),
-      .taus(taus),
+      .store(taus.sb.valid),
+      .store_tag(taus.sb.seq),
+      .store_data(tau_items),
       .take(objects_wait.sb.valid),
-      .take_seq(objects_wait.sb.seq),
-      .list(tau_list),
-      .list_valid(tau_list_valid)
+      .take_tag(objects_wait.sb.seq),
+      .data(tau_list),
+      .found(tau_list_valid)
+  );
+
+  ery_ro_hold #(
+      .WIDTH(ANOMALY_T_W),
+      .DEPTH(ANOMALY_HOLD_DEPTH),
+      .WAIT (ANOMALY_WAIT)
+  ) u_score_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .store(score.sb.valid),
+      .store_tag(score.sb.seq),
+      .store_data(score.result),
+      .take(objects_wait.sb.valid),
+      .take_tag(objects_wait.sb.seq),
+      .data(score_held),
+      .found(score_found)
   );
 
   ery_ro_frame u_frame (
@@ -265,6 +312,8 @@ module ery_readout
       .sums(sums_wait.dst),
       .taus(tau_list),
       .taus_valid(tau_list_valid),
+      .score(score_held),
+      .score_valid(score_found),
       .lrjets(lrjets),
       .shadow_menu_id(shadow.menu_id),
       .shadow_jet_count(shadow.jet_count),
@@ -276,6 +325,7 @@ module ery_readout
       .trig_data(trig_data),
       .oot_rejected(oot_rejected),
       .merge_absent(merge_absent),
+      .anomaly_flag(anomaly_flag),
       .lat_we(lat_we),
       .lat_addr(lat_addr),
       .lat_wdata(lat_wdata),
@@ -348,14 +398,5 @@ module ery_readout
       .rd_valid(spy_rd_valid),
       .rd_data(spy_rd_data)
   );
-
-  // Weight RAM access and score, not yet served
-  assign weight_access.req = 1'b0;
-  assign weight_access.write = 1'b0;
-  assign weight_access.bank = 1'b0;
-  assign weight_access.row = '0;
-  assign weight_access.word = '0;
-  assign weight_access.wdata = '0;
-  assign weight_access.wstrb = '0;
 
 endmodule

@@ -17,6 +17,7 @@ module ery_ro_counters
     input logic                                     busy_cycle,
     input logic [OOT_COUNT_W-1:0]                   oot_rejected,
     input logic [  LRM_SIDES-1:0]                   merge_absent,
+    input logic                                     anomaly_flag,
 
     // Counts
     output logic [LINK_ERR_KINDS-1:0][NUM_LINKS-1:0][LINK_COUNTER_W-1:0] link_err_count,
@@ -28,7 +29,8 @@ module ery_ro_counters
     output logic [     COUNTER_W-1:0]                                    busy_cycle_count,
     output logic [     COUNTER_W-1:0]                                    oot_rejected_count,
     output logic [     COUNTER_W-1:0]                                    merge_low_absent_count,
-    output logic [     COUNTER_W-1:0]                                    merge_high_absent_count
+    output logic [     COUNTER_W-1:0]                                    merge_high_absent_count,
+    output logic [     COUNTER_W-1:0]                                    anomaly_count
 );
 
   // Link error counters, one per kind and link
@@ -138,6 +140,17 @@ module ery_ro_counters
       .clear(clear),
       .amount(merge_absent[SIDE_HIGH]),
       .count(merge_high_absent_count)
+  );
+
+  // Frames with the anomaly flag set
+  ery_ro_counter #(
+      .WIDTH(COUNTER_W)
+  ) u_anomaly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .amount(anomaly_flag),
+      .count(anomaly_count)
   );
 
 endmodule

@@ -20,6 +20,10 @@ module ery_ro_frame
     input tau_t [OUT_TAUS-1:0] taus,
     input logic                taus_valid,
 
+    // Anomaly score of the crossing that the objects bring
+    input anomaly_t score,
+    input logic     score_valid,
+
     // Large-radius list, LRJ_LIST_LAG cycles after the objects of its crossing
     ery_lrjet_if.dst lrjets,
 
@@ -38,6 +42,7 @@ module ery_ro_frame
     // Rejected towers and absent sides of the frame whose beat 9 is on trig_data
     output logic [OOT_COUNT_W-1:0] oot_rejected,
     output logic [  LRM_SIDES-1:0] merge_absent,
+    output logic                   anomaly_flag,
 
     // Latency buffer write, two beats a line
     output logic                  lat_we,
@@ -57,6 +62,8 @@ module ery_ro_frame
   localparam int FRAME_BAD_LINKS_LSB = 32;
   localparam int FRAME_BCID_LOCKED = 56;
   localparam int FRAME_MENU_SWITCH = 57;
+  localparam int FRAME_ANOMALY_FLAG = 58;
+  localparam int FRAME_NO_SCORE = 59;
   localparam int FRAME_JETS_LSB = 64;
   localparam int FRAME_EGS_LSB = 68;
   localparam int FRAME_SEQ_LSB = 72;
@@ -64,6 +71,8 @@ module ery_ro_frame
   localparam int FRAME_OOT_FLAGGED_LSB = 0;
   localparam int FRAME_OOT_REJECTED_LSB = 16;
   localparam int FRAME_OOT_ET_LSB = 32;
+  localparam int FRAME_SCORE_LSB = 64;
+  localparam int FRAME_SCORE_FLAG = FRAME_SCORE_LSB + ANOMALY_SCORE_W;
   localparam int FRAME_ABSENT_LSB = 96;
   localparam int SUM_LANE_SAT = OBJ_SLOT_W - 1;
   localparam int SUM_XY_EXT_W = OBJ_SLOT_W - 1;
@@ -111,6 +120,8 @@ module ery_ro_frame
   logic hold_bcid_locked;
   logic hold_switch;
   logic [MENU_ID_W-1:0] hold_menu_id;
+  anomaly_t hold_score;
+  logic hold_no_score;
 
   // Large-radius list of the crossing, with its count, absent sides and tag
   lrjet_t [OUT_LRJETS-1:0] hold_lrjets;
@@ -179,6 +190,8 @@ module ery_ro_frame
       hold_bcid_locked <= 1'b0;
       hold_switch      <= 1'b0;
       hold_menu_id     <= '0;
+      hold_score       <= '0;
+      hold_no_score    <= 1'b0;
     end else if (objects.sb.valid) begin
       for (int slot = 0; slot < OUT_JETS; slot++) begin
         hold_jets[slot] <= slot < use_jet_count ? objects.jets[slot] : '0;
@@ -197,6 +210,8 @@ module ery_ro_frame
       hold_bcid_locked <= objects.sb.bcid_locked;
       hold_switch      <= objects.sb.menu_switch;
       hold_menu_id     <= use_menu_id;
+      hold_score       <= score_valid ? score : '0;
+      hold_no_score    <= !score_valid;
     end
   end
 
@@ -249,6 +264,8 @@ module ery_ro_frame
         beat[FRAME_BAD_LINKS_LSB+:NUM_LINKS] = hold_bad_links;
         beat[FRAME_BCID_LOCKED] = hold_bcid_locked;
         beat[FRAME_MENU_SWITCH] = hold_switch;
+        beat[FRAME_ANOMALY_FLAG] = hold_score.flag;
+        beat[FRAME_NO_SCORE] = hold_no_score;
         beat[FRAME_JETS_LSB+:OBJ_COUNT_W] = jets_sent;
         beat[FRAME_EGS_LSB+:OBJ_COUNT_W] = egs_sent;
         beat[FRAME_SEQ_LSB+:SEQ_W] = hold_seq;
@@ -272,6 +289,7 @@ module ery_ro_frame
         beat[FRAME_OOT_FLAGGED_LSB+:OOT_COUNT_W] = hold_oot.flagged;
         beat[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] = hold_oot.rejected;
         beat[FRAME_OOT_ET_LSB+:OOT_ET_W] = hold_oot.rejected_et;
+        beat[FRAME_SCORE_LSB+:ANOMALY_T_W] = hold_score;
         beat[FRAME_ABSENT_LSB+SIDE_LOW] = hold_absent[SIDE_LOW];
         beat[FRAME_ABSENT_LSB+SIDE_HIGH] = hold_absent[SIDE_HIGH];
       end
@@ -335,9 +353,10 @@ module ery_ro_frame
     end
   end
 
-  // Count the rejected towers and absent sides as beat 9 leaves
+  // Count the rejected towers, absent sides and flag as beat 9 leaves
   assign oot_rejected = out_last ? trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] : '0;
   assign merge_absent = out_last ? trig_data[FRAME_ABSENT_LSB+:LRM_SIDES] : '0;
+  assign anomaly_flag = out_last && trig_data[FRAME_SCORE_FLAG];
 
   // Write each odd beat with the one before it
   assign lat_we = building && beat_index[0];

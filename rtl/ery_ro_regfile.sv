@@ -60,6 +60,7 @@ module ery_ro_regfile
     input logic [     COUNTER_W-1:0]                                    oot_rejected_count,
     input logic [     COUNTER_W-1:0]                                    merge_low_absent_count,
     input logic [     COUNTER_W-1:0]                                    merge_high_absent_count,
+    input logic [     COUNTER_W-1:0]                                    anomaly_count,
 
     // Tower spy
     output logic [     BCID_W-1:0] spy_bcid,
@@ -81,7 +82,19 @@ module ery_ro_regfile
     output logic [ APB_STRB_W-1:0] table_wstrb,
     input  logic                   table_ack,
     input  logic [ APB_DATA_W-1:0] table_rdata,
-    input  logic                   table_active_bank
+    input  logic                   table_active_bank,
+
+    // Anomaly weight RAM
+    output logic                      weight_req,
+    output logic                      weight_write,
+    output logic                      weight_bank,
+    output logic [       GROUP_W-1:0] weight_row,
+    output logic [ANOMALY_WORD_W-1:0] weight_word,
+    output logic [    APB_DATA_W-1:0] weight_wdata,
+    output logic [    APB_STRB_W-1:0] weight_wstrb,
+    input  logic                      weight_ack,
+    input  logic [    APB_DATA_W-1:0] weight_rdata,
+    input  logic                      weight_active_bank
 );
 
   localparam int WORD_LSB = 2;
@@ -103,6 +116,13 @@ module ery_ro_regfile
   localparam logic [APB_STRB_W-1:0] FULL_STRB = '1;
   localparam int CTRL_BITS = CTRL_SPY_ARM + 1;
   localparam int LRJ_MERGE_ENABLE = 0;
+  localparam int BIAS_SPAN = 4 * ANOMALY_HIDDEN;
+  localparam int BIAS_INDEX_W = $clog2(ANOMALY_HIDDEN);
+  localparam int OUT_WORDS = ANOMALY_HIDDEN / 4;
+  localparam int OUT_SPAN_LSB = $clog2(OUT_WORDS * 4);
+  localparam int WEIGHT_ROW_LSB = $clog2(REG_ANOMALY_W_ROW_STRIDE);
+  localparam int WEIGHT_BANK_BIT = $clog2(REG_ANOMALY_W_BANK_STRIDE);
+  localparam int WEIGHT_SPAN_LSB = WEIGHT_BANK_BIT + 1;
 
   logic [APB_ADDR_W-1:0] addr;
   logic setup;
@@ -122,6 +142,9 @@ module ery_ro_regfile
   logic link_err_hit;
   logic table_hit;
   logic spy_hit;
+  logic bias_hit;
+  logic out_hit;
+  logic weight_hit;
   logic refused;
   logic [APB_DATA_W-1:0] read_value;
   logic [APB_DATA_W-1:0] status;
@@ -141,6 +164,9 @@ module ery_ro_regfile
   logic [LINK_INDEX_W-1:0] link_err_link_index;
   logic [HOT_SPAN_LSB-WORD_LSB-1:0] hot_col;
   logic [SPY_INDEX_W-1:0] spy_index;
+  logic [APB_ADDR_W-1:0] bias_offset;
+  logic [BIAS_INDEX_W-1:0] bias_index;
+  logic [OUT_SPAN_LSB-WORD_LSB-1:0] out_word;
 
   // Transfer state
   logic commit;
@@ -187,6 +213,15 @@ module ery_ro_regfile
   assign spy_index = addr[SPY_SPAN_LSB-1:WORD_LSB];
   assign spy_hit = addr[APB_ADDR_W-1:SPY_SPAN_LSB] == REG_SPY_BASE[APB_ADDR_W-1:SPY_SPAN_LSB]
                 && spy_index < SPY_INDEX_W'(SPY_WORDS);
+
+  // The bias window starts off a power-of-two boundary, so it is found by its offset
+  assign bias_offset = addr - REG_ANOMALY_BIAS_BASE;
+  assign bias_hit = bias_offset < APB_ADDR_W'(BIAS_SPAN);
+  assign bias_index = bias_offset[WORD_LSB+:BIAS_INDEX_W];
+  assign out_hit = addr[APB_ADDR_W-1:OUT_SPAN_LSB] == REG_ANOMALY_OUT_BASE[APB_ADDR_W-1:OUT_SPAN_LSB];
+  assign out_word = addr[OUT_SPAN_LSB-1:WORD_LSB];
+  assign weight_hit = addr[APB_ADDR_W-1:WEIGHT_SPAN_LSB]
+                   == REG_ANOMALY_W_BASE[APB_ADDR_W-1:WEIGHT_SPAN_LSB];
 
   // Assemble the status word
   always_comb begin
@@ -253,6 +288,7 @@ module ery_ro_regfile
       REG_OOT_REJECTED: read_value = oot_rejected_count;
       REG_MERGE_LOW_ABSENT: read_value = merge_low_absent_count;
       REG_MERGE_HIGH_ABSENT: read_value = merge_high_absent_count;
+      REG_ANOMALY_COUNT: read_value = anomaly_count;
       REG_MENU_ID: begin
         menu_hit   = 1'b1;
         read_value = APB_DATA_W'(shadow.menu_id);
@@ -372,6 +408,21 @@ module ery_ro_regfile
         menu_hit = 1'b1;
         read_value[LRJ_MERGE_ENABLE] = shadow.lrj_merge;
       end
+      REG_ANOMALY_CFG: begin
+        menu_hit = 1'b1;
+        read_value[ANOMALY_CFG_ENABLE] = shadow.anomaly_enable;
+        read_value[ANOMALY_CFG_BANK] = shadow.anomaly_bank;
+        read_value[ANOMALY_CFG_SHIFT1_LSB+:ANOMALY_SHIFT_W] = shadow.anomaly_shift1;
+        read_value[ANOMALY_CFG_SHIFT2_LSB+:ANOMALY_SHIFT_W] = shadow.anomaly_shift2;
+      end
+      REG_ANOMALY_THR: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.anomaly_thr);
+      end
+      REG_ANOMALY_OFFSET: begin
+        menu_hit   = 1'b1;
+        read_value = APB_DATA_W'(shadow.anomaly_offset);
+      end
       default: begin
         mapped = 1'b0;
         if (dphi_hit) begin
@@ -415,6 +466,23 @@ module ery_ro_regfile
         if (spy_hit) begin
           mapped = 1'b1;
         end
+        if (bias_hit) begin
+          mapped = 1'b1;
+          menu_hit = 1'b1;
+          read_value = APB_DATA_W'(shadow.anomaly_bias[bias_index]);
+        end
+        if (out_hit) begin
+          mapped = 1'b1;
+          menu_hit = 1'b1;
+          for (int lane = 0; lane < 4; lane++) begin
+            read_value[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W] =
+                shadow.anomaly_out_weight[4*out_word+lane];
+          end
+        end
+        if (weight_hit) begin
+          mapped   = 1'b1;
+          writable = 1'b1;
+        end
       end
     endcase
     if (menu_hit) begin
@@ -429,7 +497,7 @@ module ery_ro_regfile
       if (!writable || !legal) begin
         refused = 1'b1;
       end
-      if (!table_hit && pstrb != FULL_STRB) begin
+      if (!table_hit && !weight_hit && pstrb != FULL_STRB) begin
         refused = 1'b1;
       end
       if (menu_hit && switch_busy) begin
@@ -440,6 +508,10 @@ module ery_ro_regfile
       end
       if (table_hit && (addr[DETA_BANK_BIT] == table_active_bank
                         || (switch_busy && addr[DETA_BANK_BIT] == shadow.olr_bank))) begin
+        refused = 1'b1;
+      end
+      if (weight_hit && (addr[WEIGHT_BANK_BIT] == weight_active_bank
+                         || (switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank))) begin
         refused = 1'b1;
       end
     end else if (spy_hit && spy_armed) begin
@@ -461,6 +533,13 @@ module ery_ro_regfile
       table_word   <= '0;
       table_wdata  <= '0;
       table_wstrb  <= '0;
+      weight_req   <= 1'b0;
+      weight_write <= 1'b0;
+      weight_bank  <= 1'b0;
+      weight_row   <= '0;
+      weight_word  <= '0;
+      weight_wdata <= '0;
+      weight_wstrb <= '0;
       spy_rd_req   <= 1'b0;
       spy_rd_index <= '0;
       spy_wait     <= 1'b0;
@@ -484,6 +563,14 @@ module ery_ro_regfile
           table_word  <= addr[DETA_ROW_LSB-1:WORD_LSB];
           table_wdata <= pwdata;
           table_wstrb <= pwrite ? pstrb : '0;
+        end else if (weight_hit) begin
+          weight_req   <= 1'b1;
+          weight_write <= pwrite;
+          weight_bank  <= addr[WEIGHT_BANK_BIT];
+          weight_row   <= addr[WEIGHT_BANK_BIT-1:WEIGHT_ROW_LSB];
+          weight_word  <= addr[WEIGHT_ROW_LSB-1:WORD_LSB];
+          weight_wdata <= pwdata;
+          weight_wstrb <= pwrite ? pstrb : '0;
         end else if (spy_hit && spy_done) begin
           spy_rd_req   <= 1'b1;
           spy_rd_index <= spy_index;
@@ -500,6 +587,13 @@ module ery_ro_regfile
         table_req <= 1'b0;
         pready    <= 1'b1;
         prdata    <= table_write ? '0 : table_rdata;
+      end
+
+      // Finish a weight access
+      if (weight_req && weight_ack) begin
+        weight_req <= 1'b0;
+        pready     <= 1'b1;
+        prdata     <= weight_write ? '0 : weight_rdata;
       end
 
       // Finish a spy read
@@ -592,6 +686,14 @@ module ery_ro_regfile
         REG_OOT_CFG:        shadow.oot_mode <= pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W];
         REG_OOT_THR:        shadow.oot_thr <= pwdata[TOWER_ET_W-1:0];
         REG_LRJ_MERGE:      shadow.lrj_merge <= pwdata[LRJ_MERGE_ENABLE];
+        REG_ANOMALY_CFG: begin
+          shadow.anomaly_enable <= pwdata[ANOMALY_CFG_ENABLE];
+          shadow.anomaly_bank   <= pwdata[ANOMALY_CFG_BANK];
+          shadow.anomaly_shift1 <= pwdata[ANOMALY_CFG_SHIFT1_LSB+:ANOMALY_SHIFT_W];
+          shadow.anomaly_shift2 <= pwdata[ANOMALY_CFG_SHIFT2_LSB+:ANOMALY_SHIFT_W];
+        end
+        REG_ANOMALY_THR:    shadow.anomaly_thr <= pwdata[ANOMALY_SCORE_W-1:0];
+        REG_ANOMALY_OFFSET: shadow.anomaly_offset <= pwdata[ANOMALY_OFFSET_W-1:0];
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
@@ -617,6 +719,14 @@ module ery_ro_regfile
               if (hot_col == ($bits(hot_col))'(col)) begin
                 shadow.hot_mask[col] <= pwdata[NUM_ROWS-1:0];
               end
+            end
+          end
+          if (bias_hit) begin
+            shadow.anomaly_bias[bias_index] <= pwdata[ANOMALY_BIAS_W-1:0];
+          end
+          if (out_hit) begin
+            for (int lane = 0; lane < 4; lane++) begin
+              shadow.anomaly_out_weight[4*out_word+lane] <= pwdata[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W];
             end
           end
         end

@@ -31,7 +31,7 @@ UNIT_FILES = {
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
     "readout": ("ery_readout.sv", "ery_ro_counter.sv", "ery_ro_counters.sv", "ery_ro_derand.sv",
                 "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv",
-                "ery_ro_tau_hold.sv", "ery_ro_wait.sv"),
+                "ery_ro_hold.sv", "ery_ro_wait.sv"),
 }
 
 # The test that should catch a fault in each unit. Units with their own testbench use a unit

@@ -8,6 +8,7 @@ module ery_readout_chk
     localparam int LINE_INDEX_W = $clog2(FRAME_BEATS / 2),
     localparam int OCC_W = $clog2(DERAND_EVENTS + 1),
     localparam int HOLD_INDEX_W = $clog2(TAU_HOLD_DEPTH),
+    localparam int SCORE_INDEX_W = $clog2(ANOMALY_HOLD_DEPTH),
     localparam int BEAT_W = $clog2(FRAME_BEATS)
 ) (
     input logic clk,
@@ -64,6 +65,7 @@ module ery_readout_chk
     input logic [COUNTER_W-1:0] oot_rejected_count,
     input logic [COUNTER_W-1:0] merge_low_absent_count,
     input logic [COUNTER_W-1:0] merge_high_absent_count,
+    input logic [COUNTER_W-1:0] anomaly_count,
 
     // Out-of-time counts delivered with the sums
     input logic                sums_valid,
@@ -106,7 +108,18 @@ module ery_readout_chk
     input logic   [OBJ_COUNT_W-1:0] shadow_lrj_count,
     input logic                     frame_building,
     input logic   [     BEAT_W-1:0] frame_beat_index,
-    input logic   [      SEQ_W-1:0] lrj_tag
+    input logic   [      SEQ_W-1:0] lrj_tag,
+
+    // Anomaly scores and their hold
+    input logic                                         score_valid,
+    input logic     [                     SEQ_W-1:0]    score_seq,
+    input anomaly_t                                     score_result,
+    input logic     [        ANOMALY_HOLD_DEPTH-1:0]    score_hold_valid,
+    input logic     [ANOMALY_HOLD_DEPTH-1:0][SEQ_W-1:0] score_hold_tag,
+    input logic     [             SCORE_INDEX_W-1:0]    score_written_index,
+    input logic     [             SCORE_INDEX_W-1:0]    score_taken_index,
+    input anomaly_t                                     score_taken,
+    input logic                                         score_found
 );
 
   localparam int LAST_LINE = FRAME_BEATS / 2 - 1;
@@ -119,17 +132,25 @@ module ery_readout_chk
   localparam int FRAME_OOT_REJECTED_LSB = 16;
   localparam int FRAME_OOT_ET_LSB = 32;
   localparam int FRAME_ABSENT_LSB = 96;
+  localparam int FRAME_ANOMALY_FLAG = 58;
+  localparam int FRAME_NO_SCORE = 59;
+  localparam int FRAME_SCORE_LSB = 64;
+  localparam int FRAME_SCORE_FLAG = FRAME_SCORE_LSB + ANOMALY_SCORE_W;
   localparam logic [TRIG_W-1:0] MONITOR_FIELDS = (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_FLAGGED_LSB)
       | (TRIG_W'({OOT_COUNT_W{1'b1}}) << FRAME_OOT_REJECTED_LSB)
       | (TRIG_W'({OOT_ET_W{1'b1}}) << FRAME_OOT_ET_LSB)
-      | (TRIG_W'({LRM_SIDES{1'b1}}) << FRAME_ABSENT_LSB);
-  localparam int COUNTS = 8;
+      | (TRIG_W'({LRM_SIDES{1'b1}}) << FRAME_ABSENT_LSB)
+      | (TRIG_W'({ANOMALY_T_W{1'b1}}) << FRAME_SCORE_LSB);
+  localparam int COUNTS = 9;
   localparam int OWED_W = 4;
   localparam int REGISTER_WAITS = 0;
   localparam int TABLE_WAITS = 24;
   localparam int SPY_WAITS = 4;
   localparam logic [APB_ADDR_W-1:0] DETA_END = APB_ADDR_W'(REG_DETA_BASE + 2 * REG_DETA_BANK_STRIDE);
   localparam logic [APB_ADDR_W-1:0] SPY_END = APB_ADDR_W'(REG_SPY_BASE + 4 * SPY_WORDS);
+  localparam logic [APB_ADDR_W-1:0] WEIGHT_END = APB_ADDR_W'(REG_ANOMALY_W_BASE
+                                                             + 2 * REG_ANOMALY_W_BANK_STRIDE);
+  localparam int WEIGHT_WAITS = 24;
 
   logic started;
   int waits;
@@ -207,6 +228,24 @@ module ery_readout_chk
   logic [LRM_SIDES-1:0] monitor_absent;
   logic [LRM_SIDES-1:0][COUNTER_W-1:0] absent_model;
 
+  // Scores stored and not yet taken, the score each crossing took, and the checker's own
+  // ANOMALY_COUNT
+  logic [ANOMALY_HOLD_DEPTH-1:0] score_waiting;
+  anomaly_t [ANOMALY_HOLD_DEPTH-1:0] stored_score;
+  logic [ANOMALY_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_score_tag;
+  logic [ANOMALY_HOLD_DEPTH-1:0][SEQ_W-1:0] stored_score_number;
+  longint stored_score_cycle[ANOMALY_HOLD_DEPTH];
+  logic [SEQ_W-1:0] score_number;
+  logic [ANOMALY_HOLD_DEPTH-1:0] score_match;
+  logic expect_found;
+  anomaly_t expect_score;
+  anomaly_t frame_score[2**SEQ_W];
+  logic frame_found[2**SEQ_W];
+  logic [2**SEQ_W-1:0] frame_taken;
+  logic [SEQ_W-1:0] header_seq;
+  logic [COUNTER_W-1:0] anomaly_model;
+  longint cycle;
+
   // Objects and sums FRAME_WAIT cycles back, and the crossing of the sums the frame takes
   sideband_t objects_sb_line[FRAME_WAIT];
   jet_t [OUT_JETS-1:0] jets_line[FRAME_WAIT];
@@ -232,6 +271,8 @@ module ery_readout_chk
       wait_limit = TABLE_WAITS;
     end else if (paddr >= REG_SPY_BASE && paddr < SPY_END) begin
       wait_limit = SPY_WAITS;
+    end else if (paddr >= REG_ANOMALY_W_BASE && paddr < WEIGHT_END) begin
+      wait_limit = WEIGHT_WAITS;
     end else begin
       wait_limit = REGISTER_WAITS;
     end
@@ -365,6 +406,7 @@ module ery_readout_chk
   assign counts[5] = bc0_err_count;
   assign counts[6] = merge_low_absent_count;
   assign counts[7] = merge_high_absent_count;
+  assign counts[8] = anomaly_count;
 
   always_ff @(posedge clk) begin
     last_counts  <= counts;
@@ -427,6 +469,87 @@ module ery_readout_chk
   always_ff @(posedge clk) begin
     last_tau_count <= tau_count;
     last_marker    <= objects_valid && objects_switch;
+  end
+
+  // Follow the scores as the tau lists, the oldest waiting score of the crossing first
+  always_comb begin
+    logic [SEQ_W-1:0] oldest_age;
+    expect_found = 1'b0;
+    expect_score = '0;
+    score_match  = '0;
+    oldest_age   = '0;
+    for (int entry = 0; entry < ANOMALY_HOLD_DEPTH; entry++) begin
+      logic [SEQ_W-1:0] age;
+      age = score_number - stored_score_number[entry];
+      if (score_waiting[entry] && stored_score_tag[entry] == objects_seq
+          && (!expect_found || age > oldest_age)) begin
+        expect_found = 1'b1;
+        expect_score = stored_score[entry];
+        score_match = '0;
+        score_match[entry] = 1'b1;
+        oldest_age = age;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle         <= 0;
+      score_number  <= '0;
+      score_waiting <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      if (score_valid) begin
+        score_number <= score_number + 1'b1;
+      end
+      if (objects_valid) begin
+        score_waiting <= score_waiting & ~score_match;
+      end
+      if (score_valid) begin
+        score_waiting[score_written_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (score_valid) begin
+      stored_score[score_written_index] <= score_result;
+      stored_score_tag[score_written_index] <= score_seq;
+      stored_score_number[score_written_index] <= score_number;
+      stored_score_cycle[score_written_index] <= cycle;
+    end
+  end
+
+  // Keep the score each crossing took until its beats leave
+  assign header_seq = trig_data[FRAME_SEQ_LSB+:SEQ_W];
+
+  always_ff @(posedge clk) begin
+    if (objects_valid) begin
+      frame_score[objects_seq] <= expect_found ? expect_score : '0;
+      frame_found[objects_seq] <= expect_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_taken <= '0;
+    end else begin
+      if (monitor_beat) begin
+        frame_taken[monitor_seq] <= 1'b0;
+      end
+      if (objects_valid) begin
+        frame_taken[objects_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // Count each beat 9 with the flag set, losing it in a clearing cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      anomaly_model <= '0;
+    end else if (monitor_beat && trig_data[FRAME_SCORE_FLAG] && anomaly_model != '1) begin
+      anomaly_model <= anomaly_model + 1'b1;
+    end
   end
 
   // Follow the large-radius lists in order, each one owed to the oldest crossing without one
@@ -723,6 +846,91 @@ module ery_readout_chk
                    counts_valid && tau_count != last_tau_count |-> last_marker)
   else $error("active tau count changed off the marker");
 
+  // Anomaly score hold and its beats
+  a_score_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   objects_valid && score_found
+                   |-> score_hold_valid[score_taken_index]
+                   && score_hold_tag[score_taken_index] == objects_seq)
+  else
+    $error(
+        "crossing %0d took score entry %0d, valid %b, of crossing %0d",
+        objects_seq,
+        score_taken_index,
+        score_hold_valid[score_taken_index],
+        score_hold_tag[score_taken_index]
+    );
+
+  a_score_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   objects_valid |-> score_found == expect_found)
+  else
+    $error(
+        "crossing %0d found a score %b, but a score of it waits %b",
+        objects_seq,
+        score_found,
+        expect_found
+    );
+
+  a_score_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   objects_valid && expect_found |-> score_taken == expect_score)
+  else $error("crossing %0d took score %h, sent %h", objects_seq, score_taken, expect_score);
+
+  a_score_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid |-> $countones(score_hold_valid & ~$past(score_hold_valid))
+                   <= int'($past(score_valid))
+                   && $countones($past(score_hold_valid) & ~score_hold_valid)
+                   <= int'($past(objects_valid && score_found)) + int'($past(score_valid)))
+  else $error("score hold entries changed by more than one store and one take");
+
+  a_score_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   score_valid && score_waiting[score_written_index]
+                   && !(objects_valid && score_match[score_written_index])
+                   |-> cycle - stored_score_cycle[score_written_index] > longint'(ANOMALY_WAIT))
+  else
+    $error(
+        "score of crossing %0d written over the score of crossing %0d before its frame",
+        score_seq,
+        stored_score_tag[score_written_index]
+    );
+
+  a_score_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trig_sof && frame_taken[header_seq]
+                   |-> trig_data[FRAME_NO_SCORE] == !frame_found[header_seq]
+                   && trig_data[FRAME_ANOMALY_FLAG] == frame_score[header_seq].flag)
+  else
+    $error(
+        "beat 0 of crossing %0d has flag %b and no-score %b, its score %h found %b",
+        header_seq,
+        trig_data[FRAME_ANOMALY_FLAG],
+        trig_data[FRAME_NO_SCORE],
+        frame_score[header_seq],
+        frame_found[header_seq]
+    );
+
+  a_score_monitor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   monitor_beat && frame_taken[monitor_seq]
+                   |-> trig_data[FRAME_SCORE_LSB+:ANOMALY_T_W] == frame_score[monitor_seq])
+  else
+    $error(
+        "beat %0d of crossing %0d has score %h, expected %h",
+        BEAT_MONITOR,
+        $sampled(monitor_seq),
+        $sampled(trig_data[FRAME_SCORE_LSB+:ANOMALY_T_W]),
+        $sampled(frame_score[monitor_seq])
+    );
+
+  a_anomaly_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counts_valid |-> anomaly_count == anomaly_model)
+  else
+    $error("ANOMALY_COUNT is %0d, expected %0d", $sampled(anomaly_count), $sampled(anomaly_model));
+
   // Large-radius lists and beat 8
   a_lrj_list_owed :
   assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> lists_owed != '0)
@@ -936,6 +1144,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .oot_rejected_count(oot_rejected_count),
     .merge_low_absent_count(merge_low_absent_count),
     .merge_high_absent_count(merge_high_absent_count),
+    .anomaly_count(anomaly_count),
     .sums_valid(sums.sb.valid),
     .sums_seq(sums.sb.seq),
     .sums_oot(sums.oot),
@@ -961,7 +1170,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .hold_tag(u_tau_hold.entry_tag),
     .written_index(u_tau_hold.write_index),
     .taken_index(u_tau_hold.take_index),
-    .taken_list(u_tau_hold.list),
+    .taken_list(u_tau_hold.data),
     .tau_count(u_frame.tau_count),
     .lrj_valid(lrjets.sb.valid),
     .lrj_seq(lrjets.sb.seq),
@@ -970,5 +1179,14 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .shadow_lrj_count(shadow.lrj_count),
     .frame_building(u_frame.building),
     .frame_beat_index(u_frame.beat_index),
-    .lrj_tag(u_frame.hold_lrj_tag)
+    .lrj_tag(u_frame.hold_lrj_tag),
+    .score_valid(score.sb.valid),
+    .score_seq(score.sb.seq),
+    .score_result(score.result),
+    .score_hold_valid(u_score_hold.entry_valid),
+    .score_hold_tag(u_score_hold.entry_tag),
+    .score_written_index(u_score_hold.write_index),
+    .score_taken_index(u_score_hold.take_index),
+    .score_taken(u_score_hold.data),
+    .score_found(u_score_hold.found)
 );

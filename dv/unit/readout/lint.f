@@ -3,6 +3,8 @@ rtl/ery_regs_pkg.sv
 rtl/ery_ctrl_if.sv
 rtl/ery_menu_if.sv
 rtl/ery_table_if.sv
+rtl/ery_weight_if.sv
+rtl/ery_score_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv
 rtl/ery_lrjet_if.sv
@@ -16,7 +18,7 @@ rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
 rtl/ery_ro_regfile.sv
 rtl/ery_ro_wait.sv
-rtl/ery_ro_tau_hold.sv
+rtl/ery_ro_hold.sv
 rtl/ery_ro_frame.sv
 rtl/ery_ro_latbuf.sv
 rtl/ery_ro_derand.sv

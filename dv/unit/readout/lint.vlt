@@ -11,6 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_olr_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_lrjet_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_sorted_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_sums_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_score_if.sv"
 
 // The sums interface names its member after itself
 lint_off -rule VARHIDDEN -file "*rtl/ery_sums_if.sv"
