@@ -535,6 +535,71 @@ bind ery_ro_frame ery_ro_frame_tau_cov u_ro_frame_tau_cov (
     .tau_count (use_tau_count)
 );
 
+// Anomaly scores in the frame and their hold
+module ery_ro_score_cov
+  import ery_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          take,
+    input logic                          found,
+    input anomaly_t                      score,
+    input logic     [ANOMALY_HOLD_DEPTH-1:0] waiting
+);
+
+  localparam int IN_FLIGHT = ANOMALY_WAIT / XING_CYCLES + 1;
+
+  score_flag_framed :
+  cover property (@(posedge clk) disable iff (!rst_n) take && found && score.flag);
+  score_sat_framed :
+  cover property (@(posedge clk) disable iff (!rst_n) take && found && score.sat);
+  score_missing_framed :
+  cover property (@(posedge clk) disable iff (!rst_n) take && !found);
+  score_hold_full :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(waiting) == IN_FLIGHT);
+
+endmodule
+
+bind ery_readout ery_ro_score_cov u_ro_score_cov (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .take   (objects_wait.sb.valid),
+    .found  (score_found),
+    .score  (score_held),
+    .waiting(u_score_hold.entry_valid)
+);
+
+// Weight RAM accesses refused or kept waiting
+module ery_ro_weight_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic refused_write,
+    input logic active_bank_hit,
+    input logic shadow_bank_hit,
+    input logic req,
+    input logic ack
+);
+
+  weight_write_refused_active :
+  cover property (@(posedge clk) disable iff (!rst_n) refused_write && active_bank_hit);
+  weight_write_refused_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  refused_write && shadow_bank_hit && !active_bank_hit);
+  weight_access_waited :
+  cover property (@(posedge clk) disable iff (!rst_n) req && !ack && $past(req && !ack));
+
+endmodule
+
+bind ery_ro_regfile ery_ro_weight_cov u_ro_weight_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .refused_write  (setup && pwrite && weight_hit && refused),
+    .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_active_bank),
+    .shadow_bank_hit(switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank),
+    .req            (weight_req),
+    .ack            (weight_ack)
+);
+
 // Large-radius jet shapes
 module ery_lrjet_cov
   import ery_pkg::*;

@@ -12,7 +12,8 @@ module tb_readout;
   localparam int MAX_TABLE_WAIT = 24;
   localparam int MAX_SPY_WAIT = 4;
   localparam int SUMS_LEAD_MAX = 3;
-  localparam logic [31:0] VERSION_SPEC = 32'h0001_0400;
+  localparam logic [31:0] VERSION_SPEC = 32'h0001_0500;
+  localparam int MAX_WEIGHT_WAIT = 24;
   localparam logic [15:0] REG_SPY_TIMING_BASE = 16'h2600;
 
   logic clk = 1'b0;
@@ -22,6 +23,8 @@ module tb_readout;
   ery_ctrl_if ctrl ();
   ery_menu_if menu ();
   ery_table_if table_access ();
+  ery_weight_if weight_access ();
+  ery_score_if score ();
   ery_raw_if raw ();
   ery_olr_if objects ();
   ery_lrjet_if lrjets ();
@@ -57,11 +60,13 @@ module tb_readout;
       .ctrl(ctrl.regs),
       .menu(menu.regs),
       .table_access(table_access.regs),
+      .weight_access(weight_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(taus.dst),
       .lrjets(lrjets.dst),
       .sums(sums.dst),
+      .score(score.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),
@@ -208,7 +213,7 @@ module tb_readout;
       input logic [15:0] menu_id, input int jet_count, input int eg_count,
       input tau_t [OUT_TAUS-1:0] tau_list, input int tau_count,
       input lrjet_t [OUT_LRJETS-1:0] lrj_list, input int lrj_count,
-      input logic [LRM_SIDES-1:0] absent);
+      input logic [LRM_SIDES-1:0] absent, input anomaly_t anomaly, input logic anomaly_found);
     frame_t frame;
     int jets_sent;
     int egs_sent;
@@ -257,6 +262,9 @@ module tb_readout;
     frame[0][71:68] = 4'(egs_sent);
     frame[0][79:72] = 8'(frame_xing);
     frame[0][83:80] = 4'(taus_sent);
+    // Beat 0: the anomaly flag, or no score found
+    frame[0][58] = anomaly_found && anomaly.flag;
+    frame[0][59] = !anomaly_found;
     frame[6][22:0] = s.et;
     frame[6][31] = s.et_sat;
     frame[6][61:32] = s.ht;
@@ -272,6 +280,12 @@ module tb_readout;
     // Beat 9: the sides absent for merging, whatever the large-radius count
     frame[9][96] = absent[SIDE_LOW];
     frame[9][97] = absent[SIDE_HIGH];
+    // Beat 9: score, flag and saturated bit, zero without a score
+    if (anomaly_found) begin
+      frame[9][79:64] = anomaly.score;
+      frame[9][80] = anomaly.flag;
+      frame[9][81] = anomaly.sat;
+    end
     return frame;
   endfunction
 
@@ -303,6 +317,52 @@ module tb_readout;
       taus.key  <= keys;
       taus.item <= list;
       tau_lists[list_xing] = list[OUT_TAUS-1:0];
+    end
+  end
+
+  // Drive the score of each crossing ANOMALY_WAIT cycles ahead of the frame builder's take. Some
+  // crossings can be left without a score, or given one tagged with another crossing.
+  anomaly_t scores[int];
+  int score_skip_percent = 0;
+  int score_stray_percent = 0;
+  int score_flag_percent = 30;
+  int frames_without_score = 0;
+  int stray_scores = 0;
+
+  function automatic anomaly_t random_score();
+    anomaly_t result;
+    result.score = ANOMALY_SCORE_W'($urandom);
+    result.flag  = $urandom_range(0, 99) < score_flag_percent;
+    result.sat   = $urandom_range(0, 7) == 0;
+    if ($urandom_range(0, 15) == 0) result.score = '1;
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    int ahead;
+    ahead = XING_CYCLES * xing + phase - (OBJ_PHASE - 1) + ANOMALY_WAIT - FRAME_WAIT;
+    score.sb <= '0;
+    score.result <= anomaly_t'($urandom);
+    if (running && ahead % XING_CYCLES == 0 && ahead / XING_CYCLES - OBJ_DELAY_XINGS >= 0) begin
+      int score_xing;
+      sideband_t sb;
+      anomaly_t result;
+      score_xing = ahead / XING_CYCLES - OBJ_DELAY_XINGS;
+      result = random_score();
+      sb = '0;
+      sb.valid = 1'b1;
+      sb.bcid = BCID_W'(score_xing % ORBIT_LENGTH_RESET);
+      sb.seq = SEQ_W'(score_xing);
+      if ($urandom_range(0, 99) < score_stray_percent) begin
+        sb.seq = SEQ_W'(score_xing + 2 ** (SEQ_W - 1));
+        stray_scores++;
+        score.sb <= sb;
+        score.result <= result;
+      end else if ($urandom_range(0, 99) >= score_skip_percent) begin
+        score.sb <= sb;
+        score.result <= result;
+        scores[score_xing] = result;
+      end
     end
   end
 
@@ -441,6 +501,9 @@ module tb_readout;
       end else begin
         lrj_queue.push_back(lrj_send);
       end
+      if (!scores.exists(frame_xing)) begin
+        frames_without_score++;
+      end
       expected_frame[frame_xing] = model_frame(
         frame_xing,
         jets,
@@ -456,9 +519,12 @@ module tb_readout;
         model_tau_count,
         lrj_send.list,
         model_lrj_count,
-        lrj_send.absent
+        lrj_send.absent,
+        scores.exists(frame_xing) ? scores[frame_xing] : '0,
+        scores.exists(frame_xing)
       );
       tau_lists.delete(frame_xing);
+      scores.delete(frame_xing);
     end
   end
 
@@ -477,6 +543,9 @@ module tb_readout;
   longint absent_expected[LRM_SIDES] = '{0, 0};
   longint absent_at_setup[LRM_SIDES] = '{0, 0};
   int absent_frames[LRM_SIDES] = '{0, 0};
+  longint anomaly_expected = 0;
+  longint anomaly_at_setup = 0;
+  int flagged_frames = 0;
   int monitor_absent[$];
   longint monitor_cycles[$];
   int monitor_amounts[$];
@@ -486,8 +555,10 @@ module tb_readout;
   always @(posedge clk) begin
     int oot_add;
     logic [LRM_SIDES-1:0] absent_add;
+    logic flag_add;
     oot_add = 0;
     absent_add = '0;
+    flag_add = 1'b0;
     if (!rst_n) begin
       if (trig_valid !== 1'b0 || trig_sof !== 1'b0 || trig_data !== '0) begin
         if (cycle > 2) fail("trigger output not low in reset");
@@ -517,6 +588,8 @@ module tb_readout;
         if (beat_of_frame == BEAT_MONITOR) begin
           oot_add = int'(expected_frame[out_xing][BEAT_MONITOR][25:16]);
           absent_add = expected_frame[out_xing][BEAT_MONITOR][97:96];
+          flag_add = expected_frame[out_xing][BEAT_MONITOR][80];
+          flagged_frames += int'(flag_add);
           monitor_cycles.push_back(cycle);
           monitor_amounts.push_back(oot_add);
           monitor_absent.push_back(int'(absent_add));
@@ -553,6 +626,7 @@ module tb_readout;
     if (psel && !penable) begin
       oot_at_setup = oot_expected;
       absent_at_setup = absent_expected;
+      anomaly_at_setup = anomaly_expected;
     end
     if (clear_now) begin
       accepts_received = 0;
@@ -560,6 +634,7 @@ module tb_readout;
       accepts_dropped = 0;
       oot_expected = 0;
       absent_expected = '{0, 0};
+      anomaly_expected = 0;
       clear_cycles.push_back(cycle);
       if (clear_cycles.size() > 8) void'(clear_cycles.pop_front());
     end else begin
@@ -567,6 +642,7 @@ module tb_readout;
       for (int side = 0; side < LRM_SIDES; side++) begin
         absent_expected[side] = absent_expected[side] + longint'(absent_add[side]);
       end
+      anomaly_expected = anomaly_expected + longint'(flag_add);
     end
   end
 
@@ -726,6 +802,69 @@ module tb_readout;
   end
 
   // ------------------------------------------------------------------
+  // Weight RAM responder
+  // ------------------------------------------------------------------
+  logic [APB_DATA_W-1:0] weight_model[2][NUM_GROUPS][ANOMALY_ROW_WORDS];
+  logic weight_active = 1'b0;
+  int weight_delay = 0;
+  int weight_accesses = 0;
+  int weight_waited = 0;
+  assign weight_access.active_bank = weight_active;
+
+  initial begin
+    for (int b = 0; b < 2; b++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int w = 0; w < ANOMALY_ROW_WORDS; w++) begin
+          weight_model[b][g][w] = $urandom;
+        end
+      end
+    end
+  end
+
+  // Answer each request after 1 to 20 cycles, as the network's free cycles allow, and check
+  // that the request is held unchanged until its acknowledge
+  logic weight_req_seen = 1'b0;
+  logic [1+1+GROUP_W+ANOMALY_WORD_W+APB_DATA_W+APB_STRB_W-1:0] weight_request;
+  always @(posedge clk) begin
+    weight_access.ack   <= 1'b0;
+    weight_access.rdata <= '0;
+    if (weight_req_seen && weight_access.req && !weight_access.ack
+        && weight_request !== {weight_access.write, weight_access.bank, weight_access.row,
+                               weight_access.word, weight_access.wdata, weight_access.wstrb}) begin
+      fail("weight request changed before its acknowledge");
+    end
+    weight_req_seen = weight_access.req && !weight_access.ack;
+    weight_request = {weight_access.write, weight_access.bank, weight_access.row,
+                      weight_access.word, weight_access.wdata, weight_access.wstrb};
+    if (weight_access.req && !weight_access.ack) begin
+      if (weight_delay == 0) begin
+        weight_delay = 1 + $urandom_range(0, 19);
+      end else begin
+        weight_delay--;
+        if (weight_delay == 0) begin
+          weight_access.ack <= 1'b1;
+          weight_accesses++;
+          weight_req_seen = 1'b0;
+          if (weight_access.write) begin
+            if (weight_access.bank == weight_active) begin
+              fail("weight write reached the active bank");
+            end
+            for (int j = 0; j < 4; j++) begin
+              if (weight_access.wstrb[j]) begin
+                weight_model[weight_access.bank][weight_access.row][weight_access.word][8*j+:8] =
+                  weight_access.wdata[8*j+:8];
+              end
+            end
+          end else begin
+            weight_access.rdata <=
+              weight_model[weight_access.bank][weight_access.row][weight_access.word];
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Raw stream and link events
   // ------------------------------------------------------------------
   logic [RAW_W-1:0] raw_sent[longint];
@@ -864,6 +1003,9 @@ module tb_readout;
     expect_equal($sformatf("pslverr of read %0h", addr), err, 1'b0);
     if (addr < REG_DETA_BASE) begin
       expect_equal($sformatf("wait states of read %0h", addr), last_wait, 0);
+    end else if (addr >= REG_ANOMALY_W_BASE) begin
+      expect_equal($sformatf("wait states of read %0h within the limit", addr),
+                   last_wait <= MAX_WEIGHT_WAIT, 1'b1);
     end
   endtask
 
@@ -919,6 +1061,16 @@ module tb_readout;
     reg_check(REG_LRJ_MERGE, 32'h0);
     reg_check(REG_MERGE_LOW_ABSENT, 32'h0);
     reg_check(REG_MERGE_HIGH_ABSENT, 32'h0);
+    reg_check(REG_ANOMALY_COUNT, 32'h0);
+    reg_check(REG_ANOMALY_CFG, 32'h0);
+    reg_check(REG_ANOMALY_THR, 32'h0);
+    reg_check(REG_ANOMALY_OFFSET, 32'h0);
+    for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+      reg_check(REG_ANOMALY_BIAS_BASE + 16'(4 * j), 32'h0);
+    end
+    for (int w = 0; w < ANOMALY_HIDDEN / 4; w++) begin
+      reg_check(REG_ANOMALY_OUT_BASE + 16'(4 * w), 32'h0);
+    end
     for (int k = 0; k < LINK_ERR_KINDS; k++) begin
       reg_check(REG_LINK_ERR_BASE + 16'(k * 128), 32'h0);
     end
@@ -1024,6 +1176,129 @@ module tb_readout;
     reg_write(REG_LRJ_MERGE, 32'h0, 1'b0);
   endtask
 
+  task automatic test_anomaly_registers();
+    logic [31:0] data;
+    logic err;
+    logic [31:0] words[ANOMALY_HIDDEN];
+    $display("[%0t] anomaly registers", $time);
+    reg_write(REG_ANOMALY_CFG, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_ANOMALY_CFG, 32'hFF11);
+    expect_equal("shadow anomaly enable", menu.shadow.anomaly_enable, 1'b1);
+    expect_equal("shadow weight bank", menu.shadow.anomaly_bank, 1'b1);
+    expect_equal("shadow shift s1", menu.shadow.anomaly_shift1, 4'hF);
+    expect_equal("shadow shift s2", menu.shadow.anomaly_shift2, 4'hF);
+    reg_write(REG_ANOMALY_CFG, 32'h0000_3A10, 1'b0);
+    reg_check(REG_ANOMALY_CFG, 32'h3A10);
+    expect_equal("shadow anomaly enable", menu.shadow.anomaly_enable, 1'b0);
+    expect_equal("shadow weight bank", menu.shadow.anomaly_bank, 1'b1);
+    expect_equal("shadow shift s1", menu.shadow.anomaly_shift1, 4'hA);
+    expect_equal("shadow shift s2", menu.shadow.anomaly_shift2, 4'h3);
+    reg_write(REG_ANOMALY_THR, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_ANOMALY_THR, 32'hFFFF);
+    reg_write(REG_ANOMALY_THR, 32'h0001_8001, 1'b0);
+    reg_check(REG_ANOMALY_THR, 32'h8001);
+    expect_equal("shadow anomaly threshold", menu.shadow.anomaly_thr, 16'h8001);
+    reg_write(REG_ANOMALY_OFFSET, 32'hFFFF_FFFF, 1'b0);
+    reg_check(REG_ANOMALY_OFFSET, 32'hF_FFFF);
+    reg_write(REG_ANOMALY_OFFSET, 32'h0008_0001, 1'b0);
+    reg_check(REG_ANOMALY_OFFSET, 32'h8_0001);
+    expect_equal("shadow anomaly offset", menu.shadow.anomaly_offset, 20'h8_0001);
+    for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+      words[j] = $urandom;
+      reg_write(REG_ANOMALY_BIAS_BASE + 16'(4 * j), words[j], 1'b0);
+    end
+    for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+      reg_check(REG_ANOMALY_BIAS_BASE + 16'(4 * j), words[j] & 32'hF_FFFF);
+      expect_equal($sformatf("shadow bias %0d", j), menu.shadow.anomaly_bias[j], words[j][19:0]);
+    end
+    for (int w = 0; w < ANOMALY_HIDDEN / 4; w++) begin
+      words[w] = $urandom;
+      reg_write(REG_ANOMALY_OUT_BASE + 16'(4 * w), words[w], 1'b0);
+    end
+    for (int w = 0; w < ANOMALY_HIDDEN / 4; w++) begin
+      reg_check(REG_ANOMALY_OUT_BASE + 16'(4 * w), words[w]);
+      for (int k = 0; k < 4; k++) begin
+        expect_equal($sformatf("shadow output weight %0d", 4 * w + k),
+                     menu.shadow.anomaly_out_weight[4*w+k], words[w][8*k+:8]);
+      end
+    end
+    apb(1'b1, REG_ANOMALY_THR, 32'h7, 4'b0011, data, err);
+    expect_equal("partial strobe write of ANOMALY_THR", err, 1'b1);
+    apb(1'b1, REG_ANOMALY_BIAS_BASE + 16'h3C, 32'h7, 4'b0111, data, err);
+    expect_equal("partial strobe write of ANOMALY_BIAS", err, 1'b1);
+    apb(1'b1, REG_ANOMALY_OUT_BASE + 16'h4, 32'h7, 4'b1000, data, err);
+    expect_equal("partial strobe write of ANOMALY_OUT", err, 1'b1);
+    reg_check(REG_ANOMALY_THR, 32'h8001);
+    reg_check(REG_ANOMALY_OUT_BASE + 16'h4, words[1]);
+    reg_write(REG_ANOMALY_CFG, 32'h0, 1'b0);
+    reg_write(REG_ANOMALY_THR, 32'h0, 1'b0);
+    reg_write(REG_ANOMALY_OFFSET, 32'h0, 1'b0);
+    for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+      reg_write(REG_ANOMALY_BIAS_BASE + 16'(4 * j), 32'h0, 1'b0);
+    end
+    for (int w = 0; w < ANOMALY_HIDDEN / 4; w++) begin
+      reg_write(REG_ANOMALY_OUT_BASE + 16'(4 * w), 32'h0, 1'b0);
+    end
+  endtask
+
+  function automatic logic [15:0] weight_address(input int bank, input int row, input int word);
+    return REG_ANOMALY_W_BASE + 16'(bank) * REG_ANOMALY_W_BANK_STRIDE
+         + 16'(row) * REG_ANOMALY_W_ROW_STRIDE + 16'(4 * word);
+  endfunction
+
+  // Write and read the weight window through the responder, against its own copy of the RAM
+  task automatic test_weights();
+    logic [31:0] data;
+    logic err;
+    logic [31:0] expected_word;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    int bank;
+    int row;
+    int word;
+    int max_wait;
+    int start_accesses;
+    $display("[%0t] weight RAM window", $time);
+    max_wait = 0;
+    start_accesses = weight_accesses;
+    for (int active = 0; active < 2; active++) begin
+      weight_active = 1'(active);
+      for (int n = 0; n < 24; n++) begin
+        bank = $urandom_range(0, 1);
+        row = $urandom_range(0, NUM_GROUPS - 1);
+        word = $urandom_range(0, ANOMALY_ROW_WORDS - 1);
+        wdata = $urandom;
+        strb = n < 4 ? 4'hF : 4'($urandom_range(0, 15));
+        expected_word = weight_model[bank][row][word];
+        apb(1'b1, weight_address(bank, row, word), wdata, strb, data, err);
+        max_wait = last_wait > max_wait ? last_wait : max_wait;
+        expect_equal($sformatf("weight write to bank %0d with bank %0d active", bank, active),
+                     {err, data}, {bank == active, 32'h0});
+        for (int j = 0; j < 4; j++) begin
+          if (strb[j] && bank != active) expected_word[8*j+:8] = wdata[8*j+:8];
+        end
+        expect_equal("weight word after the write", weight_model[bank][row][word], expected_word);
+        apb(1'b0, weight_address(bank, row, word), '0, 4'h0, data, err);
+        max_wait = last_wait > max_wait ? last_wait : max_wait;
+        expect_equal("weight read", {err, data}, {1'b0, expected_word});
+      end
+    end
+    weight_active = 1'b0;
+    expect_equal("weight accesses answered", weight_accesses - start_accesses > 40, 1'b1);
+    expect_equal("longest weight wait", max_wait > 1 && max_wait <= MAX_WEIGHT_WAIT, 1'b1);
+    apb(1'b1, weight_address(1, 7, 15), 32'h0102_0304, 4'hF, data, err);
+    expect_equal("last weight word", err, 1'b0);
+    reg_check(weight_address(1, 7, 15), 32'h0102_0304);
+    start_accesses = weight_accesses;
+    apb(1'b0, REG_ANOMALY_W_BASE + 16'h0400, '0, 4'h0, data, err);
+    expect_equal("read past the weight RAM", {err, data}, {1'b1, 32'h0});
+    apb(1'b1, REG_ANOMALY_W_BASE + 16'h0400, 32'h1, 4'hF, data, err);
+    expect_equal("write past the weight RAM", err, 1'b1);
+    apb(1'b0, 16'h3FFC, '0, 4'h0, data, err);
+    expect_equal("read at the end of the weight window", err, 1'b1);
+    expect_equal("no request for an unmapped address", weight_accesses, start_accesses);
+  endtask
+
   task automatic test_registers();
     logic [31:0] data;
     logic err;
@@ -1058,15 +1333,17 @@ module tb_readout;
     reg_write(REG_OOT_REJECTED, 32'd1, 1'b1);
     reg_write(REG_MERGE_LOW_ABSENT, 32'd1, 1'b1);
     reg_write(REG_MERGE_HIGH_ABSENT, 32'd1, 1'b1);
-    reg_write(16'h0064, 32'd1, 1'b1);
-    apb(1'b0, 16'h0064, '0, 4'h0, data, err);
+    reg_write(REG_ANOMALY_COUNT, 32'd1, 1'b1);
+    apb(1'b0, 16'h0068, '0, 4'h0, data, err);
     expect_equal("read unmapped", {err, data}, {1'b1, 32'h0});
-    apb(1'b0, 16'h08CC, '0, 4'h0, data, err);
-    expect_equal("read past LRJ_MERGE", {err, data}, {1'b1, 32'h0});
+    apb(1'b0, 16'h08D8, '0, 4'h0, data, err);
+    expect_equal("read past ANOMALY_OFFSET", {err, data}, {1'b1, 32'h0});
     apb(1'b0, REG_LINK_ERR_BASE + 16'h60, '0, 4'h0, data, err);
     expect_equal("read past the link counters", err, 1'b1);
     apb(1'b0, REG_HOT_MASK_BASE + 16'h60, '0, 4'h0, data, err);
-    expect_equal("read past the hot mask", err, 1'b1);
+    expect_equal("read past the hot mask is ANOMALY_BIAS[0]", {err, data}, {1'b0, 32'h0});
+    apb(1'b0, REG_ANOMALY_OUT_BASE + 16'h10, '0, 4'h0, data, err);
+    expect_equal("read past ANOMALY_OUT", err, 1'b1);
     apb(1'b0, 16'h0838, '0, 4'h0, data, err);
     expect_equal("read menu hole", err, 1'b1);
     apb(1'b1, REG_SPY_BCID, 32'd7, 4'b0111, data, err);
@@ -1093,6 +1370,7 @@ module tb_readout;
     test_lrj_registers();
     test_oot_registers();
     test_merge_register();
+    test_anomaly_registers();
     reg_write(REG_TAU_CFG, 32'h0, 1'b1);
     reg_write(REG_TAU_CFG, 32'hFFFF_FFFC, 1'b1);
     reg_check(REG_TAU_CFG, 32'h1);
@@ -1180,6 +1458,8 @@ module tb_readout;
     reg_write(REG_MENU_ID, 32'h0000_BEEF, 1'b0);
     reg_write(REG_OBJ_COUNTS, 32'h2235, 1'b0);
     reg_write(REG_OLR_CFG, 32'h100, 1'b0);
+    reg_write(REG_ANOMALY_CFG, 32'h1211, 1'b0);
+    reg_write(REG_ANOMALY_THR, 32'h40, 1'b0);
     shadow_menu_id   = 16'hBEEF;
     shadow_jet_count = 5;
     shadow_eg_count  = 3;
@@ -1201,9 +1481,22 @@ module tb_readout;
     reg_write(REG_OOT_CFG, 32'h1, 1'b1);
     reg_write(REG_OOT_THR, 32'h1, 1'b1);
     reg_write(REG_LRJ_MERGE, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_CFG, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_THR, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_OFFSET, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_BIAS_BASE + 16'h3C, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_OUT_BASE + 16'hC, 32'h1, 1'b1);
     reg_write(REG_CTRL, 32'h4, 1'b1);
     apb(1'b1, REG_DETA_BASE + REG_DETA_BANK_STRIDE, 32'h1, 4'hF, data, err);
     expect_equal("write to the bank the shadow selects", err, 1'b1);
+    weight_active = 1'b0;
+    apb(1'b1, weight_address(1, 3, 5), 32'h1, 4'hF, data, err);
+    expect_equal("weight write to the bank the shadow selects", err, 1'b1);
+    apb(1'b1, weight_address(0, 3, 5), 32'h1, 4'hF, data, err);
+    expect_equal("weight write to the active bank under a switch", err, 1'b1);
+    apb(1'b0, weight_address(1, 3, 5), '0, 4'h0, data, err);
+    expect_equal("weight read of the bank the shadow selects",
+                 {err, data}, {1'b0, weight_model[1][3][5]});
     flight_seen = 0;
     while (switch_xing < 0) begin
       reg_read(REG_STATUS, data);
@@ -1219,6 +1512,9 @@ module tb_readout;
     reg_write(REG_OOT_CFG, 32'h2, 1'b1);
     reg_write(REG_OOT_THR, 32'h2, 1'b1);
     reg_write(REG_LRJ_MERGE, 32'h1, 1'b1);
+    reg_write(REG_ANOMALY_CFG, 32'h0, 1'b1);
+    apb(1'b1, weight_address(1, 0, 0), 32'h1, 4'hF, data, err);
+    expect_equal("weight write to the shadow bank in flight", err, 1'b1);
     wait (out_xing == switch_xing && beat_of_frame == FRAME_BEATS);
     wait_cycles(2);
     reg_check(REG_STATUS, 32'h3);
@@ -1235,6 +1531,22 @@ module tb_readout;
     reg_check(REG_OOT_THR, 32'h0);
     reg_check(REG_LRJ_MERGE, 32'h0);
     expect_equal("shadow merge bit after refused writes", menu.shadow.lrj_merge, 1'b0);
+    reg_check(REG_ANOMALY_CFG, 32'h1211);
+    reg_check(REG_ANOMALY_THR, 32'h40);
+    reg_check(REG_ANOMALY_OFFSET, 32'h0);
+    reg_check(REG_ANOMALY_BIAS_BASE + 16'h3C, 32'h0);
+    reg_check(REG_ANOMALY_OUT_BASE + 16'hC, 32'h0);
+
+    // The unit now uses bank 1, and the other bank takes writes again
+    weight_active = 1'b1;
+    apb(1'b1, weight_address(0, 2, 9), 32'hCAFE_F00D, 4'hF, data, err);
+    expect_equal("weight write to the free bank after the switch", err, 1'b0);
+    apb(1'b1, weight_address(1, 2, 9), 32'h1, 4'hF, data, err);
+    expect_equal("weight write to the new active bank", err, 1'b1);
+    reg_check(weight_address(0, 2, 9), 32'hCAFE_F00D);
+    weight_active = 1'b0;
+    reg_write(REG_ANOMALY_CFG, 32'h0, 1'b0);
+    reg_write(REG_ANOMALY_THR, 32'h0, 1'b0);
     reg_write(REG_OOT_CFG, 32'h2, 1'b0);
     reg_check(REG_OOT_CFG, 32'h2);
     reg_write(REG_OOT_CFG, 32'h0, 1'b0);
@@ -1302,6 +1614,33 @@ module tb_readout;
     expect_equal("frames with a large-radius list",
                  frames_checked - start_frames > lrj_skipped_frames, 1'b1);
     expect_equal("crossings without a list left unchecked", lrj_skipped.size(), 0);
+  endtask
+
+  // Leave some crossings without their score, or with a score of another tag, and check the
+  // frames and ANOMALY_COUNT
+  task automatic test_scores(input int crossings);
+    int start_frames;
+    int start_missing;
+    int start_flagged;
+    $display("[%0t] anomaly scores, some missing or of another crossing", $time);
+    start_frames = frames_checked;
+    start_missing = frames_without_score;
+    start_flagged = flagged_frames;
+    score_skip_percent = 10;
+    score_stray_percent = 10;
+    wait_xings(crossings);
+    score_skip_percent = 0;
+    score_stray_percent = 0;
+    wait_xings(OBJ_DELAY_XINGS + 4);
+    oot_check("ANOMALY_COUNT after the scores");
+    $display("[%0t] %0d frames without a score, %0d scores of another crossing, %0d flagged",
+             $time, frames_without_score - start_missing, stray_scores,
+             flagged_frames - start_flagged);
+    expect_equal("frames without a score", frames_without_score > start_missing, 1'b1);
+    expect_equal("scores of another crossing", stray_scores > 0, 1'b1);
+    expect_equal("frames with the flag", flagged_frames > start_flagged, 1'b1);
+    expect_equal("frames with a score", frames_checked - start_frames
+                 > frames_without_score - start_missing, 1'b1);
   endtask
 
   task automatic test_counters();
@@ -1396,6 +1735,8 @@ module tb_readout;
     expect_equal({what, ", MERGE_LOW_ABSENT"}, data, 32'(absent_at_setup[SIDE_LOW]));
     reg_read(REG_MERGE_HIGH_ABSENT, data);
     expect_equal({what, ", MERGE_HIGH_ABSENT"}, data, 32'(absent_at_setup[SIDE_HIGH]));
+    reg_read(REG_ANOMALY_COUNT, data);
+    expect_equal({what, ", ANOMALY_COUNT"}, data, 32'(anomaly_at_setup));
   endtask
 
   // Clear the counters with the access phase offset cycles from a beat 9 that rejects towers and
@@ -1533,6 +1874,10 @@ module tb_readout;
     raw.sb = '0;
     table_access.ack = 1'b0;
     table_access.rdata = '0;
+    weight_access.ack = 1'b0;
+    weight_access.rdata = '0;
+    score.sb = '0;
+    score.result = '0;
     wait_cycles(3);
     expect_equal("busy in reset", busy, 1'b1);
     expect_equal("pready in reset", {pready, pslverr, prdata}, '0);
@@ -1549,6 +1894,7 @@ module tb_readout;
       test_registers();
       test_ctrl();
       test_table();
+      test_weights();
       test_counters();
     end
     wait_xings(L1_LATENCY_RESET + 2);
@@ -1578,6 +1924,9 @@ module tb_readout;
     if (test_name == "lrj_missing") begin
       test_lrj_missing(crossings);
     end
+    if (test_name == "all" || test_name == "scores") begin
+      test_scores(test_name == "all" ? 60 : crossings);
+    end
     reg_check(REG_L1A_COUNT, 32'(accepts_received));
     reg_check(REG_EVENT_COUNT, 32'(accepts_taken));
     reg_check(REG_L1A_DROPPED, 32'(accepts_dropped));
@@ -1587,6 +1936,8 @@ module tb_readout;
              lrj_lists_sent);
     $display("beat 9 frames %0d, OOT_REJECTED %0d, low side absent %0d, high side absent %0d",
              oot_frames, oot_expected, absent_frames[SIDE_LOW], absent_frames[SIDE_HIGH]);
+    $display("flagged frames %0d, frames without a score %0d, weight accesses %0d",
+             flagged_frames, frames_without_score, weight_accesses);
     if (frames_checked == 0) fail("no frame checked");
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -20,14 +20,29 @@ module tb_ro_tau_hold;
       .ITEM_W(TAU_W)
   ) taus ();
 
-  ery_ro_tau_hold u_dut (
+  tau_t [OUT_TAUS-1:0] items;
+
+  // Keep the slots that the frame sends
+  always_comb begin
+    for (int slot = 0; slot < OUT_TAUS; slot++) begin
+      items[slot] = tau_t'(taus.item[slot][TAU_W-1:0]);
+    end
+  end
+
+  ery_ro_hold #(
+      .WIDTH($bits(items)),
+      .DEPTH(TAU_HOLD_DEPTH),
+      .WAIT (TAU_LIST_WAIT)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .taus(taus.dst),
+      .store(taus.sb.valid),
+      .store_tag(taus.sb.seq),
+      .store_data(items),
       .take(take),
-      .take_seq(take_seq),
-      .list(list),
-      .list_valid(list_valid)
+      .take_tag(take_seq),
+      .data(list),
+      .found(list_valid)
   );
 
   always #1 clk = !clk;
