@@ -33,6 +33,16 @@ module ery_readout_ports
     input  logic                                                table_ack,
     input  logic       [    APB_DATA_W-1:0]                     table_rdata,
     input  logic                                                table_active_bank,
+    output logic                                                weight_req,
+    output logic                                                weight_write,
+    output logic                                                weight_bank,
+    output logic       [       GROUP_W-1:0]                     weight_row,
+    output logic       [ANOMALY_WORD_W-1:0]                     weight_word,
+    output logic       [    APB_DATA_W-1:0]                     weight_wdata,
+    output logic       [    APB_STRB_W-1:0]                     weight_wstrb,
+    input  logic                                                weight_ack,
+    input  logic       [    APB_DATA_W-1:0]                     weight_rdata,
+    input  logic                                                weight_active_bank,
     input  sideband_t                                           raw_sb,
     input  raw_tower_t [ROWS_PER_GROUP-1:0][      NUM_COLS-1:0] raw_rows,
     input  group_timing_t                                       raw_timing,
@@ -48,6 +58,8 @@ module ery_readout_ports
     input  sideband_t                                           sums_sb,
     input  sums_t                                               sums_sums,
     input  oot_counts_t                                         sums_oot,
+    input  sideband_t                                           score_sb,
+    input  anomaly_t                                            score_result,
     output logic                                                trig_valid,
     output logic                                                trig_sof,
     output logic       [        TRIG_W-1:0]                     trig_data,
@@ -72,6 +84,8 @@ module ery_readout_ports
   ery_ctrl_if ctrl ();
   ery_menu_if menu ();
   ery_table_if table_access ();
+  ery_weight_if weight_access ();
+  ery_score_if score ();
   ery_raw_if raw ();
   ery_olr_if objects ();
   ery_lrjet_if lrjets ();
@@ -94,6 +108,18 @@ module ery_readout_ports
   assign table_access.ack = table_ack;
   assign table_access.rdata = table_rdata;
   assign table_access.active_bank = table_active_bank;
+  assign weight_req = weight_access.req;
+  assign weight_write = weight_access.write;
+  assign weight_bank = weight_access.bank;
+  assign weight_row = weight_access.row;
+  assign weight_word = weight_access.word;
+  assign weight_wdata = weight_access.wdata;
+  assign weight_wstrb = weight_access.wstrb;
+  assign weight_access.ack = weight_ack;
+  assign weight_access.rdata = weight_rdata;
+  assign weight_access.active_bank = weight_active_bank;
+  assign score.sb = score_sb;
+  assign score.result = score_result;
   assign raw.sb = raw_sb;
   assign raw.rows = raw_rows;
   assign raw.timing = raw_timing;
@@ -117,11 +143,13 @@ module ery_readout_ports
       .ctrl(ctrl.regs),
       .menu(menu.regs),
       .table_access(table_access.regs),
+      .weight_access(weight_access.regs),
       .raw(raw.dst),
       .objects(objects.dst),
       .taus(taus.dst),
       .lrjets(lrjets.dst),
       .sums(sums.dst),
+      .score(score.dst),
       .trig_valid(trig_valid),
       .trig_sof(trig_sof),
       .trig_data(trig_data),
