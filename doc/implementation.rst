@@ -170,8 +170,8 @@ density of a group one cycle after it. The unit takes ``TAU_DEPTH`` = 6 stages:
 The tau list leaves its sorter ``TAU_LIST_WAIT`` =
 ``SEED_DEPTH + OLR_DEPTH - TAU_DEPTH + FRAME_WAIT`` = 31 cycles before the frame builder takes
 the objects of its crossing. A list comes every 10 cycles, so up to four lists wait.
-``rtl/ery_ro_tau_hold.sv`` keeps them in ``TAU_HOLD_DEPTH`` = 8 entries of the list items,
-each tagged with its crossing sequence number and a valid flag, written in arrival order. The
+The tagged hold ``rtl/ery_ro_hold.sv`` keeps them in ``TAU_HOLD_DEPTH`` = 8 entries of the
+list items, each tagged with its crossing sequence number and a valid flag, written in arrival order. The
 frame builder takes the waiting entry whose tag is its crossing, the oldest if two match. From
 reset the entry is the one that the low bits of the sequence number give, but a resync
 restarts the sequence while lists of older crossings still wait, and indexing by the sequence
@@ -209,6 +209,50 @@ objects, so the objects and the sums of the crossing wait ``FRAME_WAIT`` = 9 cyc
 the cycle after the list arrives. The frame builder keeps the large-radius count with the
 other counts, clears its held list and absent sides when the delayed objects of a new crossing
 arrive, and holds the list that arrives before beat 8 with the slots past the count cleared.
+
+Anomaly score in the readout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The score of a crossing leaves ``ery_anomaly`` ``ANOMALY_WAIT`` =
+``LINE_BUF_DEPTH + SEED_DEPTH + SORT_DEPTH + OLR_DEPTH + FRAME_WAIT - ANOMALY_DEPTH`` = 39
+cycles before the frame builder takes the objects of its crossing. A second instance of the
+tagged hold, ``u_score_hold``, keeps the scores in ``ANOMALY_HOLD_DEPTH`` = 8 entries of the
+18-bit ``anomaly_t``, found by tag in the same way as the tau lists. The frame builder latches
+the entry with the objects and places it in beat 9 bits 81:64 and its flag in beat 0 bit 58.
+When no entry carries the frame's crossing, it sends zeros there and sets beat 0 bit 59.
+``ANOMALY_COUNT`` counts bit 80 as beat 9 leaves, as the merge counters count bits 96 and 97.
+
+The hold refuses to elaborate unless its depth is a power of two and exceeds the results in
+flight, ``WAIT / XING_CYCLES + 1``, which is 4 for the tau lists and 4 for the scores. In
+normal traffic the score hold therefore never has more than 4 entries waiting. A score whose
+frame never comes (a crossing cut by a resync, or a score of another tag) stays valid until the
+write pointer comes round to it eight scores later. By then its frame is long past, so it is
+only overwritten.
+
+.. list-table:: Readout checks of the score
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_score_found``, ``a_score_crossing``, ``a_score_taken``
+     - A frame finds a score exactly when one of its crossing waits, and takes the oldest
+       one, with the frame's own tag.
+   * - ``a_score_once``
+     - Each cycle stores at most one score and takes at most one.
+   * - ``a_score_kept``
+     - No waiting score is overwritten within ``ANOMALY_WAIT`` cycles of its store.
+   * - ``a_score_header``, ``a_score_monitor``
+     - Beat 0 bits 58 and 59 and beat 9 bits 81:64 match the score that the frame took.
+   * - ``a_anomaly_count``
+     - ``ANOMALY_COUNT`` matches the checker's own count of beat 9 bit 80.
+
+The register file reaches the weight RAM through ``ery_weight_if`` in the same way as the
+delta-eta table. The decode raises ``req`` in the cycle after the setup phase and answers the
+transfer in the cycle after ``ack``. A write whose bank is the active bank, or the bank of the
+shadow ``ANOMALY_CFG`` while a switch is armed or in flight, is refused in the setup phase and
+never reaches the unit. The ``ANOMALY_BIAS`` window starts at 0x0A60, which is not a multiple
+of its 64-byte span, so it is decoded from the offset ``paddr - 0x0A60`` and indexed by bits
+5:2 of that offset. Every other window is decoded from the high address bits.
 
 Out-of-time rejection
 ~~~~~~~~~~~~~~~~~~~~~
