@@ -140,6 +140,22 @@ testbench both count them.
    * - ``spy_capture_done``
      - ``ery_ro_spy``
      - A spy capture completed
+   * - ``score_flag_framed``, ``score_sat_framed``
+     - ``ery_readout``
+     - A frame took a score with the flag set, and one with the saturated bit set
+   * - ``score_missing_framed``
+     - ``ery_readout``
+     - A frame found no score of its crossing
+   * - ``score_hold_full``
+     - ``ery_readout``
+     - The score hold with as many scores waiting as normal traffic brings, 4
+   * - ``weight_write_refused_active``, ``weight_write_refused_shadow``
+     - ``ery_ro_regfile``
+     - A weight write refused for the active bank, and one refused for the bank of the shadow
+       menu under a switch
+   * - ``weight_access_waited``
+     - ``ery_ro_regfile``
+     - A weight RAM access that waited more than one cycle for its acknowledge
    * - ``tau_cone_n5``, ``tau_cone_n7``, ``tau_cone_n9``
      - ``ery_tau``
      - A tau candidate with each cone size

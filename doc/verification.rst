@@ -453,8 +453,12 @@ the testbench from the specification.
        record of the crossings sent, over resyncs, short locks and sequence wrap. Beat 8
        with large-radius counts of 0 to 4 and a count switch. Beat 9 from random counts, the
        out-of-time registers and their refusals, ``OOT_REJECTED`` with a ``COUNTER_CLEAR``
-       one cycle before, in and after an addition, and the ``SPY_TIMING`` words. The
-       saturating counter at 4 and 6 bits, which reach their largest value within the run,
+       one cycle before, in and after an addition, and the ``SPY_TIMING`` words. Scores in
+       beats 0 and 9, with frames whose score is missing or carries another crossing's tag,
+       and ``ANOMALY_COUNT`` (``readout_scores``). The anomaly registers, their reset values
+       and refusals under a switch, and the weight window against a responder with 1 to 20
+       wait states that refuses nothing itself, so every refusal comes from the register
+       file. The saturating counter at 4 and 6 bits, which reach their largest value within the run,
        with random additions, clears and a reset (``readout_counter``).
    * - ``ery_lrjet``
      - ``dv/unit/lrjet``
