@@ -1,6 +1,7 @@
 # Case descriptions into scripts
 
 import json
+import os
 
 import numpy as np
 
@@ -9,6 +10,8 @@ from .menu import MENU_RESET, Menu, menu_from_dict
 from .stim import Command
 
 ROW_FIELDS = ("em_gain", "em_offset", "had_gain", "had_offset")
+UNIT_FIELDS = ("anomaly_bias", "anomaly_out_weight")
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 DEFAULT_DPHI2 = [min(255, 2 * d * d) for d in range(spec.CORE_COLS)]
 DEFAULT_LRJ_DETA2 = [min(255, 2 * d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
 REGISTER_OPS_PER_XING = 3
@@ -21,9 +24,69 @@ def default_deta(bank):
             for eta_e in range(spec.NUM_ROWS)]
 
 
+def load_network(path):
+    """A weight set file: "weights" (16 lists of 32 W[j][i]) and optional "menu" fields."""
+    with open(path if os.path.isabs(path) else os.path.join(ROOT, path)) as handle:
+        network = json.load(handle)
+    if "weights" not in network:
+        raise ValueError(f"{path} holds no weights")
+    return network
+
+
+def random_weights(rule):
+    rng = np.random.default_rng(rule.get("seed", 1))
+    low, high = rule.get("min", -128), rule.get("max", 127)
+    return rng.integers(low, high + 1, (spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS))
+
+
+def one_hot_weights(rule):
+    """Unit j weighs region regions[j] alone, with the given value."""
+    weights = np.zeros((spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS), dtype=np.int64)
+    regions = rule.get("regions", list(range(spec.ANOMALY_HIDDEN)))
+    if len(regions) > spec.ANOMALY_HIDDEN:
+        raise ValueError("one_hot lists more regions than hidden units")
+    for unit, region in enumerate(regions):
+        weights[unit, region] = rule.get("value", 1)
+    return weights
+
+
+def weight_set(rule):
+    """The 16 x 32 weights W[j][i] of one bank from its case entry."""
+    if isinstance(rule, list):
+        weights = np.zeros((spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS), dtype=np.int64)
+        for unit, region, value in rule:
+            weights[unit, region] = value
+    elif "random" in rule:
+        weights = random_weights(rule["random"])
+    elif "one_hot" in rule:
+        weights = one_hot_weights(rule["one_hot"])
+    elif "file" in rule:
+        weights = np.asarray(load_network(rule["file"])["weights"], dtype=np.int64)
+    else:
+        raise ValueError(f"unknown weight set {rule}")
+    return fixed.check_weights(weights)
+
+
+def weight_ops(bank, rule):
+    words = fixed.weight_words(weight_set(rule))
+    return [Command("W", [spec.anomaly_w_address(bank, row, word), words[row][word], 0xF, None])
+            for row in range(spec.ANOMALY_REGION_ROWS) for word in range(spec.ANOMALY_ROW_WORDS)]
+
+
 def menu_from_json(fields, menus):
     fields = dict(fields)
     base = menus[fields.pop("extends")] if "extends" in fields else MENU_RESET
+    if "anomaly_from" in fields:
+        network = load_network(fields.pop("anomaly_from")).get("menu", {})
+        fields = {**{name: value for name, value in network.items() if name.startswith("anomaly_")}, **fields}
+    for name in UNIT_FIELDS:
+        if isinstance(fields.get(name), (int, float)):
+            fields[name] = [int(fields[name])] * spec.ANOMALY_HIDDEN
+        elif isinstance(fields.get(name), dict):
+            values = list(getattr(base, name))
+            for unit, value in fields[name].items():
+                values[int(unit)] = value
+            fields[name] = values
     for name in ROW_FIELDS:
         if isinstance(fields.get(name), (int, float)):
             fields[name] = [int(fields[name])] * spec.NUM_ROWS
@@ -109,6 +172,10 @@ class Builder:
                         data = sum(table[row][4 * word + j] << (8 * j) for j in range(4))
                         addr = system.REG_DETA_BASE + 0x400 * bank + 0x20 * row + 4 * word
                         ops.append(Command("W", [addr, data, 0xF, None]))
+            for bank, rule in sorted(self.case.get("anomaly_weights", {}).items()):
+                if int(bank) == MENU_RESET.anomaly_bank:
+                    raise system.CaseError(f"weight bank {bank} is in use after reset, so the setup cannot load it")
+                ops += weight_ops(int(bank), rule)
         for name, value in self.case.get("registers", {}).items():
             addr = {"l1_latency": system.REG_L1_LATENCY, "busy_threshold": system.REG_BUSY_THRESHOLD,
                     "link_enable": system.REG_LINK_ENABLE}[name]
@@ -303,6 +370,8 @@ class Builder:
             self.current_menu = menu
         if "write" in action:
             self.spread(index, [self.raw_op(["W"] + [str(v) for v in action["write"]])])
+        for bank, rule in sorted(action.get("anomaly_weights", {}).items()):
+            self.spread(index, weight_ops(int(bank), rule))
         if "read" in action:
             self.spread(index, [self.raw_op(["R"] + [str(v) for v in action["read"]])])
         if action.get("arm"):
@@ -353,7 +422,10 @@ class Builder:
         pending[first:first] = ops
 
     def counter_reads(self):
-        ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in COUNTER_READS]
+        reads = COUNTER_READS
+        if any(menu.anomaly_enable for menu in self.menus.values()):
+            reads += (spec.REG_ANOMALY_COUNT,)
+        ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in reads]
         links = {link for faults in self.faults.values() for link in faults}
         links = sorted(links | set(self.case.get("read_link_errors", [])))
         for link in links:
@@ -511,11 +583,17 @@ def conclude(case, builder, commands, fast, fast_view, slow):
 
 
 # Menu fields that decide the frame of a switching crossing
-def contrast_frame(em, had, timing, menu, builder):
+def contrast_frame(em, had, timing, menu, builder, weight_ram=None):
     deta = None
     if menu.olr_enable:
         deta = builder.case.get("deta", {}).get(str(menu.olr_bank)) or default_deta(menu.olr_bank)
-    result = fixed.run(em, had, menu, builder.instance, 0, deta, timing=timing)
+    weights = None
+    if menu.anomaly_enable:
+        ram, written = weight_ram
+        if not written[menu.anomaly_bank].all():
+            raise system.CaseError(f"the contrast needs weight bank {menu.anomaly_bank}, which is not written")
+        weights = ram[menu.anomaly_bank]
+    result = fixed.run(em, had, menu, builder.instance, 0, deta, timing=timing, weights=weights)
     return fixed.frame_beats(result, 0, builder.instance, 0, 0, True, False, 0)
 
 
@@ -555,8 +633,8 @@ def check_contrast(case, builder, prediction):
                         em, had = only_rows(crossing.em, *rows), only_rows(crossing.had, *rows)
                         timing = only_rows(crossing.timing, *rows)
                         changed = with_field(base, name, other)
-                        if contrast_frame(em, had, timing, base, builder) == \
-                                contrast_frame(em, had, timing, changed, builder):
+                        if contrast_frame(em, had, timing, base, builder, crossing.weight_ram) == \
+                                contrast_frame(em, had, timing, changed, builder, crossing.weight_ram):
                             raise system.CaseError(f"crossing {crossing.index} rows {rows[0]} to {rows[1]}: "
                                                    f"{name} with {fault} gives the same frame")
             if fields:

@@ -13,6 +13,8 @@ CORE = slice(spec.CORE_FIRST, spec.CORE_FIRST + spec.CORE_COLS)
 
 
 def round_shift(value, shift):
+    if shift == 0:
+        return value
     return (value + (1 << (shift - 1))) >> shift
 
 
@@ -108,6 +110,19 @@ class OotCounts:
 
 
 @dataclass
+class Anomaly:
+    score: int = 0
+    flag: bool = False
+    sat: bool = False
+    sums: np.ndarray = None
+    regions: np.ndarray = None
+    region_sat: np.ndarray = None
+    a: np.ndarray = None
+    h: np.ndarray = None
+    z: int = 0
+
+
+@dataclass
 class Result:
     em: np.ndarray = None
     had: np.ndarray = None
@@ -147,6 +162,7 @@ class Result:
     lrjets_sorted: list = field(default_factory=list)
     lrjets_sent: list = field(default_factory=list)
     sums: Sums = None
+    anomaly: Anomaly = field(default_factory=Anomaly)
 
 
 # Calibration
@@ -647,9 +663,103 @@ def energy_sums(et, sat, jet_cands, menu, instance):
     return sums
 
 
-def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None):
-    """Compute one crossing; deta is the 32 x 32 table of the selected bank and timing the
-    32 x 24 timing bits, none set when it is None."""
+# Anomaly score
+def anomaly_region_sums(et, sat):
+    """S_i and the saturation of each region i = 4k + m over the core towers, from the tower ET
+    and saturation flags after the hot mask, bad links and rejection (32 x 24 arrays)."""
+    side = spec.ANOMALY_REGION_SIDE
+    shape = (spec.ANOMALY_REGION_ROWS, side, spec.ANOMALY_REGIONS_PER_ROW, side)
+    core_et = np.asarray(et, dtype=np.int64)[:, CORE].reshape(shape)
+    core_sat = np.asarray(sat, dtype=bool)[:, CORE].reshape(shape)
+    return core_et.sum(axis=(1, 3)).reshape(-1), core_sat.any(axis=(1, 3)).reshape(-1)
+
+
+def anomaly_regions(et, sat):
+    """Region values x_i and their saturation, 32 each."""
+    sums, region_sat = anomaly_region_sums(et, sat)
+    rounded = np.minimum(spec.ANOMALY_REGION_MAX, round_shift(sums, spec.ANOMALY_REGION_SHIFT))
+    return np.where(region_sat, spec.ANOMALY_REGION_MAX, rounded).astype(np.int64), region_sat
+
+
+def check_weights(weights):
+    weights = np.asarray(weights, dtype=np.int64)
+    if weights.shape != (spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS):
+        raise ValueError(f"anomaly weights must be a 16 x 32 array, not {weights.shape}")
+    if weights.min() < -128 or weights.max() > 127:
+        raise ValueError("anomaly weights must be signed bytes")
+    return weights
+
+
+def anomaly_layer1(x, weights, bias, shift1):
+    """a_j and h_j of the 16 hidden units; weights[j][i] is W[j][i]."""
+    a = np.asarray(bias, dtype=np.int64) + check_weights(weights) @ np.asarray(x, dtype=np.int64)
+    h = np.minimum(spec.ANOMALY_HIDDEN_MAX, round_shift(np.maximum(a, 0), shift1))
+    return a, h
+
+
+def anomaly_layer2(h, out_weight, offset, shift2):
+    """z and the score."""
+    z = int(offset) + int(np.asarray(out_weight, dtype=np.int64) @ np.asarray(h, dtype=np.int64))
+    return z, min(spec.ANOMALY_SCORE_MAX, round_shift(max(0, z), shift2))
+
+
+def anomaly_network(x, weights, menu, region_sat=None):
+    """The score of region values x under the menu's network, whatever its ENABLE bit."""
+    x = np.asarray(x, dtype=np.int64)
+    if x.shape != (spec.ANOMALY_REGIONS,) or x.min() < 0 or x.max() > spec.ANOMALY_REGION_MAX:
+        raise ValueError("anomaly regions must be 32 values of 0 to 1023")
+    a, h = anomaly_layer1(x, weights, menu.anomaly_bias, menu.anomaly_shift1)
+    z, score = anomaly_layer2(h, menu.anomaly_out_weight, menu.anomaly_offset, menu.anomaly_shift2)
+    sat = bool(np.any(region_sat)) if region_sat is not None else False
+    return Anomaly(score=score, flag=score >= menu.anomaly_thr, sat=sat, regions=x, region_sat=region_sat,
+                   a=a, h=h, z=z)
+
+
+def anomaly(et, sat, menu, weights):
+    """The score of a crossing from its masked towers; all zero with ENABLE clear."""
+    if not menu.anomaly_enable:
+        return Anomaly()
+    if weights is None:
+        raise ValueError("the anomaly score needs the weights of the selected bank")
+    x, region_sat = anomaly_regions(et, sat)
+    result = anomaly_network(x, weights, menu, region_sat)
+    result.sums = anomaly_region_sums(et, sat)[0]
+    return result
+
+
+def anomaly_from_raw(raw_em, raw_had, menu, weights, bad_links=0, timing=None):
+    """The score of a crossing from its raw link towers, through calibration and rejection."""
+    em, had, sat, _ = calibrate(raw_em, raw_had, menu, bad_links, timing)
+    return anomaly(em + had, sat, menu, weights)
+
+
+def weights_from_words(words):
+    """W[j][i] from the 8 x 16 words of one bank."""
+    weights = np.zeros((spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS), dtype=np.int64)
+    for row in range(spec.ANOMALY_REGION_ROWS):
+        for word in range(spec.ANOMALY_ROW_WORDS):
+            for byte in range(4):
+                unit, region = spec.anomaly_w_byte(row, word, byte)
+                weights[unit, region] = spec.signed(int(words[row][word]) >> (8 * byte), spec.ANOMALY_WEIGHT_BITS)
+    return weights
+
+
+def weight_words(weights):
+    """The 8 x 16 words of one bank that hold W[j][i]."""
+    weights = check_weights(weights)
+    words = [[0] * spec.ANOMALY_ROW_WORDS for _ in range(spec.ANOMALY_REGION_ROWS)]
+    for row in range(spec.ANOMALY_REGION_ROWS):
+        for word in range(spec.ANOMALY_ROW_WORDS):
+            for byte in range(4):
+                unit, region = spec.anomaly_w_byte(row, word, byte)
+                words[row][word] |= (int(weights[unit, region]) & 0xFF) << (8 * byte)
+    return words
+
+
+def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None, weights=None):
+    """Compute one crossing; deta is the 32 x 32 table of the selected bank, timing the 32 x 24
+    timing bits (none set when it is None) and weights the 16 x 32 anomaly weights W[j][i] of
+    the selected bank, needed with ANOMALY_CFG.ENABLE set."""
     result = Result()
     em, had, sat, below, exact = calibrate_towers(raw_em, raw_had, menu, bad_links)
     result.flagged, result.rejected = out_of_time(exact, sat, menu, bad_links, timing)
@@ -702,6 +812,7 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None):
     large_radius(result, menu)
 
     result.sums = energy_sums(et, sat, result.jet_cands, menu, instance)
+    result.anomaly = anomaly(et, sat, menu, weights)
     return result
 
 
@@ -727,7 +838,8 @@ def lrjet_slot(lrjet):
 def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_switch, seq, absent=(False, False)):
     beats = [0] * spec.FRAME_BEATS
     beats[0] = (bcid | (instance << 12) | (menu_id << 16) | (bad_links << 32) | (int(bcid_locked) << 56)
-                | (int(menu_switch) << 57) | (len(result.jets_sent) << 64)
+                | (int(menu_switch) << 57) | (int(result.anomaly.flag) << spec.BEAT_ANOMALY_FLAG_COPY_BIT)
+                | (len(result.jets_sent) << 64)
                 | (len(result.egs_sent) << 68) | ((seq & 0xFF) << 72) | (len(result.taus_sent) << 80))
     for index, jet in enumerate(result.jets_sent):
         beats[1 + index // 4] |= jet_slot(jet) << (32 * (index % 4))
@@ -746,7 +858,10 @@ def frame_beats(result, bcid, instance, menu_id, bad_links, bcid_locked, menu_sw
     beats[spec.BEAT_MONITOR] = ((oot.flagged << spec.BEAT_FLAGGED_LSB) | (oot.rejected << spec.BEAT_REJECTED_LSB)
                                 | (oot.rejected_et << spec.BEAT_REJECTED_ET_LSB)
                                 | (int(absent[spec.SIDE_LOW]) << spec.BEAT_LOW_ABSENT_BIT)
-                                | (int(absent[spec.SIDE_HIGH]) << spec.BEAT_HIGH_ABSENT_BIT))
+                                | (int(absent[spec.SIDE_HIGH]) << spec.BEAT_HIGH_ABSENT_BIT)
+                                | (result.anomaly.score << spec.BEAT_ANOMALY_SCORE_LSB)
+                                | (int(result.anomaly.flag) << spec.BEAT_ANOMALY_FLAG_BIT)
+                                | (int(result.anomaly.sat) << spec.BEAT_ANOMALY_SAT_BIT))
     return beats
 
 

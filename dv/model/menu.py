@@ -34,6 +34,11 @@ REG_OOT_THR = 0x08C4
 REG_LRJ_MERGE = 0x08C8
 REG_CAL_BASE = 0x0900
 REG_HOT_MASK_BASE = 0x0A00
+REG_ANOMALY_CFG = spec.REG_ANOMALY_CFG
+REG_ANOMALY_THR = spec.REG_ANOMALY_THR
+REG_ANOMALY_OFFSET = spec.REG_ANOMALY_OFFSET
+REG_ANOMALY_BIAS_BASE = spec.REG_ANOMALY_BIAS_BASE
+REG_ANOMALY_OUT_BASE = spec.REG_ANOMALY_OUT_BASE
 SHADOW_FIRST = 0x0800
 SHADOW_LAST = 0x0AFF
 
@@ -65,7 +70,13 @@ SCALARS = ("menu_id", "jet_size", "pu_enable", "jet_seed_thr", "jet_thr", "pu_th
            "olr_eg_min_et", "olr_cut", "olr_bank", "jet_count", "eg_count",
            "sum_tower_thr", "ht_thr", "tau_seed_thr", "tau_thr", "tau_cone", "tau_pu_enable",
            "tau_iso_only", "tau_iso_cut", "tau_iso_shift", "tau_count", "lrj_subjet_thr",
-           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count", "oot_mode", "oot_thr", "lrj_merge")
+           "lrj_seed_thr", "lrj_thr", "lrj_cut", "lrj_count", "oot_mode", "oot_thr", "lrj_merge",
+           "anomaly_enable", "anomaly_bank", "anomaly_shift1", "anomaly_shift2", "anomaly_thr",
+           "anomaly_offset")
+
+# Anomaly fields, reset 0: signed fields hold their value, the registers two's complement
+ANOMALY_FIELDS = ("anomaly_enable", "anomaly_bank", "anomaly_shift1", "anomaly_shift2", "anomaly_thr",
+                  "anomaly_offset", "anomaly_bias", "anomaly_out_weight")
 
 
 class Menu:
@@ -110,6 +121,14 @@ class Menu:
         self.oot_mode = spec.OOT_OFF
         self.oot_thr = 0
         self.lrj_merge = 0
+        self.anomaly_enable = 0
+        self.anomaly_bank = 0
+        self.anomaly_shift1 = 0
+        self.anomaly_shift2 = 0
+        self.anomaly_thr = 0
+        self.anomaly_offset = 0
+        self.anomaly_bias = [0] * spec.ANOMALY_HIDDEN
+        self.anomaly_out_weight = [0] * spec.ANOMALY_HIDDEN
         self.em_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
         self.em_offset = [0] * spec.NUM_ROWS
         self.had_gain = [spec.GAIN_ONE] * spec.NUM_ROWS
@@ -142,7 +161,9 @@ class Menu:
         limits = {name: width for name, width in THRESHOLDS.values()}
         limits.update(menu_id=16, jet_size=2, pu_enable=1, eg_hoe_cut=8, eg_iso_cut=8, tau_cone=2,
                       tau_pu_enable=1, tau_iso_only=1, tau_iso_cut=8, tau_iso_shift=3,
-                      oot_thr=spec.OOT_THR_BITS, lrj_merge=1)
+                      oot_thr=spec.OOT_THR_BITS, lrj_merge=1, anomaly_enable=1, anomaly_bank=1,
+                      anomaly_shift1=spec.ANOMALY_SHIFT_BITS, anomaly_shift2=spec.ANOMALY_SHIFT_BITS,
+                      anomaly_thr=spec.ANOMALY_SCORE_BITS)
         limits.update({name: 1 for name in OLR_BITS})
         for name, width in limits.items():
             value = getattr(self, name)
@@ -166,6 +187,14 @@ class Menu:
             raise ValueError("large-radius delta-eta table out of range")
         if any(not 0 <= mask < (1 << 32) for mask in self.hot_mask):
             raise ValueError("hot mask out of range")
+        if not in_signed(self.anomaly_offset, spec.ANOMALY_OFFSET_BITS):
+            raise ValueError(f"menu field anomaly_offset = {self.anomaly_offset} out of range")
+        if len(self.anomaly_bias) != spec.ANOMALY_HIDDEN or \
+                any(not in_signed(value, spec.ANOMALY_BIAS_BITS) for value in self.anomaly_bias):
+            raise ValueError("anomaly biases out of range")
+        if len(self.anomaly_out_weight) != spec.ANOMALY_HIDDEN or \
+                any(not in_signed(value, spec.ANOMALY_WEIGHT_BITS) for value in self.anomaly_out_weight):
+            raise ValueError("anomaly output weights out of range")
 
     # Register image
     def registers(self):
@@ -181,7 +210,18 @@ class Menu:
             REG_OOT_CFG: self.oot_mode,
             REG_OOT_THR: self.oot_thr,
             REG_LRJ_MERGE: self.lrj_merge,
+            REG_ANOMALY_CFG: ((self.anomaly_enable << spec.ANOMALY_CFG_ENABLE_BIT)
+                              | (self.anomaly_bank << spec.ANOMALY_CFG_BANK_BIT)
+                              | (self.anomaly_shift1 << spec.ANOMALY_CFG_SHIFT1_LSB)
+                              | (self.anomaly_shift2 << spec.ANOMALY_CFG_SHIFT2_LSB)),
+            REG_ANOMALY_THR: self.anomaly_thr,
+            REG_ANOMALY_OFFSET: self.anomaly_offset & ((1 << spec.ANOMALY_OFFSET_BITS) - 1),
         }
+        for unit in range(spec.ANOMALY_HIDDEN):
+            regs[REG_ANOMALY_BIAS_BASE + 4 * unit] = self.anomaly_bias[unit] & ((1 << spec.ANOMALY_BIAS_BITS) - 1)
+        for word in range(spec.ANOMALY_OUT_WORDS):
+            regs[REG_ANOMALY_OUT_BASE + 4 * word] = sum((self.anomaly_out_weight[4 * word + k] & 0xFF) << (8 * k)
+                                                        for k in range(4))
         for addr, (name, _) in THRESHOLDS.items():
             regs[addr] = getattr(self, name)
         for word in range(4):
@@ -244,6 +284,21 @@ class Menu:
             self.oot_thr = data & ((1 << spec.OOT_THR_BITS) - 1)
         elif addr == REG_LRJ_MERGE:
             self.lrj_merge = data & 1
+        elif addr == REG_ANOMALY_CFG:
+            self.anomaly_enable = (data >> spec.ANOMALY_CFG_ENABLE_BIT) & 1
+            self.anomaly_bank = (data >> spec.ANOMALY_CFG_BANK_BIT) & 1
+            self.anomaly_shift1 = (data >> spec.ANOMALY_CFG_SHIFT1_LSB) & 0xF
+            self.anomaly_shift2 = (data >> spec.ANOMALY_CFG_SHIFT2_LSB) & 0xF
+        elif addr == REG_ANOMALY_THR:
+            self.anomaly_thr = data & spec.ANOMALY_SCORE_MAX
+        elif addr == REG_ANOMALY_OFFSET:
+            self.anomaly_offset = spec.signed(data, spec.ANOMALY_OFFSET_BITS)
+        elif REG_ANOMALY_BIAS_BASE <= addr < REG_ANOMALY_BIAS_BASE + 4 * spec.ANOMALY_HIDDEN:
+            self.anomaly_bias[(addr - REG_ANOMALY_BIAS_BASE) // 4] = spec.signed(data, spec.ANOMALY_BIAS_BITS)
+        elif REG_ANOMALY_OUT_BASE <= addr < REG_ANOMALY_OUT_BASE + 4 * spec.ANOMALY_OUT_WORDS:
+            word = (addr - REG_ANOMALY_OUT_BASE) // 4
+            for k in range(4):
+                self.anomaly_out_weight[4 * word + k] = spec.signed(data >> (8 * k), spec.ANOMALY_WEIGHT_BITS)
         elif REG_DPHI_BASE <= addr < REG_DPHI_BASE + 16:
             word = (addr - REG_DPHI_BASE) // 4
             for j in range(4):
@@ -284,6 +339,10 @@ class Menu:
 
 def is_menu_register(addr):
     return addr in Menu().registers()
+
+
+def in_signed(value, bits):
+    return -(1 << (bits - 1)) <= value < (1 << (bits - 1))
 
 
 def cal_word(gain, offset):

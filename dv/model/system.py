@@ -24,11 +24,13 @@ REG_SPY_BCID = 0x002C
 REG_ACTIVE_MENU_ID = 0x0030
 COUNTERS = {0x0040: "L1A_COUNT", 0x0044: "EVENT_COUNT", 0x0048: "BUSY_CYCLES", 0x004C: "L1A_DROPPED",
             0x0050: "STROBE_ERRORS", 0x0054: "BC0_ERRORS", 0x0058: "OOT_REJECTED",
-            0x005C: "MERGE_LOW_ABSENT", 0x0060: "MERGE_HIGH_ABSENT"}
+            0x005C: "MERGE_LOW_ABSENT", 0x0060: "MERGE_HIGH_ABSENT", spec.REG_ANOMALY_COUNT: "ANOMALY_COUNT"}
 ABSENT_COUNTERS = ("MERGE_LOW_ABSENT", "MERGE_HIGH_ABSENT")
 REG_LINK_ERR_BASE = 0x0100
 REG_DETA_BASE = 0x1000
 REG_SPY_BASE = 0x2000
+REG_ANOMALY_W_BASE = spec.ANOMALY_W_BASE
+REG_ANOMALY_W_END = spec.ANOMALY_W_END
 SPY_TOWER_WORDS = 384
 SPY_TIMING_WORDS = spec.NUM_COLS
 SPY_WORDS = SPY_TOWER_WORDS + SPY_TIMING_WORDS
@@ -68,6 +70,10 @@ TRAILER_DELAY = 2
 MONITOR_BEAT = 9
 REJECTED_LSB = 16
 REJECTED_MASK = 0x3FF
+# Cycles after a switching crossing's read in which its old weight bank may still be read by the
+# crossings before it, so that a write to that bank there has no defined outcome
+WEIGHT_SWITCH_MARGIN = 2 * spec.XING_CYCLES
+WEIGHT_SHAPE = (spec.ANOMALY_BANKS, spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS)
 
 
 class CaseError(Exception):
@@ -159,6 +165,8 @@ class Crossing:
     had: np.ndarray = None
     timing: np.ndarray = None
     deta: list = None
+    weights: np.ndarray = None
+    weight_ram: tuple = None
     dont_care: bool = False
     lost: bool = False
     short: bool = False
@@ -232,6 +240,9 @@ class Player:
         self.last_word_time = None
         self.params.update({f"skew{i}": 0 for i in range(spec.NUM_LINKS)})
         self.deta = [[[None] * spec.NUM_ROWS for _ in range(spec.NUM_ROWS)] for _ in range(2)]
+        # Weight RAM as W[b][j][i], not reset, and which of its bytes were written since the start
+        self.weight_ram = np.zeros(WEIGHT_SHAPE, dtype=np.int64)
+        self.weight_written = np.zeros(WEIGHT_SHAPE, dtype=bool)
         self.notes = []
         self.outputs_by_cycle = {}
         self.reset_state()
@@ -245,6 +256,7 @@ class Player:
         self.active = MENU_RESET.copy()
         self.builder_menu_id = MENU_RESET.menu_id
         self.builder_bank = MENU_RESET.olr_bank
+        self.weight_switch = None
         self.armed = False
         self.arm_time = None
         self.in_flight_until = None
@@ -367,7 +379,7 @@ class Player:
     def apb_cycles(self, op):
         if op.kind == "K":
             return self.timing.register_cycles()
-        if REG_DETA_BASE <= op.args[0] < REG_SPY_BASE:
+        if REG_DETA_BASE <= op.args[0] < REG_SPY_BASE or REG_ANOMALY_W_BASE <= op.args[0] < REG_ANOMALY_W_END:
             return self.timing.table_cycles()
         if op.args[0] >= REG_SPY_BASE:
             return self.timing.spy_cycles()
@@ -459,6 +471,8 @@ class Player:
             return "deta"
         if REG_SPY_BASE <= addr < REG_SPY_BASE + 4 * SPY_WORDS:
             return "spy"
+        if REG_ANOMALY_W_BASE <= addr < REG_ANOMALY_W_END:
+            return "weights"
         return None
 
     # Busy as held in cycle t, before this cycle's accept, last word or register write
@@ -531,6 +545,8 @@ class Player:
             if any(value is None for value in values):
                 raise CaseError(f"read of an unwritten delta-eta entry at {addr:#06x}")
             return sum(value << (8 * j) for j, value in enumerate(values)), 0
+        if kind == "weights":
+            return self.read_weight_word(addr), 0
         value = {
             REG_IDENT: spec.IDENT_VALUE,
             REG_VERSION: spec.VERSION_VALUE,
@@ -570,6 +586,8 @@ class Player:
                 if (strb >> j) & 1:
                     self.deta[bank][row][4 * word + j] = (data >> (8 * j)) & 0xFF
             return 0
+        if kind == "weights":
+            return self.write_weight_word(addr, data, strb, t)
         if strb != 0xF:
             return 1
         if kind == "rw":
@@ -613,6 +631,44 @@ class Player:
                 self.clear_pending = True
             return 0
         raise AssertionError(kind)
+
+    # Weight RAM
+    @staticmethod
+    def weight_place(addr):
+        offset = addr - REG_ANOMALY_W_BASE
+        bank = offset // spec.ANOMALY_W_BANK_STRIDE
+        row = (offset % spec.ANOMALY_W_BANK_STRIDE) // spec.ANOMALY_W_ROW_STRIDE
+        return bank, row, (offset % spec.ANOMALY_W_ROW_STRIDE) // 4
+
+    def read_weight_word(self, addr):
+        bank, row, word = self.weight_place(addr)
+        value = 0
+        for byte in range(4):
+            unit, region = spec.anomaly_w_byte(row, word, byte)
+            if not self.weight_written[bank, unit, region]:
+                raise CaseError(f"read of weight word {addr:#06x}, whose byte {byte} was never written")
+            value |= (int(self.weight_ram[bank, unit, region]) & 0xFF) << (8 * byte)
+        return value
+
+    def write_weight_word(self, addr, data, strb, t):
+        bank, row, word = self.weight_place(addr)
+        if bank == self.active.anomaly_bank or (self.switch_busy(t) and bank == self.shadow.anomaly_bank):
+            return 1
+        if self.weight_switch is not None:
+            switch_time, old_bank = self.weight_switch
+            if bank == old_bank and switch_time <= t <= switch_time + WEIGHT_SWITCH_MARGIN:
+                raise CaseError(f"weight write {addr:#06x} at cycle {t} meets the switch away from bank {bank} "
+                                f"at cycle {switch_time}, while earlier crossings may still read it")
+
+        # Copy on write, so that every crossing keeps the RAM it was read with
+        self.weight_ram = self.weight_ram.copy()
+        self.weight_written = self.weight_written.copy()
+        for byte in range(4):
+            if (strb >> byte) & 1:
+                unit, region = spec.anomaly_w_byte(row, word, byte)
+                self.weight_ram[bank, unit, region] = spec.signed(data >> (8 * byte), spec.ANOMALY_WEIGHT_BITS)
+                self.weight_written[bank, unit, region] = True
+        return 0
 
     def pipeline_bank(self):
         return self.active.olr_bank
@@ -851,13 +907,22 @@ class Player:
             self.spy_candidate = (crossing, t)
 
         # Menu switch
+        crossing_menu_before = self.active
         if self.armed and crossing.bcid == 0 and crossing.bcid_locked and t > self.arm_time:
             self.armed = False
             self.active = self.shadow.copy()
             crossing.menu_switch = True
             self.in_flight_until = crossing.frame_time + spec.FRAME_BEATS - 1
             self.switch_crossing = crossing
+            if self.active.anomaly_bank != crossing_menu_before.anomaly_bank:
+                self.weight_switch = (t, crossing_menu_before.anomaly_bank)
         crossing.menu = self.active
+        crossing.weight_ram = (self.weight_ram, self.weight_written)
+        if self.active.anomaly_enable:
+            bank = self.active.anomaly_bank
+            if not self.weight_written[bank].all():
+                raise CaseError(f"crossing {crossing.seq} uses weight bank {bank} before every word is written")
+            crossing.weights = self.weight_ram[bank]
         bank = self.active.olr_bank
         if self.active.olr_enable:
             rows = self.deta[bank]
@@ -873,16 +938,19 @@ class Player:
                 self.schedule(beat_nine, lambda: self.counters.update(OOT_REJECTED=None))
             if crossing.menu.lrj_merge:
                 self.schedule(beat_nine, lambda: self.counters.update({name: None for name in ABSENT_COUNTERS}))
+            if crossing.menu.anomaly_enable:
+                self.schedule(beat_nine, lambda: self.counters.update(ANOMALY_COUNT=None))
             for lead in (spec.NB_JET_LEAD, spec.NB_PIECE_LEAD):
                 self.send(crossing.frame_time - lead, None)
             return
         instance = self.params["instance"]
         key = (crossing.em.tobytes(), crossing.had.tobytes(), crossing.timing.tobytes(), crossing.bad_links,
-               menu_key(crossing.menu), None if crossing.deta is None else str(crossing.deta), instance)
+               menu_key(crossing.menu), None if crossing.deta is None else str(crossing.deta), instance,
+               None if crossing.weights is None else crossing.weights.tobytes())
         result = TRIGGER_CACHE.get(key)
         if result is None:
             result = fixed.run(crossing.em, crossing.had, crossing.menu, instance,
-                               crossing.bad_links, crossing.deta, timing=crossing.timing)
+                               crossing.bad_links, crossing.deta, timing=crossing.timing, weights=crossing.weights)
             if len(TRIGGER_CACHE) > 4096:
                 TRIGGER_CACHE.clear()
             TRIGGER_CACHE[key] = result
@@ -934,6 +1002,8 @@ class Player:
         for side, name in zip(SIDES, ABSENT_COUNTERS):
             if absent[side]:
                 self.schedule(beat_nine, lambda name=name: self.count(name))
+        if result.anomaly.flag:
+            self.schedule(beat_nine, lambda: self.count("ANOMALY_COUNT"))
 
     def count(self, name, amount=1):
         if self.counters[name] is not None:
