@@ -13,13 +13,18 @@ sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")
 from model import fixed, spec, stim, system  # noqa: E402
 
 BEAT0_FIELDS = (("crossing ID", 0, 12), ("instance", 12, 3), ("menu ID", 16, 16), ("bad links", 32, 24),
-                ("ID locked", 56, 1), ("new menu", 57, 1), ("jets sent", 64, 4), ("e/gamma sent", 68, 4),
+                ("ID locked", 56, 1), ("new menu", 57, 1), ("anomaly flag copy", spec.BEAT_ANOMALY_FLAG_COPY_BIT, 1),
+                ("no anomaly score", spec.BEAT_ANOMALY_MISSING_BIT, 1), ("jets sent", 64, 4), ("e/gamma sent", 68, 4),
                 ("sequence", 72, 8), ("taus sent", 80, 4))
 MONITOR_FIELDS = (("out-of-time flagged", spec.BEAT_FLAGGED_LSB, spec.OOT_COUNT_BITS),
                   ("out-of-time rejected", spec.BEAT_REJECTED_LSB, spec.OOT_COUNT_BITS),
                   ("rejected ET", spec.BEAT_REJECTED_ET_LSB, spec.OOT_ET_BITS),
                   ("low side absent", spec.BEAT_LOW_ABSENT_BIT, 1),
-                  ("high side absent", spec.BEAT_HIGH_ABSENT_BIT, 1))
+                  ("high side absent", spec.BEAT_HIGH_ABSENT_BIT, 1),
+                  ("anomaly score", spec.BEAT_ANOMALY_SCORE_LSB, spec.ANOMALY_SCORE_BITS),
+                  ("anomaly flag", spec.BEAT_ANOMALY_FLAG_BIT, 1),
+                  ("anomaly saturated region", spec.BEAT_ANOMALY_SAT_BIT, 1))
+ANOMALY_BEATS = (0, spec.BEAT_MONITOR)
 WORD_NAMES = (("low", "jet"), ("low", "piece"), ("high", "jet"), ("high", "piece"))
 WORD_HEADER = (("valid", spec.NB_VALID_BIT, 1), ("kind", spec.NB_KIND_BIT, 1),
                ("crossing ID", spec.NB_BCID_LSB, spec.NB_BCID_BITS), ("check word", spec.NB_CHECK_LSB, spec.NB_CHECK_BITS),
@@ -72,6 +77,21 @@ def describe_beat(beat, expected, actual):
     else:
         names.append("reserved beat not zero")
     return "; ".join(names)
+
+
+def describe_menu(crossing, beat=None):
+    """The menu of a crossing, with its anomaly fields for a mismatch in beat 0 or 9."""
+    if crossing is None or not crossing.menu:
+        return "menu ?"
+    menu = crossing.menu
+    text = f"menu {menu.menu_id:#06x}"
+    if beat in ANOMALY_BEATS:
+        if menu.anomaly_enable:
+            text += (f", anomaly bank {menu.anomaly_bank} s1 {menu.anomaly_shift1} s2 {menu.anomaly_shift2} "
+                     f"threshold {menu.anomaly_thr} offset {menu.anomaly_offset}")
+        else:
+            text += ", anomaly off"
+    return text
 
 
 def decode_slot(kind, value):
@@ -229,7 +249,7 @@ def compare_frames(report, expected, actual, crossings):
         report.add("frames", f"the replayed model lists {len(listed)} frames, expect.txt {len(expected.frames)}")
     for index, (want, got) in enumerate(zip(expected.frames, actual.frames)):
         crossing = listed[index] if index < len(listed) else None
-        menu = f"menu {crossing.menu.menu_id:#06x}" if crossing is not None and crossing.menu else "menu ?"
+        menu = describe_menu(crossing)
         if want.seq != got.seq:
             report.add(f"frame {index}", f"crossing {got.seq}, expected crossing {want.seq} ({menu})")
         if not want.dont_care and got.dont_care:
@@ -238,7 +258,8 @@ def compare_frames(report, expected, actual, crossings):
             for beat in range(spec.FRAME_BEATS):
                 if want.beats[beat] != got.beats[beat]:
                     report.add(f"frame {index} crossing {want.seq} beat {beat}",
-                               f"expected {want.beats[beat]:032x} actual {got.beats[beat]:032x} ({menu}): "
+                               f"expected {want.beats[beat]:032x} actual {got.beats[beat]:032x} "
+                               f"({describe_menu(crossing, beat)}): "
                                + describe_beat(beat, want.beats[beat], got.beats[beat]))
         if crossing is not None and index > 0 and listed[index - 1] is not None:
             spacing = crossing.frame_time - listed[index - 1].frame_time
