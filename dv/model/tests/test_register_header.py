@@ -6,11 +6,13 @@ import subprocess
 from pathlib import Path
 
 from model import spec
-from model.menu import MENU_RESET, REG_OBJ_COUNTS, THRESHOLDS
+from model.menu import MENU_RESET, REG_OBJ_COUNTS, THRESHOLDS, Menu
 
 ROOT = Path(__file__).resolve().parents[3]
 PACKAGE = ROOT / "rtl" / "ery_regs_pkg.sv"
 HEADER = ROOT / "sw" / "ery_l1calo_regs.h"
+# Strides that the header gives only inside an address macro: the macro and its argument
+MACRO_STRIDES = {"REG_ANOMALY_W_ROW_STRIDE": ("REG_ANOMALY_W", (0, 1, 0))}
 
 
 def package_constants():
@@ -44,12 +46,36 @@ def header_constants():
     return constants
 
 
+def header_macro(name, *args):
+    """Evaluate a function-like address macro of the header with integer arguments."""
+    lines = HEADER.read_text().splitlines()
+    for line in lines:
+        match = re.match(rf"#define\s+ERY_{name}\(([^)]*)\)\s+(.+)$", line.strip())
+        if match:
+            break
+    else:
+        raise AssertionError(f"macro {name} is missing from the header")
+    params = [param.strip() for param in match.group(1).split(",")]
+    body = match.group(2).split("/*")[0]
+    values = {key: value for key, (kind, value) in header_constants().items() if kind == "value"}
+    body = re.sub(r"\bERY_(\w+)\b", lambda m: str(values[m.group(1)]), body)
+    body = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)u\b", r"\1", body)
+    for param, arg in zip(params, args):
+        body = re.sub(rf"\b{param}\b", str(arg), body)
+    return eval(body, {"__builtins__": {}})
+
+
 def test_addresses_match():
     package = package_constants()
     header = header_constants()
     addresses = {name: value for name, value in package.items() if name.startswith("REG_")}
     assert len(addresses) > 40
     for name, value in addresses.items():
+        if name in MACRO_STRIDES:
+            macro, step = MACRO_STRIDES[name]
+            stride = header_macro(macro, *step) - header_macro(macro, 0, 0, 0)
+            assert stride == value, f"{name}: header macro {macro} steps {stride:#x}, package {value:#x}"
+            continue
         assert name in header, f"{name} is missing from the header"
         assert header[name] == ("value", value), f"{name}: header {header[name]}, package {value}"
 
@@ -69,6 +95,50 @@ def test_identification_values_match():
     header = header_constants()
     assert header["IDENT_VALUE"] == ("value", package["IDENT_VALUE"])
     assert header["VERSION_VALUE"] == ("value", package["VERSION_VALUE"])
+    assert package["VERSION_VALUE"] == spec.VERSION_VALUE
+
+
+def test_anomaly_registers_match_the_model():
+    package = package_constants()
+    header = header_constants()
+    registers = {"REG_ANOMALY_COUNT": spec.REG_ANOMALY_COUNT, "REG_ANOMALY_CFG": spec.REG_ANOMALY_CFG,
+                 "REG_ANOMALY_THR": spec.REG_ANOMALY_THR, "REG_ANOMALY_OFFSET": spec.REG_ANOMALY_OFFSET,
+                 "REG_ANOMALY_BIAS_BASE": spec.REG_ANOMALY_BIAS_BASE, "REG_ANOMALY_OUT_BASE": spec.REG_ANOMALY_OUT_BASE,
+                 "REG_ANOMALY_W_BASE": spec.ANOMALY_W_BASE, "REG_ANOMALY_W_BANK_STRIDE": spec.ANOMALY_W_BANK_STRIDE}
+    for name, value in registers.items():
+        assert header.get(name) == ("value", value), f"{name}: header {header.get(name)}, model {value:#x}"
+        assert package[name] == value, f"{name}: package {package[name]:#x}, model {value:#x}"
+    assert header.get("ANOMALY_CFG_ENABLE") == ("bit", spec.ANOMALY_CFG_ENABLE_BIT)
+    assert header.get("ANOMALY_CFG_BANK") == ("bit", spec.ANOMALY_CFG_BANK_BIT)
+    assert header.get("ANOMALY_CFG_SHIFT1_SHIFT") == ("value", spec.ANOMALY_CFG_SHIFT1_LSB)
+    assert header.get("ANOMALY_CFG_SHIFT2_SHIFT") == ("value", spec.ANOMALY_CFG_SHIFT2_LSB)
+    fields = {"ANOMALY_CFG_ENABLE": spec.ANOMALY_CFG_ENABLE_BIT, "ANOMALY_CFG_BANK": spec.ANOMALY_CFG_BANK_BIT,
+              "ANOMALY_CFG_SHIFT1_LSB": spec.ANOMALY_CFG_SHIFT1_LSB, "ANOMALY_CFG_SHIFT2_LSB": spec.ANOMALY_CFG_SHIFT2_LSB}
+    for name, value in fields.items():
+        assert package[name] == value, f"{name}: package {package[name]}, model {value}"
+    assert header.get("ANOMALY_THR_MASK") == ("value", spec.ANOMALY_SCORE_MAX)
+    assert header.get("ANOMALY_SIGNED_MASK") == ("value", (1 << spec.ANOMALY_BIAS_BITS) - 1)
+    assert header.get("ANOMALY_HIDDEN") == ("value", spec.ANOMALY_HIDDEN)
+    assert header.get("ANOMALY_OUT_WORDS") == ("value", spec.ANOMALY_OUT_WORDS)
+    assert header.get("ANOMALY_W_ROWS") == ("value", spec.ANOMALY_REGION_ROWS)
+    assert header.get("ANOMALY_W_WORDS") == ("value", spec.ANOMALY_ROW_WORDS)
+    for unit in range(spec.ANOMALY_HIDDEN):
+        assert header_macro("REG_ANOMALY_BIAS", unit) == spec.REG_ANOMALY_BIAS_BASE + 4 * unit
+    for word in range(spec.ANOMALY_OUT_WORDS):
+        assert header_macro("REG_ANOMALY_OUT", word) == spec.REG_ANOMALY_OUT_BASE + 4 * word
+    for bank in range(spec.ANOMALY_BANKS):
+        for row in range(spec.ANOMALY_REGION_ROWS):
+            for word in range(spec.ANOMALY_ROW_WORDS):
+                assert header_macro("REG_ANOMALY_W", bank, row, word) == spec.anomaly_w_address(bank, row, word)
+
+    # Every anomaly menu register lies in the shadow menu
+    menu_addresses = set(Menu().registers())
+    anomaly = [spec.REG_ANOMALY_CFG, spec.REG_ANOMALY_THR, spec.REG_ANOMALY_OFFSET]
+    anomaly += [spec.REG_ANOMALY_BIAS_BASE + 4 * unit for unit in range(spec.ANOMALY_HIDDEN)]
+    anomaly += [spec.REG_ANOMALY_OUT_BASE + 4 * word for word in range(spec.ANOMALY_OUT_WORDS)]
+    for address in anomaly:
+        assert address in menu_addresses and header_constants()["MENU_FIRST"][1] <= address <= \
+            header_constants()["MENU_LAST"][1], f"{address:#06x} is not a shadow menu register"
 
 
 def test_threshold_masks_match_the_model():
