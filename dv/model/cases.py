@@ -422,10 +422,7 @@ class Builder:
         pending[first:first] = ops
 
     def counter_reads(self):
-        reads = COUNTER_READS
-        if any(menu.anomaly_enable for menu in self.menus.values()):
-            reads += (spec.REG_ANOMALY_COUNT,)
-        ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in reads]
+        ops = [Command("R", [addr, None, 0xFFFFFFFF, None]) for addr in COUNTER_READS]
         links = {link for faults in self.faults.values() for link in faults}
         links = sorted(links | set(self.case.get("read_link_errors", [])))
         for link in links:
