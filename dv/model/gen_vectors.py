@@ -9,7 +9,7 @@ import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, ring, stim, system  # noqa: E402
+from model import cases, ring, spec, stim, system  # noqa: E402
 
 SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
 
@@ -30,9 +30,12 @@ def summary(name, commands, prediction, builder, began):
     reads = sum(1 for cmd in commands if cmd.kind == "R")
     absent = [sum(1 for frame in outputs.frames if not frame.dont_care and (frame.beats[9] >> bit) & 1)
               for bit in (96, 97)]
+    flagged = sum(1 for frame in outputs.frames
+                  if not frame.dont_care and (frame.beats[9] >> spec.BEAT_ANOMALY_FLAG_BIT) & 1)
     print(f"gen_vectors: {name}: {crossings} crossings, {len(outputs.frames)} frames ({dont_care} without content), "
           f"{len(outputs.events)} events, {writes} writes ({refused} refused), {reads} reads, "
           f"ALIGN_DELAY {builder.align_delay}, low side absent in {absent[0]} frames, high side in {absent[1]}, "
+          f"anomaly flag in {flagged}, "
           f"{time.time() - began:.1f} s")
     for note in sorted(set(prediction.notes)):
         print(f"gen_vectors: {name}: note: {note}")
