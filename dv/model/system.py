@@ -646,7 +646,8 @@ class Player:
         for byte in range(4):
             unit, region = spec.anomaly_w_byte(row, word, byte)
             if not self.weight_written[bank, unit, region]:
-                raise CaseError(f"read of weight word {addr:#06x}, whose byte {byte} was never written, so it reads unknown bits")
+                raise CaseError(f"read of weight word {addr:#06x}, whose byte {byte} was never written and reads "
+                                "unknown bits")
             value |= (int(self.weight_ram[bank, unit, region]) & 0xFF) << (8 * byte)
         return value
 

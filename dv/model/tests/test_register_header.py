@@ -113,7 +113,8 @@ def test_anomaly_registers_match_the_model():
     assert header.get("ANOMALY_CFG_SHIFT1_SHIFT") == ("value", spec.ANOMALY_CFG_SHIFT1_LSB)
     assert header.get("ANOMALY_CFG_SHIFT2_SHIFT") == ("value", spec.ANOMALY_CFG_SHIFT2_LSB)
     fields = {"ANOMALY_CFG_ENABLE": spec.ANOMALY_CFG_ENABLE_BIT, "ANOMALY_CFG_BANK": spec.ANOMALY_CFG_BANK_BIT,
-              "ANOMALY_CFG_SHIFT1_LSB": spec.ANOMALY_CFG_SHIFT1_LSB, "ANOMALY_CFG_SHIFT2_LSB": spec.ANOMALY_CFG_SHIFT2_LSB}
+              "ANOMALY_CFG_SHIFT1_LSB": spec.ANOMALY_CFG_SHIFT1_LSB,
+              "ANOMALY_CFG_SHIFT2_LSB": spec.ANOMALY_CFG_SHIFT2_LSB}
     for name, value in fields.items():
         assert package[name] == value, f"{name}: package {package[name]}, model {value}"
     assert header.get("ANOMALY_THR_MASK") == ("value", spec.ANOMALY_SCORE_MAX)
