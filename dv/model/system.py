@@ -908,15 +908,15 @@ class Player:
             self.spy_candidate = (crossing, t)
 
         # Menu switch
-        crossing_menu_before = self.active
+        previous_menu = self.active
         if self.armed and crossing.bcid == 0 and crossing.bcid_locked and t > self.arm_time:
             self.armed = False
             self.active = self.shadow.copy()
             crossing.menu_switch = True
             self.in_flight_until = crossing.frame_time + spec.FRAME_BEATS - 1
             self.switch_crossing = crossing
-            if self.active.anomaly_bank != crossing_menu_before.anomaly_bank:
-                self.weight_switch = (t, crossing_menu_before.anomaly_bank)
+            if self.active.anomaly_bank != previous_menu.anomaly_bank:
+                self.weight_switch = (t, previous_menu.anomaly_bank)
         crossing.menu = self.active
         crossing.weight_ram = (self.weight_ram, self.weight_written)
         if self.active.anomaly_enable:
