@@ -18,7 +18,6 @@ WRITTEN_BY = "Written by dv/model/tests/test_anomaly_cases.py --write"
 
 HIDDEN, REGIONS = 16, 32
 BIAS_MAX, BIAS_MIN = (1 << 19) - 1, -(1 << 19)
-REG_ANOMALY_COUNT = "0x0064"
 REG_WEIGHTS = 0x3000
 CTRL_RESYNC = ["0x0008", "0x1"]
 BASE_MENU = {"jet_size": 1, "jet_seed_thr": 32, "jet_thr": 160, "eg_seed_thr": 48, "eg_thr": 96}
@@ -49,16 +48,12 @@ def weight_address(bank, group, word):
     return REG_WEIGHTS + 0x200 * bank + 0x40 * group + 4 * word
 
 
-def anomaly_menu(menu_id, bank=0, shift1=0, shift2=0, thr=0, offset=0, bias=None, out=None, enable=1, **extra):
+def anomaly_menu(menu_id, bank=1, shift1=0, shift2=0, thr=0, offset=0, bias=None, out=None, enable=1, **extra):
     menu = dict(BASE_MENU, menu_id=menu_id, anomaly_enable=enable, anomaly_bank=bank, anomaly_shift1=shift1,
                 anomaly_shift2=shift2, anomaly_thr=thr, anomaly_offset=offset,
                 anomaly_bias=list(bias or [0] * HIDDEN), anomaly_out_weight=list(out or [0] * HIDDEN))
     menu.update(extra)
     return menu
-
-
-def count_read(at):
-    return {"at": at, "read": [REG_ANOMALY_COUNT, "0xFFFFFFFF"]}
 
 
 def one_region_deposits(region, rotation):
@@ -78,7 +73,7 @@ def build_one_hot():
         traffic.append({"kind": "deposits", "from": start + n, "to": start + n + 1,
                         "deposits": one_region_deposits(n % REGIONS, n // REGIONS)})
     traffic.append({"kind": "empty", "from": start + REGIONS * passes})
-    end = start + REGIONS * passes + 2
+    end = start + REGIONS * passes + QUIET_END
     return {
         "description": "One region lit per crossing, each of the 32 in turn and twice with towers at other places "
                        "of the region, with halo towers that no region holds. Each region has one non-zero weight, "
@@ -86,17 +81,16 @@ def build_one_hot():
                        f"4 j + 1, so every region and unit gives its own score. {WRITTEN_BY}",
         "seed": 5101, "instance": 1, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": sparse([(i % HIDDEN, i, 1 if i < HIDDEN else 2) for i in range(REGIONS)])},
+        "anomaly_weights": {"1": sparse([(i % HIDDEN, i, 1 if i < HIDDEN else 2) for i in range(REGIONS)])},
         "menus": {"lit": anomaly_menu(0x5101, thr=3000, out=[4 * j + 1 for j in range(HIDDEN)])},
         "menu": "lit",
-        "actions": [count_read(end - 1)],
         "traffic": traffic,
     }
 
 
 def build_relu():
     rng = np.random.default_rng(5102)
-    bias = [int(b) for b in rng.integers(-3000, 1000, HIDDEN)]
+    bias = [int(b) for b in rng.integers(-3000, 1, HIDDEN)]
     out = [int(v) for v in rng.integers(-128, 128, HIDDEN)]
     return {
         "description": "Random events, random weights and output weights of both signs and negative biases, so "
@@ -104,43 +98,43 @@ def build_relu():
                        f"negative in some crossings and positive in others. {WRITTEN_BY}",
         "seed": 5102, "instance": 3, "orbit_length": 32, "crossings": 96,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5102)},
+        "anomaly_weights": {"1": random_bank(5102)},
         "menus": {"relu": anomaly_menu(0x5102, shift1=4, shift2=2, thr=600, bias=bias, out=out, offset=-200)},
         "menu": "relu",
-        "l1a_random": {"from": 40, "to": 90, "one_in": 8, "min_spacing": 3},
-        "actions": [count_read(95)],
+        "l1a_random": {"from": 40, "to": 76, "one_in": 8, "min_spacing": 3},
         "traffic": [{"kind": "random", "mix": BACKGROUND}],
     }
 
 
 def build_extremes():
-    # Bank 0 all 127 and bank 1 all -128, every region at 1023
-    alternate = [BIAS_MAX if j % 2 else BIAS_MIN for j in range(HIDDEN)]
+    # Units 0 to 7 weigh every region by 127 and units 8 to 15 by -128, every region at 1023
+    half = [BIAS_MAX if j % 2 else BIAS_MIN for j in range(HIDDEN)]
     menus = {
-        "top": anomaly_menu(0x5103, bank=0, shift1=15, shift2=4, offset=BIAS_MAX, thr=50000,
-                            bias=[BIAS_MAX] * HIDDEN, out=[127] * HIDDEN),
-        "top_clip": anomaly_menu(0x5113, bank=0, shift1=14, shift2=4, offset=BIAS_MAX, thr=50000,
-                                 bias=[BIAS_MAX] * HIDDEN, out=[127] * HIDDEN),
-        "bottom": anomaly_menu(0x5123, bank=1, shift1=0, shift2=4, offset=BIAS_MAX, thr=100,
-                               bias=[BIAS_MIN] * HIDDEN, out=[127] * HIDDEN),
-        "mixed": anomaly_menu(0x5133, bank=0, shift1=15, shift2=0, offset=BIAS_MIN, thr=1,
-                              bias=alternate, out=[-128] * HIDDEN),
-        "mixed_up": anomaly_menu(0x5143, bank=0, shift1=15, shift2=5, offset=BIAS_MIN, thr=1,
-                                 bias=alternate, out=[127] * HIDDEN),
+        "top": anomaly_menu(0x5103, shift1=15, shift2=4, offset=BIAS_MAX, thr=45000, bias=[BIAS_MAX] * HIDDEN,
+                            out=[127] * HIDDEN),
+        "top_clip": anomaly_menu(0x5113, shift1=14, shift2=4, offset=BIAS_MAX, thr=45000, bias=[BIAS_MAX] * HIDDEN,
+                                 out=[127] * HIDDEN),
+        "bottom": anomaly_menu(0x5123, shift1=15, shift2=4, offset=BIAS_MAX, thr=45000, bias=[BIAS_MIN] * HIDDEN,
+                               out=[127] * HIDDEN),
+        "negative": anomaly_menu(0x5133, shift1=14, shift2=0, offset=BIAS_MIN, thr=1, bias=half,
+                                 out=[-128] * HIDDEN),
+        "score_clip": anomaly_menu(0x5143, shift1=14, shift2=0, offset=BIAS_MAX, thr=65535, bias=half,
+                                   out=[127] * 8 + [-128] * 8),
     }
-    order = ["top_clip", "bottom", "mixed", "mixed_up"]
-    actions = [{"at": 32 * (n + 1) + 14, "menu": name} for n, name in enumerate(order)]
+    order = ["top_clip", "bottom", "score_clip", "negative"]
+    actions = [{"at": 32 * (n + 1) + 12, "menu": name} for n, name in enumerate(order)]
     end = 32 * (len(order) + 1) + 20
     return {
-        "description": "Every tower saturated, so every region is 1023, with bank 0 all 127 and bank 1 all -128, "
-                       "biases and offsets at 2^19 - 1 and -2^19 and output weights of 127 and -128, one menu per "
-                       f"orbit, which takes the accumulators of both layers to their largest and smallest values. "
-                       f"{WRITTEN_BY}",
+        "description": "Every tower saturated, so every region is 1023, with units 0 to 7 weighing every region by "
+                       "127 and units 8 to 15 by -128, biases and offsets at 2^19 - 1 and -2^19, output weights of "
+                       "127 and -128, and one menu per orbit, which takes both accumulators to their largest and "
+                       f"smallest values. {WRITTEN_BY}",
         "seed": 5103, "instance": 0, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": filled(127), "1": filled(-128)},
+        "anomaly_weights": {"1": sparse([(j, i, 127 if j < 8 else -128) for j in range(HIDDEN)
+                                         for i in range(REGIONS)])},
         "menus": menus, "menu": "top",
-        "actions": actions + [count_read(end - 1)],
+        "actions": actions,
         "traffic": [{"kind": "saturated"}],
     }
 
@@ -169,20 +163,21 @@ def counts_traffic(start, values, repeat):
 
 def build_threshold():
     # Score x_0 with s2 = 0 and round(x_0 / 2) with s2 = 1
-    values = [500, 499, 501, 498, 500, 499, 0, 1000]
+    values = [200, 199, 201, 198, 200, 199, 0, 255]
     traffic, end = counts_traffic(32, values, 8)
+    end += QUIET_END
     out = [1] + [0] * (HIDDEN - 1)
     return {
         "description": "Region 0 alone feeds unit 0 with weight 1 and the score with weight 1, so the score is "
-                       "x_0: 500 and 499 against ANOMALY_THR 500 with s2 = 0, then 499 and 498 against 250 with "
-                       f"s2 = 1, where the rounding tie of 499 reaches the threshold. {WRITTEN_BY}",
-        "seed": 5104, "instance": 2, "orbit_length": 32, "crossings": end + 2,
+                       "x_0: 200 and 199 against ANOMALY_THR 200 with s2 = 0, then 199 and 198 against 100 with "
+                       f"s2 = 1, where the rounding tie of 199 reaches the threshold. {WRITTEN_BY}",
+        "seed": 5104, "instance": 2, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": sparse([(0, 0, 1)])},
-        "menus": {"exact": anomaly_menu(0x5104, thr=500, out=out),
-                  "halved": anomaly_menu(0x5114, shift2=1, thr=250, out=out)},
+        "anomaly_weights": {"1": sparse([(0, 0, 1)])},
+        "menus": {"exact": anomaly_menu(0x5104, thr=200, out=out),
+                  "halved": anomaly_menu(0x5114, shift2=1, thr=100, out=out)},
         "menu": "exact",
-        "actions": [{"at": 32 + 14, "menu": "halved"}, {"at": 64 + 14, "menu": "exact"}, count_read(end + 1)],
+        "actions": [{"at": 32 + 14, "menu": "halved"}, {"at": 64 + 14, "menu": "exact"}],
         "traffic": traffic,
     }
 
@@ -190,21 +185,21 @@ def build_threshold():
 def build_clip():
     values = [199, 200, 201, 254, 255, 256, 400, 1023]
     traffic, end = counts_traffic(32, values, 12)
+    end += QUIET_END
     out = [127] + [0] * (HIDDEN - 1)
     return {
         "description": "Region 0 alone feeds unit 0 with weight 1 and the score with weight 127, with x_0 from 199 "
                        "to 1023: the offset 65535 - 127 x 200 puts x_0 = 200 exactly on 65535 and 201 past the "
                        "clip, offset 0 shows the hidden clip at 255 alone, and s2 = 1 with the offset 131070 - "
                        f"127 x 255 rounds up to 65536 and clips. {WRITTEN_BY}",
-        "seed": 5105, "instance": 5, "orbit_length": 32, "crossings": end + 2,
+        "seed": 5105, "instance": 5, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": sparse([(0, 0, 1)])},
+        "anomaly_weights": {"1": sparse([(0, 0, 1)])},
         "menus": {"score_clip": anomaly_menu(0x5105, thr=65535, out=out, offset=65535 - 127 * 200),
                   "hidden_clip": anomaly_menu(0x5115, thr=32385, out=out, offset=0),
                   "rounded_clip": anomaly_menu(0x5125, shift2=1, thr=65535, out=out, offset=131070 - 127 * 255)},
         "menu": "score_clip",
-        "actions": [{"at": 32 + 14, "menu": "hidden_clip"}, {"at": 64 + 14, "menu": "rounded_clip"},
-                    count_read(end + 1)],
+        "actions": [{"at": 32 + 14, "menu": "hidden_clip"}, {"at": 64 + 14, "menu": "rounded_clip"}],
         "traffic": traffic,
     }
 
@@ -232,14 +227,13 @@ def build_saturated():
         "description": "Saturated core towers force their regions to 1023 and set the saturated bit, a saturated "
                        "halo tower sets neither, and a region whose sum passes 1023 without a saturated tower is "
                        f"clipped with the bit clear, on a light random background. {WRITTEN_BY}",
-        "seed": 5106, "instance": 4, "orbit_length": 32, "crossings": index + 2,
+        "seed": 5106, "instance": 4, "orbit_length": 32, "crossings": index + QUIET_END,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5106, -40, 60)},
+        "anomaly_weights": {"1": random_bank(5106, -40, 60)},
         "menus": {"sat": anomaly_menu(0x5106, shift1=7, shift2=3, thr=2000,
-                                      bias=[int(b) for b in rng.integers(-2000, 2000, HIDDEN)],
+                                      bias=[int(b) for b in rng.integers(-2000, 1, HIDDEN)],
                                       out=[int(v) for v in rng.integers(-60, 128, HIDDEN)])},
         "menu": "sat",
-        "actions": [count_read(index + 1)],
         "traffic": traffic,
     }
 
@@ -255,12 +249,12 @@ def build_hot_masked():
                        f"crossings where that link is good. {WRITTEN_BY}",
         "seed": 5107, "instance": 2, "orbit_length": 32, "crossings": 84,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5107, -20, 100)},
+        "anomaly_weights": {"1": random_bank(5107, -20, 100)},
         "menus": {"masked": anomaly_menu(0x5107, shift1=6, shift2=2, thr=1500, hot_mask={"10": "0x00000200"},
-                                         bias=[int(b) for b in rng.integers(-500, 500, HIDDEN)],
+                                         bias=[int(b) for b in rng.integers(-500, 1, HIDDEN)],
                                          out=[int(v) for v in rng.integers(-30, 128, HIDDEN)])},
         "menu": "masked",
-        "actions": actions + [count_read(83)],
+        "actions": actions,
         "traffic": [{"kind": "empty", "to": 32},
                     {"kind": "deposits", "from": 32, "deposits": deposits,
                      "background": {"pileup_em": 0.3, "pileup_had": 0.3}}],
@@ -272,7 +266,7 @@ def build_oot():
     deposits = [[4, 8, 120, 60, 1], [5, 9, 30, 0], [17, 12, 255, 0, 1], [16, 13, 10, 10], [6, 1, 200, 0, 1],
                 [26, 16, 50, 50, 1]]
     rng = np.random.default_rng(5108)
-    common = dict(shift1=6, shift2=2, thr=1000, bias=[int(b) for b in rng.integers(-500, 500, HIDDEN)],
+    common = dict(shift1=6, shift2=2, thr=1000, bias=[int(b) for b in rng.integers(-500, 1, HIDDEN)],
                   out=[int(v) for v in rng.integers(-30, 128, HIDDEN)])
     return {
         "description": "Out-of-time rejected towers in the core and the halo leave their regions, a flagged "
@@ -280,58 +274,65 @@ def build_oot():
                        f"between the flagged towers, and mode 0. {WRITTEN_BY}",
         "seed": 5108, "instance": 1, "orbit_length": 32, "crossings": 132,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5108, -20, 100)},
+        "anomaly_weights": {"1": random_bank(5108, -20, 100)},
         "menus": {"all": anomaly_menu(0x5108, oot_mode=2, **common),
                   "below": anomaly_menu(0x5118, oot_mode=1, oot_thr=2400, **common),
                   "off": anomaly_menu(0x5128, oot_mode=0, **common)},
         "menu": "all",
         "actions": [{"at": 32 + 14, "menu": "below"}, {"at": 64 + 14, "menu": "off"},
-                    {"at": 96 + 14, "menu": "all"}, count_read(131)],
+                    {"at": 96 + 14, "menu": "all"}],
         "traffic": [{"kind": "deposits", "deposits": deposits,
                      "background": {"pileup_em": 0.3, "pileup_had": 0.3}, "timing": {"fraction": 0.05}}],
     }
 
 
-def word_writes(rng, bank, at, count, step=1):
+# Orbits of 32 crossings before bank 0, loaded under traffic, is whole at the slowest transfers
+LOAD_ORBITS = 16
+
+
+def word_writes(rng, bank, at, count, step=6, read=True):
+    """Writes with varied strobes, each read back, spaced for the slowest weight RAM transfers."""
     actions = []
     for n in range(count):
-        group, word = int(rng.integers(8)), int(rng.integers(16))
-        data = int(rng.integers(0, 1 << 32))
+        address = f"{weight_address(bank, int(rng.integers(8)), int(rng.integers(16))):#06x}"
         strobes = int(rng.choice([0xF, 0xF, 0x1, 0x6, 0x8]))
-        actions.append({"at": at + step * n, "write": [f"{weight_address(bank, group, word):#06x}",
-                                                       f"{data:#010x}", f"{strobes:#x}"]})
-        actions.append({"at": at + step * n, "read": [f"{weight_address(bank, group, word):#06x}", "0xFFFFFFFF"]})
+        actions.append({"at": at + step * n, "write": [address, f"{int(rng.integers(0, 1 << 32)):#010x}",
+                                                       f"{strobes:#x}"]})
+        if read:
+            actions.append({"at": at + step * n, "read": [address, "0xFFFFFFFF"]})
     return actions
 
 
 def build_weight_writes():
     rng = np.random.default_rng(5109)
-    common = dict(shift1=5, shift2=3, thr=1500, bias=[int(b) for b in rng.integers(-500, 500, HIDDEN)],
+    common = dict(shift1=7, shift2=3, thr=1500, bias=[int(b) for b in rng.integers(-500, 1, HIDDEN)],
                   out=[int(v) for v in rng.integers(-60, 128, HIDDEN)])
     actions = []
-    # Orbit 1 on bank 0: bank 1 written, bank 0 refused
-    actions += word_writes(rng, 1, 34, 10)
-    actions += word_writes(rng, 0, 44, 3)
-    # Switch to bank 1 armed in orbit 2: both banks refused while armed and in flight
-    actions.append({"at": 64 + 12, "menu": "one"})
-    actions += word_writes(rng, 1, 64 + 20, 6, 3)
-    actions += word_writes(rng, 0, 64 + 21, 6, 3)
-    # Bank 1 active: bank 0 written, bank 1 refused, then back to bank 0
-    actions += word_writes(rng, 0, 128 + 16, 12)
-    actions += word_writes(rng, 1, 128 + 28, 2)
-    actions.append({"at": 160 + 12, "menu": "zero"})
-    actions.append(count_read(222))
+    # Bank 1 in use: bank 1 refused, bank 0 loaded and some of its words rewritten
+    actions += word_writes(rng, 1, 34, 3)
+    actions.append({"at": 52, "anomaly_weights": {"0": random_bank(5110, -60, 100)}})
+    actions += word_writes(rng, 0, 100, 10)
+    # Switch to bank 0: both banks refused while it is armed and in flight
+    switch = 32 * LOAD_ORBITS
+    actions.append({"at": switch - 20, "menu": "zero"})
+    actions += word_writes(rng, 0, switch - 16, 3, 4, read=False)
+    actions += word_writes(rng, 1, switch - 14, 3, 4, read=False)
+    # Bank 0 in use: bank 1 rewritten, bank 0 refused, then back to bank 1
+    actions += word_writes(rng, 1, switch + 20, 10)
+    actions += word_writes(rng, 0, switch + 82, 2, 4, read=False)
+    actions.append({"at": switch + 108, "menu": "one"})
+    end = switch + 128 + 40
     return {
-        "description": "Weight words written and read back under traffic: to the inactive bank, refused to the "
-                       "active bank, refused to the bank of an armed or in-flight switch, then to the bank left "
-                       "by the switch, whose new words decide the scores after the switch back. Byte strobes "
-                       f"vary. {WRITTEN_BY}",
-        "seed": 5109, "instance": 3, "orbit_length": 32, "crossings": 224,
+        "description": "Weight words written and read back under traffic with varied byte strobes: refused to "
+                       "the bank in use, bank 0 loaded and rewritten while bank 1 is in use, both banks refused "
+                       "while the switch to bank 0 is armed and in flight, then bank 1 rewritten, whose new words "
+                       f"decide the scores after the switch back. {WRITTEN_BY}",
+        "seed": 5109, "instance": 3, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5109, -60, 100), "1": random_bank(5110, -60, 100)},
-        "menus": {"zero": anomaly_menu(0x5109, bank=0, **common), "one": anomaly_menu(0x5119, bank=1, **common)},
-        "menu": "zero",
-        "l1a_random": {"from": 40, "to": 220, "one_in": 12, "min_spacing": 3},
+        "anomaly_weights": {"1": random_bank(5111, -60, 100)},
+        "menus": {"one": anomaly_menu(0x5109, bank=1, **common), "zero": anomaly_menu(0x5119, bank=0, **common)},
+        "menu": "one",
+        "l1a_random": {"from": 40, "to": end - 20, "one_in": 12, "min_spacing": 3},
         "actions": actions,
         "traffic": [{"kind": "random", "mix": BACKGROUND}],
     }
@@ -355,16 +356,17 @@ def build_short_lock():
         actions.append({"at": first - 1, "step": step})
         actions.append({"at": first - 1, "write": CTRL_RESYNC, "phase": 9 + offset - step})
 
-        # Weight writes to bank 1 whose setup phase walks across the new lock's first crossings
+        # A weight write to bank 0 from the cycle after the resync's access on, and its read back
         group, word = block % 8, (3 * block) % 16
-        address = f"{weight_address(1, group, word):#06x}"
+        address = f"{weight_address(0, group, word):#06x}"
         data = f"{int(rng.integers(0, 1 << 32)):#010x}"
-        actions.append({"at": first, "write": [address, data, "0xF"], "phase": (block * 7) % 10 - 2,
+        actions.append({"at": first - 1, "write": [address, data, "0xF"], "phase": 9 + offset - step + 2 + block % 10,
                         "reads": [[address, "0xFFFFFFFF"]], "step_cycles": 30})
     end = SHORT_FIRST + SHORT_ORBIT * len(short_plan())
     rng_menu = np.random.default_rng(5112)
-    common = dict(shift1=5, shift2=3, thr=1500, bias=[int(b) for b in rng_menu.integers(-500, 500, HIDDEN)],
-                  out=[int(v) for v in rng_menu.integers(-60, 128, HIDDEN)])
+    menu = anomaly_menu(0x5111, shift1=5, shift2=3, thr=1500,
+                        bias=[int(b) for b in rng_menu.integers(-500, 1, HIDDEN)],
+                        out=[int(v) for v in rng_menu.integers(-60, 128, HIDDEN)])
     return {
         "description": "Resyncs whose new lock starts its first crossing 1 to 8 cycles after the last crossing "
                        "start, each with a weight write to the inactive bank and its read back, placed across the "
@@ -373,46 +375,46 @@ def build_short_lock():
         "seed": 5111, "instance": 2, "orbit_length": SHORT_ORBIT, "crossings": end + 2 * SHORT_ORBIT,
         "skew": {"min": 0, "max": 3},
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5113, -60, 100), "1": random_bank(5114, -60, 100)},
-        "menus": {"zero": anomaly_menu(0x5111, bank=0, **common), "one": anomaly_menu(0x5121, bank=1, **common)},
-        "menu": "zero",
-        "actions": actions + [{"at": end + 2, "menu": "one"}, count_read(end + 2 * SHORT_ORBIT - 1)],
+        "anomaly_weights": {"1": random_bank(5113, -60, 100)},
+        "menus": {"one": menu},
+        "menu": "one",
+        "actions": actions,
         "traffic": [{"kind": "random", "mix": BACKGROUND}],
     }
 
 
 def build_switch():
     rng = np.random.default_rng(5115)
-    a = anomaly_menu(0x5115, bank=0, shift1=4, shift2=2, thr=1200,
-                     bias=[int(b) for b in rng.integers(-800, 800, HIDDEN)],
+    a = anomaly_menu(0x5115, bank=1, shift1=7, shift2=3, thr=1200,
+                     bias=[int(b) for b in rng.integers(-800, 1, HIDDEN)],
                      out=[int(v) for v in rng.integers(-40, 128, HIDDEN)])
-    b = dict(a, menu_id=0x5125, anomaly_bank=1, anomaly_shift1=5, anomaly_shift2=1)
-    actions, contrast = [], []
+    b = dict(a, menu_id=0x5125, anomaly_bank=0, anomaly_shift1=8, anomaly_shift2=2)
+    fields = ["anomaly_bank", "anomaly_shift1", "anomaly_shift2"]
+    actions, contrast = [{"at": 52, "anomaly_weights": {"0": random_bank(5117, -60, 100)}}], []
     for n in range(6):
         name, before = ("b", "a") if n % 2 == 0 else ("a", "b")
-        actions.append({"at": 32 * (n + 1) + 12, "menu": name})
-        contrast.append({"crossing": 32 * (n + 2), "from": before, "to": name,
-                         "fields": ["anomaly_bank", "anomaly_shift1", "anomaly_shift2"],
-                         "last_group_fields": ["anomaly_bank", "anomaly_shift1", "anomaly_shift2"]})
-    end = 32 * 8 + 4
+        actions.append({"at": 32 * (LOAD_ORBITS + n) - 20, "menu": name})
+        contrast.append({"crossing": 32 * (LOAD_ORBITS + n), "from": before, "to": name, "fields": fields,
+                         "last_group_fields": fields})
+    end = 32 * (LOAD_ORBITS + 6) + 4
     return {
         "description": "The weight bank and both shifts switched together at orbit boundaries under traffic, six "
                        "times, with each field alone shown to decide the score of the crossings on both sides of "
-                       f"each switch from region rows 0 and 7. {WRITTEN_BY}",
+                       f"each switch from region rows 0 and 7. Bank 0 is loaded under traffic first. {WRITTEN_BY}",
         "seed": 5115, "instance": 0, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5116, -60, 100), "1": random_bank(5117, -60, 100)},
+        "anomaly_weights": {"1": random_bank(5116, -60, 100)},
         "menus": {"a": a, "b": b}, "menu": "a",
-        "l1a_random": {"from": 40, "to": end - 4, "one_in": 10, "min_spacing": 3},
-        "actions": actions + [count_read(end - 1)],
+        "l1a_random": {"from": 40, "to": end - 20, "one_in": 10, "min_spacing": 3},
+        "actions": actions,
         "menu_contrast": contrast,
-        "traffic": [{"kind": "random", "mix": {"pileup_em": 0.8, "pileup_had": 0.8, "jets": 8, "egs": 3}}],
+        "traffic": [{"kind": "random", "mix": BACKGROUND}],
     }
 
 
 def build_enable():
     rng = np.random.default_rng(5118)
-    on = anomaly_menu(0x5118, shift1=4, shift2=2, thr=400, bias=[int(b) for b in rng.integers(-300, 300, HIDDEN)],
+    on = anomaly_menu(0x5118, shift1=4, shift2=2, thr=400, bias=[int(b) for b in rng.integers(-300, 1, HIDDEN)],
                       out=[int(v) for v in rng.integers(-20, 128, HIDDEN)])
     off = dict(on, menu_id=0x5128, anomaly_enable=0)
     actions = [{"at": 32 * (n + 1) + 12, "menu": name} for n, name in enumerate(["off", "on", "off", "on"])]
@@ -423,12 +425,21 @@ def build_enable():
                        f"to zero and come back. {WRITTEN_BY}",
         "seed": 5118, "instance": 5, "orbit_length": 32, "crossings": end,
         "setup_before_traffic": True,
-        "anomaly_weights": {"0": random_bank(5119, -40, 100)},
+        "anomaly_weights": {"1": random_bank(5119, -40, 100)},
         "menus": {"on": on, "off": off}, "menu": "on",
-        "l1a_random": {"from": 40, "to": end - 4, "one_in": 10, "min_spacing": 3},
-        "actions": actions + [count_read(end - 1)],
+        "l1a_random": {"from": 40, "to": end - 20, "one_in": 10, "min_spacing": 3},
+        "actions": actions,
         "traffic": [{"kind": "saturated_spots", "count": 2}],
     }
+
+
+# Empty crossings at the end, so that no frame is counted around the final counter reads
+QUIET_END = 12
+
+
+def quiet(case):
+    case["traffic"].insert(0, {"kind": "empty", "from": case["crossings"] - QUIET_END})
+    return case
 
 
 BUILDERS = {
@@ -455,5 +466,5 @@ if __name__ == "__main__":
     if arguments.write:
         for name in arguments.names or sorted(BUILDERS):
             path = CASES / f"{name}.json"
-            path.write_text(json.dumps(BUILDERS[name](), indent=2) + "\n")
+            path.write_text(json.dumps(quiet(BUILDERS[name]()), indent=2) + "\n")
             print(f"wrote {path.relative_to(ROOT)}")
