@@ -1,6 +1,7 @@
 # Intent of the anomaly score cases
 
 import argparse
+import functools
 import json
 import sys
 from pathlib import Path
@@ -9,8 +10,9 @@ if __name__ == "__main__":
     sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 import numpy as np  # noqa: E402
+import pytest  # noqa: E402
 
-from model import spec  # noqa: E402
+from model import cases, fixed, spec, system  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -91,7 +93,7 @@ def build_one_hot():
 def build_relu():
     rng = np.random.default_rng(5102)
     bias = [int(b) for b in rng.integers(-3000, 1, HIDDEN)]
-    out = [int(v) for v in rng.integers(-128, 128, HIDDEN)]
+    out = [int(v) for v in rng.integers(-128, 80, HIDDEN)]
     return {
         "description": "Random events, random weights and output weights of both signs and negative biases, so "
                        "that hidden units are negative before their ReLU in every crossing and the output sum is "
@@ -99,7 +101,7 @@ def build_relu():
         "seed": 5102, "instance": 3, "orbit_length": 32, "crossings": 96,
         "setup_before_traffic": True,
         "anomaly_weights": {"1": random_bank(5102)},
-        "menus": {"relu": anomaly_menu(0x5102, shift1=4, shift2=2, thr=600, bias=bias, out=out, offset=-200)},
+        "menus": {"relu": anomaly_menu(0x5102, shift1=4, shift2=2, thr=600, bias=bias, out=out, offset=-100)},
         "menu": "relu",
         "l1a_random": {"from": 40, "to": 76, "one_in": 8, "min_spacing": 3},
         "traffic": [{"kind": "random", "mix": BACKGROUND}],
@@ -456,6 +458,241 @@ BUILDERS = {
     "an_switch": build_switch,
     "an_enable": build_enable,
 }
+
+
+# Intent of each case
+@functools.lru_cache(maxsize=None)
+def generate(name):
+    case = cases.load(CASES / f"{name}.json")
+    assert case == quiet(BUILDERS[name]()), f"{name}.json differs from its builder, run --write"
+    commands, prediction, builder = cases.generate(case)
+    print(f"{name}: {len(prediction.crossings)} crossings played")
+    return case, commands, prediction, builder
+
+
+def scored(name, menu_name=None, traffic_only=False):
+    """Crossings with a frame under the named menu, or under any enabled menu, before the quiet end."""
+    case, _, prediction, builder = generate(name)
+    menus = [builder.menus[menu_name]] if menu_name else [m for m in builder.menus.values() if m.anomaly_enable]
+    chosen = [c for c in prediction.crossings if c.beats is not None and any(c.menu == m for m in menus)
+              and (not traffic_only or c.index < case["crossings"] - QUIET_END)]
+    assert len(chosen) >= 8, f"{name}: only {len(chosen)} crossings under {menu_name or 'an enabled menu'}"
+    return chosen
+
+
+def frame_score(crossing):
+    nine = crossing.beats[9] >> 64
+    return nine & 0xFFFF, (nine >> 16) & 1, (nine >> 17) & 1
+
+
+def writes(name, base):
+    """Weight writes of the case to one bank, with their pslverr."""
+    _, commands, _, _ = generate(name)
+    return [cmd for cmd in commands if cmd.kind == "W" and base <= cmd.args[0] < base + 0x200]
+
+
+def test_every_anomaly_case_is_listed():
+    files = {path.stem for path in CASES.glob("an_*.json")} - {"an_example_weights"}
+    listed = {line.split()[0] for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines()
+              if line.strip() and not line.startswith("#")}
+    print(f"anomaly cases: {sorted(files)}")
+    assert files == set(BUILDERS) and files <= listed
+
+
+def test_one_hot_lights_each_region():
+    seen = {}
+    for crossing in scored("an_one_hot"):
+        anomaly = crossing.result.anomaly
+        lit = [i for i in range(REGIONS) if anomaly.regions[i]]
+        if not lit:
+            assert frame_score(crossing)[0] == 0
+            continue
+        assert len(lit) == 1
+        region, x = lit[0], int(anomaly.regions[lit[0]])
+        weight = 1 if region < HIDDEN else 2
+        assert frame_score(crossing)[0] == (4 * (region % HIDDEN) + 1) * weight * x
+        assert crossing.result.et[:, :spec.CORE_FIRST].any() and crossing.result.et[:, -spec.CORE_FIRST:].any()
+        seen.setdefault(region, set()).add(x)
+    print(f"regions lit: {len(seen)}, values {sorted(set().union(*seen.values()))}")
+    assert sorted(seen) == list(range(REGIONS)) and all(v == {100, 70} for v in seen.values())
+
+
+def test_relu_clips_both_layers():
+    hidden = output = positive = 0
+    for crossing in scored("an_relu"):
+        anomaly = crossing.result.anomaly
+        hidden += bool((anomaly.a < 0).any() and anomaly.score > 0)
+        output += bool(anomaly.z < 0 and (anomaly.h > 0).any())
+        positive += anomaly.score > 0
+    print(f"an_relu: hidden ReLU clips in {hidden} scored crossings, output ReLU in {output}, {positive} scores > 0")
+    assert hidden >= 8 and output >= 8 and positive >= 8
+
+
+def test_extremes_reach_both_ends():
+    top, bottom = BIAS_MAX + 32 * 1023 * 127, BIAS_MIN - 32 * 1023 * 128
+    _, _, _, builder = generate("an_extremes")
+    reached = set()
+    for name in builder.menus:
+        for crossing in scored("an_extremes", name, traffic_only=True):
+            anomaly = crossing.result.anomaly
+            assert (anomaly.regions == 1023).all() and frame_score(crossing)[2] == 1
+            reached.update(int(a) for a in anomaly.a if a in (top, bottom, BIAS_MIN + 32 * 1023 * 127))
+            if name == "score_clip":
+                # Odd units clip at 255, even ones start from -2^19 and give 222
+                assert anomaly.z == BIAS_MAX + 127 * 4 * (255 + 222) and anomaly.score == 65535
+            if name == "negative":
+                assert anomaly.z == BIAS_MIN - 128 * int(anomaly.h.sum()) and anomaly.score == 0
+    print(f"an_extremes: layer 1 sums reached {sorted(reached)}")
+    assert reached == {top, bottom, BIAS_MIN + 32 * 1023 * 127}
+
+
+@pytest.mark.parametrize("menu_name,threshold", [("exact", 200), ("halved", 100)])
+def test_score_on_and_below_threshold(menu_name, threshold):
+    found = set()
+    for crossing in scored("an_threshold", menu_name):
+        score, flag, _ = frame_score(crossing)
+        assert crossing.menu.anomaly_thr == threshold and flag == (score >= threshold)
+        if score in (threshold, threshold - 1):
+            found.add((score, flag))
+        if menu_name == "halved" and crossing.result.anomaly.regions[0] == 199:
+            assert score == threshold and flag
+            found.add("tie")
+    print(f"an_threshold {menu_name}: {found}")
+    assert {(threshold, 1), (threshold - 1, 0)} <= found and (menu_name == "exact" or "tie" in found)
+
+
+def test_clips_reached():
+    clipped, exact, hidden = 0, 0, 0
+    for crossing in scored("an_clip"):
+        anomaly = crossing.result.anomaly
+        shift2 = crossing.menu.anomaly_shift2
+        unclipped = (max(0, anomaly.z) + (1 << shift2 >> 1)) >> shift2
+        clipped += unclipped > 65535 and anomaly.score == 65535
+        exact += unclipped == 65535
+        hidden += bool(anomaly.a[0] > 255 and anomaly.h[0] == 255 and anomaly.score < 65535)
+    print(f"an_clip: {clipped} scores clipped, {exact} exactly 65535, {hidden} hidden clips below the score clip")
+    assert clipped >= 8 and exact >= 4 and hidden >= 4
+
+
+def test_saturated_regions():
+    forced = halo = clipped = 0
+    for crossing in scored("an_saturated"):
+        anomaly, sat = crossing.result.anomaly, crossing.result.sat
+        core_sat = sat[:, spec.CORE_FIRST:spec.CORE_FIRST + spec.CORE_COLS].any()
+        assert frame_score(crossing)[2] == core_sat
+        forced += bool(any(anomaly.region_sat[i] and anomaly.sums[i] < 16 * 1023 and anomaly.regions[i] == 1023
+                           for i in range(REGIONS)))
+        halo += bool(sat.any() and not core_sat)
+        clipped += bool(any(not anomaly.region_sat[i] and anomaly.sums[i] >= 16 * 1023 for i in range(REGIONS)))
+    print(f"an_saturated: {forced} forced regions, {halo} halo-only saturations, {clipped} clipped regions")
+    assert forced >= 8 and halo >= 8 and clipped >= 8
+
+
+def test_masked_saturated_tower_is_not_forced():
+    masked = bad = good = 0
+    for crossing in scored("an_hot_masked", traffic_only=True):
+        anomaly = crossing.result.anomaly
+        assert crossing.em[9, 10] == 255 and crossing.had[9, 10] == 255 and crossing.menu.hot_mask[10] >> 9 & 1
+        assert not anomaly.region_sat[9] and anomaly.regions[9] < 1023 and anomaly.regions[9] > 0
+        masked += 1
+        if crossing.bad_links >> 14 & 1:
+            assert not anomaly.region_sat[22]
+            bad += 1
+        else:
+            assert anomaly.region_sat[22] and anomaly.regions[22] == 1023 and frame_score(crossing)[2]
+            good += 1
+    print(f"an_hot_masked: {masked} crossings with the masked tower, link 14 bad in {bad} and good in {good}")
+    assert bad >= 8 and good >= 8
+
+
+def test_rejected_towers_leave_their_regions():
+    _, _, _, builder = generate("an_oot_rejected")
+    changed = {}
+    for crossing in scored("an_oot_rejected", traffic_only=True):
+        plain = fixed.anomaly_from_raw(crossing.em, crossing.had, crossing.menu, crossing.weights, crossing.bad_links)
+        anomaly = crossing.result.anomaly
+        core = crossing.result.rejected[:, spec.CORE_FIRST:spec.CORE_FIRST + spec.CORE_COLS].any()
+        assert (list(plain.regions) != list(anomaly.regions)) == bool(core)
+        assert anomaly.region_sat[18], "the flagged saturated tower of region 18 is kept"
+        name = next(n for n, m in builder.menus.items() if m == crossing.menu)
+        changed[name] = changed.get(name, 0) + (plain.score != anomaly.score)
+    print(f"an_oot_rejected: scores changed by rejection per menu: {changed}")
+    assert changed["all"] >= 8 and changed["below"] >= 8 and changed["off"] == 0
+
+
+def test_weight_writes_refused_and_used():
+    _, commands, prediction, _ = generate("an_weight_writes")
+    results = [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] >= REG_WEIGHTS]
+    refused = sum(err for _, err in results)
+    print(f"an_weight_writes: {len(results)} weight writes, {refused} refused")
+    assert refused == 3 + 6 + 2 and len(results) - refused >= 128 + 20
+
+    # Bank 1 words written while bank 0 was in use change the scores after the switch back
+    ones = [c for c in scored("an_weight_writes", "one")]
+    first, last = ones[0], ones[-1]
+    assert not (first.weights == last.weights).all()
+    differ = sum(fixed.anomaly(c.result.et, c.result.sat, c.menu, first.weights).score != c.result.anomaly.score
+                 for c in ones if c.index > 32 * LOAD_ORBITS)
+    print(f"an_weight_writes: {differ} late scores differ with the bank as first loaded")
+    assert differ >= 8
+
+
+def short_lock_windows(name):
+    """For each short lock: the start of the last crossing before it and of the lock's first crossing."""
+    _, commands, prediction, _ = generate(name)
+    starts = sorted(c.start for c in prediction.crossings)
+    windows = []
+    for crossing in prediction.crossings:
+        if crossing.lost:
+            before = max(t for t in starts if t < crossing.start)
+            windows.append((before, crossing.start))
+    return windows
+
+
+def test_short_lock_writes_land_in_the_window():
+    _, commands, prediction, _ = generate("an_short_lock")
+    windows = [(before, start) for before, start in short_lock_windows("an_short_lock")
+               if start - before < spec.XING_CYCLES]
+    player = system.Player(commands, system.Timing(slow=False))
+    player.run()
+    acted = sorted(t for t, ops in player.apb.items() for op in ops if op.kind == "W" and op.args[0] >= REG_WEIGHTS)
+    inside = sum(any(before <= t <= start + spec.XING_CYCLES for before, start in windows) for t in acted)
+    gaps = sorted({start - before for before, start in windows})
+    print(f"an_short_lock: {len(windows)} short locks, gaps {gaps}, {inside} of {len(acted)} writes act inside")
+    assert len(windows) == len(short_plan()) and max(gaps) < spec.XING_CYCLES
+    assert inside >= len(windows) // 2
+    # Each write is accepted and read back before the next one
+    written, reads = {}, 0
+    for cmd in commands:
+        if cmd.kind == "W" and cmd.args[0] >= REG_WEIGHTS:
+            assert cmd.args[3] == 0
+            written[cmd.args[0]] = cmd.args[1]
+        elif cmd.kind == "R" and cmd.args[0] >= REG_WEIGHTS:
+            assert cmd.args[1] == written[cmd.args[0]]
+            reads += 1
+    assert reads == len(windows)
+
+
+def test_switch_marks_and_changes_bank_and_shifts():
+    case, _, prediction, builder = generate("an_switch")
+    marked = [c for c in prediction.crossings if c.menu_switch and c.index >= 32 * LOAD_ORBITS]
+    assert [c.index for c in marked] == [entry["crossing"] for entry in case["menu_contrast"]]
+    for crossing in marked:
+        assert (crossing.beats[0] >> 57) & 1
+
+
+def test_enable_off_gives_zeros():
+    _, _, _, builder = generate("an_enable")
+    on, off = builder.menus["on"], builder.menus["off"]
+    shown = 0
+    for crossing in scored("an_enable", "off"):
+        assert frame_score(crossing) == (0, 0, 0) and (crossing.beats[0] >> 58) & 3 == 0
+        ram, _ = crossing.weight_ram
+        enabled = fixed.anomaly(crossing.result.et, crossing.result.sat, on, ram[on.anomaly_bank])
+        shown += enabled.score > 0 or enabled.flag or enabled.sat
+    flagged = sum(frame_score(c)[1] for c in scored("an_enable", "on"))
+    print(f"an_enable: {shown} disabled crossings would show a score, {flagged} enabled crossings flagged")
+    assert shown >= 8 and flagged >= 8
 
 
 if __name__ == "__main__":

@@ -353,3 +353,18 @@ def test_weight_word_layout():
     assert (fixed.weights_from_words(words) == weights).all()
     # Byte 2 of word 7 of row 3 is W[14][13]
     assert (weight_word(weights, 3, 7) >> 16) & 0xFF == weights[14][13] & 0xFF
+
+
+def test_layer1_matrix_product_in_every_case():
+    """W @ x + b against the model's a_j for every scored crossing of every anomaly case."""
+    import test_anomaly_cases
+    checked = 0
+    for name in sorted(test_anomaly_cases.BUILDERS):
+        for crossing in test_anomaly_cases.scored(name):
+            anomaly = crossing.result.anomaly
+            x = np.asarray(anomaly.regions, dtype=np.int64)
+            product = np.asarray(crossing.weights, dtype=np.int64) @ x + np.asarray(crossing.menu.anomaly_bias)
+            assert (product == anomaly.a).all(), f"{name} crossing {crossing.index}: a differs from W @ x + b"
+            checked += 1
+    print(f"W @ x + b matches a in {checked} crossings")
+    assert checked >= 1000
