@@ -1028,6 +1028,8 @@ module tb_anomaly;
       errors++;
       $error("active bank %b, expected %b", weight_access.active_bank, model_active.anomaly_bank);
     end
+    $display("summary: %0d crossings checked, %0d weight reads and %0d writes, slowest acknowledge %0d cycles, %0d errors",
+             crossings_checked, weight_reads, weight_writes, worst_ack, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
