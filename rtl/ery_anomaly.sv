@@ -66,7 +66,7 @@ module ery_anomaly
     ACCESS_ACK
   } access_state_e;
 
-  // Round half up by 2^shift; a shift of 0 leaves the value
+  // Half of 2^shift, added to round half up; none for a shift of 0
   function automatic logic [ACC_W-1:0] half_of(input logic [SHIFT_W-1:0] shift);
     return shift == '0 ? '0 : ACC_W'(1) << (shift - 1'b1);
   endfunction
@@ -316,22 +316,28 @@ module ery_anomaly
     product_sat <= value_sat;
   end
 
-  // Bias copy, loaded as the marker reaches the products
+  // Bias copy, loaded as the marker reaches the region values
   logic [HIDDEN-1:0][ANOMALY_BIAS_W-1:0] bias;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bias <= MENU_RESET.anomaly_bias;
-    end else if (value_step.valid && value_step.group == '0 && value_step.switched) begin
+    end else if (sum_step.valid && sum_step.group == '0 && sum_step.switched) begin
       bias <= menu.shadow.anomaly_bias;
     end
   end
 
-  // Stage 5: accumulators, started from the bias by group 0
+  // Stage 5: accumulators
+  // Each accumulator takes the bias while group 0 is still a stage away, so that the select of
+  // all 384 bits stays off the adder's path. Crossings are at least one idle cycle apart, so
+  // the sum of the last group is read before the next bias replaces it.
   logic [HIDDEN-1:0][ACC_W-1:0] accumulator;
+  logic preload;
   logic crossing_sat;
   logic crossing_sat_next;
   logic product_last;
+
+  assign preload = value_step.valid && value_step.group == '0;
 
   assign crossing_sat_next = (product_step.group != '0 && crossing_sat) || product_sat;
   assign product_last = product_step.valid && product_step.group == LAST_GROUP;
@@ -341,8 +347,7 @@ module ery_anomaly
     logic [ACC_W-1:0] partial_sum;
     logic [ACC_W-1:0] partial_carry;
 
-    assign operands[REGIONS] = product_step.group == '0 ? ACC_W'($signed(bias[unit]))
-                                                        : accumulator[unit];
+    assign operands[REGIONS] = accumulator[unit];
     for (genvar region = 0; region < REGIONS; region++) begin : g_product
       assign operands[region] = ACC_W'($signed(product[region][unit]));
     end
@@ -357,7 +362,9 @@ module ery_anomaly
     );
 
     always_ff @(posedge clk) begin
-      if (product_step.valid) begin
+      if (preload) begin
+        accumulator[unit] <= ACC_W'($signed(bias[unit]));
+      end else if (product_step.valid) begin
         accumulator[unit] <= partial_sum + partial_carry;
       end
     end
@@ -387,22 +394,28 @@ module ery_anomaly
   end
 
   // Late menu copies, each loaded as the marker reaches the stage that uses it
+  // The rounding halves are decoded as the shifts load, to keep the decoder off the adders
   logic [SHIFT_W-1:0] shift1;
+  logic [ACC_W-1:0] half1;
   logic [HIDDEN-1:0][WEIGHT_W-1:0] out_weight;
   logic [ANOMALY_OFFSET_W-1:0] offset;
   logic [SHIFT_W-1:0] shift2;
+  logic [Z_W-1:0] half2;
   logic [SCORE_W-1:0] threshold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shift1 <= MENU_RESET.anomaly_shift1;
+      half1 <= half_of(MENU_RESET.anomaly_shift1);
       out_weight <= MENU_RESET.anomaly_out_weight;
       offset <= MENU_RESET.anomaly_offset;
       shift2 <= MENU_RESET.anomaly_shift2;
+      half2 <= Z_W'(half_of(MENU_RESET.anomaly_shift2));
       threshold <= MENU_RESET.anomaly_thr;
     end else begin
       if (product_last && product_step.switched) begin
         shift1 <= menu.shadow.anomaly_shift1;
+        half1  <= half_of(menu.shadow.anomaly_shift1);
       end
       if (done[6].valid && done[6].switched) begin
         out_weight <= menu.shadow.anomaly_out_weight;
@@ -412,6 +425,7 @@ module ery_anomaly
       end
       if (done[9].valid && done[9].switched) begin
         shift2 <= menu.shadow.anomaly_shift2;
+        half2  <= Z_W'(half_of(menu.shadow.anomaly_shift2));
       end
       if (done[11].valid && done[11].switched) begin
         threshold <= menu.shadow.anomaly_thr;
@@ -425,7 +439,7 @@ module ery_anomaly
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < HIDDEN; unit++) begin
       hidden_rounded[unit] <= (accumulator[unit][ACC_W-1] ? '0 : accumulator[unit])
-                            + half_of(shift1);
+                            + half1;
     end
   end
 
@@ -486,7 +500,7 @@ module ery_anomaly
   logic [Z_W-1:0] score_rounded;
 
   always_ff @(posedge clk) begin
-    score_rounded <= (z[Z_W-1] ? '0 : z) + Z_W'(half_of(shift2));
+    score_rounded <= (z[Z_W-1] ? '0 : z) + half2;
   end
 
   // Stage 12: shift and clip to 16 bits
