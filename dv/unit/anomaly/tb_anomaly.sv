@@ -43,6 +43,8 @@ module tb_anomaly;
   int   errors = 0;
   int   crossings_sent = 0;
   int   crossings_checked = 0;
+  int   crossings_cut = 0;
+  int   resets = 0;
 
   ery_menu_if menu ();
   ery_cal_if cal ();
@@ -942,6 +944,35 @@ module tb_anomaly;
     read_back_all();
   endtask
 
+  // Reset the unit inside a crossing, with scores in flight. Nothing in flight gets a score,
+  // the active menu returns to its reset value and the weight RAM keeps its words.
+  task automatic case_reset();
+    $display("case: reset inside a crossing with scores in flight");
+    for (int n = 0; n < 4; n++) begin
+      arm_switch(anomaly_menu(!model_active.anomaly_bank, 8, 2, 1000, 50, 100, 500));
+      send_crossing(random_image(0));
+      send_crossing(random_image(0), n == 0 ? 2 : NORMAL_SPACE);
+      while (access_busy) @(negedge clk);
+      repeat ($urandom_range(0, 14)) @(negedge clk);
+      rst_n = 1'b0;
+      $display("  reset from cycle %0d with %0d scores in flight", cycle, expected_queue.size());
+      crossings_cut += expected_queue.size();
+      expected_queue.delete();
+      beat_queue.delete();
+      armed = 1'b0;
+      switch_pending = 1'b0;
+      model_active = MENU_RESET;
+      menu.shadow = MENU_RESET;
+      stream_bank = 1'b0;
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+      rst_n = 1'b1;
+      $display("  reset released in cycle %0d", cycle);
+      for (int k = 0; k < 2; k++) send_crossing(random_image(1));
+      arm_switch(random_menu(1'b1, random_image(0)));
+      for (int k = 0; k < 3; k++) send_crossing(random_image(0));
+    end
+  endtask
+
   // Send random crossings with menu switches, gaps, short locks and weight traffic
   task automatic case_random(input int count);
     $display("case: %0d random crossings with weight traffic", count);
@@ -969,6 +1000,7 @@ module tb_anomaly;
   initial begin
     int random_count;
     if (!$value$plusargs("crossings=%d", random_count)) random_count = 300;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
     menu.shadow = MENU_RESET;
     model_active = MENU_RESET;
     pending_menu = MENU_RESET;
@@ -997,6 +1029,7 @@ module tb_anomaly;
     case_score_edges();
     case_bank_switch();
     case_short_lock();
+    if (resets) case_reset();
     case_random(random_count);
 
     repeat (ANOMALY_DEPTH + 2 * XING_CYCLES) @(negedge clk);
@@ -1004,8 +1037,8 @@ module tb_anomaly;
     foreach (written[b, r, w]) written[b][r][w] = 1'b1;
     read_back_all();
 
-    $display("crossings sent %0d, checked %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
-             crossings_sent, crossings_checked, crossings_disabled, crossings_saturated,
+    $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
+             crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
              other_spaces, bank_switches);
     $display("regions clipped %0d, saturated %0d; hidden zero %0d, clipped %0d, between %0d",
              regions_clipped, regions_saturated, hidden_relu_zero, hidden_clipped, hidden_mid);
@@ -1013,14 +1046,15 @@ module tb_anomaly;
              scores_zero, scores_clipped, scores_mid, scores_on_threshold, flags_set, flags_clear);
     $display("weight reads %0d, writes %0d, skipped %0d, racing the network %0d, in short locks %0d, slowest acknowledge %0d cycles",
              weight_reads, weight_writes, writes_skipped, racing_ops, short_lock_ops, worst_ack);
-    if (crossings_checked != crossings_sent || expected_queue.size() != 0) begin
+    if (crossings_checked + crossings_cut != crossings_sent || expected_queue.size() != 0) begin
       errors++;
-      $error("%0d crossings sent but %0d checked", crossings_sent, crossings_checked);
+      $error("%0d crossings sent but %0d checked and %0d cut by a reset", crossings_sent,
+             crossings_checked, crossings_cut);
     end
     if (regions_clipped == 0 || regions_saturated == 0 || hidden_relu_zero == 0 ||
         hidden_clipped == 0 || hidden_mid == 0 || scores_zero == 0 || scores_clipped == 0 ||
         scores_mid == 0 || scores_on_threshold == 0 || flags_set == 0 || flags_clear == 0 ||
-        crossings_disabled == 0 || bank_switches == 0 || racing_ops == 0 || short_lock_ops == 0) begin
+        crossings_disabled == 0 || bank_switches == 0 || (resets != 0 && crossings_cut == 0) || racing_ops == 0 || short_lock_ops == 0) begin
       errors++;
       $error("a case did not exercise what it was built for");
     end
