@@ -12,13 +12,14 @@ include tools/tools.mk
 include syn/flow.mk
 
 UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
-CASES := $(notdir $(basename $(wildcard dv/tests/cases/*.json)))
+WEIGHT_SETS := anomaly_example
+CASES := $(filter-out $(WEIGHT_SETS),$(notdir $(basename $(wildcard dv/tests/cases/*.json))))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
               dv/tb/tests_ring.txt
 LONG_LISTS := dv/tb/tests_ring_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants clean
+.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants anomaly-scores clean
 
 all: lint elab formal coverage mutants test
 
@@ -81,6 +82,14 @@ coverage:
 # Run each deliberate test bug of the mutation table against its test
 mutants:
 	$(PYTHON) scripts/run_mutants.py --sim '$(SIM_CMD)' --jobs $(JOBS)
+
+# Regenerate the example anomaly weights, compare them with the committed set and print the score distributions
+anomaly-scores:
+	@mkdir -p $(BUILD)
+	$(PYTHON) scripts/anomaly_weights.py --out $(BUILD)/anomaly_example.json
+	@diff -u dv/tests/cases/anomaly_example.json $(BUILD)/anomaly_example.json || \
+	  { echo "anomaly-scores: the committed weight set differs from the generator's"; exit 1; }
+	@echo "anomaly-scores: the committed weight set matches the generator's"
 
 clean:
 	rm -rf $(BUILD)
