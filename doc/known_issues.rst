@@ -135,3 +135,10 @@ Verification limits
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
+   * - Example anomaly weights
+     - ``scripts/anomaly_weights.py`` fits its network to eigenvectors of a nearly flat
+       covariance, whose eigenvalues lie between about 215 and 604. Another NumPy or linear
+       algebra library can turn directions of near-equal variance, so it may give other weights,
+       and ``make anomaly-scores`` and ``test_anomaly_example.py`` then fail. The set was
+       generated with NumPy 2.4. The example separates its signal mainly by energy, because a
+       narrow deposit looks much like a jet at the region level.
