@@ -42,7 +42,7 @@ module tb_port_chk
 
   wire access = psel && penable;
   wire register_window = paddr < REG_DETA_BASE;
-  wire spy_window = paddr >= REG_SPY_BASE;
+  wire spy_window = paddr >= REG_SPY_BASE && paddr < REG_ANOMALY_W_BASE;
 
   // Reset values
   a_reset_values :
@@ -134,7 +134,7 @@ module tb_port_chk
   a_apb_table_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && !penable && !register_window && !spy_window |=> ##[0:TABLE_WAIT_MAX] pready)
-  else report("delta-eta table access took more than 24 wait states");
+  else report("delta-eta table or weight RAM access took more than 24 wait states");
 
   a_apb_spy_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -256,6 +256,14 @@ module ery_anomaly_chk
   a_ack_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> req);
 
+  // Skip the first cycle after a reset, whose copies changed by the reset itself. $changed
+  // compares with the value sampled before a one-cycle reset, which disable iff does not cover.
+  logic reset_last;
+
+  always_ff @(posedge clk) begin
+    reset_last <= !rst_n;
+  end
+
   // Menu copies take the shadow fields as the marker passes, and hold them until the next
   a_read_copy_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) marker_delay[READ_COPY_LAG-1]
@@ -263,7 +271,7 @@ module ery_anomaly_chk
 
   a_read_copy_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed({read_enable, read_bank}) |-> marker_delay[READ_COPY_LAG-1]);
+      !reset_last && $changed({read_enable, read_bank}) |-> marker_delay[READ_COPY_LAG-1]);
 
   a_bias_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,7 +279,7 @@ module ery_anomaly_chk
 
   a_bias_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(bias) |-> marker_delay[BIAS_COPY_LAG-1]);
+      !reset_last && $changed(bias) |-> marker_delay[BIAS_COPY_LAG-1]);
 
   a_shift1_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -279,7 +287,7 @@ module ery_anomaly_chk
 
   a_shift1_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(shift1) |-> last_marked_delay[SHIFT1_COPY_LAG-1]);
+      !reset_last && $changed(shift1) |-> last_marked_delay[SHIFT1_COPY_LAG-1]);
 
   a_out_weight_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -287,7 +295,7 @@ module ery_anomaly_chk
 
   a_out_weight_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(out_weight) |-> last_marked_delay[OUT_WEIGHT_COPY_LAG-1]);
+      !reset_last && $changed(out_weight) |-> last_marked_delay[OUT_WEIGHT_COPY_LAG-1]);
 
   a_offset_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -295,7 +303,7 @@ module ery_anomaly_chk
 
   a_offset_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(offset) |-> last_marked_delay[OFFSET_COPY_LAG-1]);
+      !reset_last && $changed(offset) |-> last_marked_delay[OFFSET_COPY_LAG-1]);
 
   a_shift2_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -303,7 +311,7 @@ module ery_anomaly_chk
 
   a_shift2_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(shift2) |-> last_marked_delay[SHIFT2_COPY_LAG-1]);
+      !reset_last && $changed(shift2) |-> last_marked_delay[SHIFT2_COPY_LAG-1]);
 
   a_threshold_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -311,7 +319,7 @@ module ery_anomaly_chk
 
   a_threshold_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(threshold) |-> last_marked_delay[THRESHOLD_COPY_LAG-1]);
+      !reset_last && $changed(threshold) |-> last_marked_delay[THRESHOLD_COPY_LAG-1]);
 
 endmodule
 
