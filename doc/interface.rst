@@ -1198,7 +1198,16 @@ The weight RAM holds two banks of 8 rows of 512 bits, one row per region row wit
 weights of its four regions, and is not reset either. Software must write every word of a bank
 before a menu with ``ANOMALY_CFG.ENABLE`` set selects it. A write is a read-modify-write of one
 row, so a word with some strobes low keeps its other bytes. A read returns the word as last
-written.
+written, and a word never written since power-up reads an undefined value.
+
+The active weight bank is the bank field of the menu in use, whether or not ``ENABLE`` is set.
+After reset that is bank 0, so writes to bank 0 are refused until a menu selects bank 1. Load
+bank 1 first, as for the delta-eta table. A switch to the other bank frees the bank it leaves
+once the first crossing of the new menu has read its weights. A write to the bank that a switch
+leaves is refused up to cycle ``R`` of that crossing (its read start, ``S(n) + ALIGN_DELAY``)
+and accepted from cycle ``R + 21`` on. In cycles ``R`` to ``R + 20`` either outcome can occur,
+so software that needs a definite answer writes that bank once ``STATUS.MENU_IN_FLIGHT`` is
+clear.
 
 The spy RAM is ``SPY`` and ``SPY_TIMING`` together. Both hold the captured crossing as the read
 side delivers it, so a link that is bad in that crossing reads zero in both.
@@ -1335,8 +1344,8 @@ cycle includes it.
 
 A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED``, the merge counters or
 ``ANOMALY_COUNT``. After a frame whose
-content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` is undefined
-until the next ``COUNTER_CLEAR``.
+content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` and
+``ANOMALY_COUNT`` are undefined until the next ``COUNTER_CLEAR``.
 
 The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
 so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of
