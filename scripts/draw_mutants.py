@@ -29,6 +29,7 @@ UNIT_FILES = {
     "sort": ("ery_sort.sv", "ery_sort_core.sv", "ery_sort_merge.sv", "ery_sort_rank.sv"),
     "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_olr_table.sv"),
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
+    "anomaly": ("ery_anomaly.sv",),
     "readout": ("ery_readout.sv", "ery_ro_counter.sv", "ery_ro_counters.sv", "ery_ro_derand.sv",
                 "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv",
                 "ery_ro_hold.sv", "ery_ro_wait.sv"),
@@ -50,6 +51,7 @@ UNIT_TEST = {
     "sort": "sort_jet_random",
     "olr": "olr_seed1",
     "sums": "basic_n3_chk",
+    "anomaly": "anomaly_seed1",
     "readout": "readout_all_1",
 }
 
