@@ -6,7 +6,7 @@ requirements and the plan, and the plan was then fixed. A second reading of the 
 added four more cases (rows 12 to 15). The plan of tau identification was reviewed the same way
 before its design work (rows 16 to 18), and so was the plan of large-radius jets and
 out-of-time rejection (rows 19 to 21, and rows 23 and 24), and so was the plan of jet merging
-across instance boundaries (rows 25 to 28). Row 22 is a case that a later reading of the tau
+across instance boundaries (rows 25 to 28) and of the anomaly score (rows 29 and 30). Row 22 is a case that a later reading of the tau
 path found untested. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test that covers it. Top-level tests are named by their case
 file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
@@ -267,3 +267,22 @@ file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
        that the limit leaves.
      - ``lrm_latency_skew_ring`` (ring testbench, instances whose links arrive at different
        offsets), ``make synth`` and ``make pnr-ery_lrmerge``
+   * - 29
+     - The free cycles of the weight RAM's read-modify-write are timed from the crossing phase.
+       A resync whose new lock starts a crossing less than 10 cycles after the last crossing
+       start then puts an APB write on a row read of the network.
+     - Medium
+     - The access takes a RAM cycle only when the stream's own valid bit, registered one stage
+       ahead of the row read, shows no read in it, whatever the spacing of the crossings. The
+       RAM holds 16 rows of 512 bits, one row per row group, and a frame that finds no score of
+       its crossing gets zero and beat 0 bit 59.
+     - ``an_short_lock`` (writes and reads across locks 2 to 9 cycles after the last crossing
+       start, every score checked), ``anomaly_seed1``, ``anomaly_seed2``, ``anomaly_long``
+       and the checker's assertion that no write meets a network read
+   * - 30
+     - A stuck tower at raw 255 that is hot-masked would force its region to 1023 if its
+       saturation survived the mask.
+     - Low
+     - None needed. The specification already makes a masked or bad-link tower a zero tower
+       for every flag, saturation included, and says so again for the regions.
+     - ``an_hot_masked``

@@ -9,7 +9,7 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 47 mutants, one a row, from six draws of
+The table ``dv/mutants/mutants.tsv`` holds 51 mutants, one a row, from seven draws of
 ``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
 mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
 fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
@@ -34,7 +34,12 @@ M49 to M52 from the lines of jet merging alone: the new unit ``ery_lrmerge`` wit
 register file. The feature has 211 candidate lines, which gives 3.8 rows at the first draw's
 density, so this draw took 4 rows, 2 of each class. ``ery_lrjet`` now ends at its entries, so
 the line of M42 (the list register, its valid select swapped) moved to the entry register,
-which has the same select, and M42 follows it there. M41 followed its line as it moved.
+which has the same select, and M42 follows it there. M41 followed its line as it moved. The
+seventh draw added M53 to M56 from the lines of the anomaly score alone: the new unit
+``ery_anomaly`` (unit ``anomaly``, caught by ``anomaly_seed1``), the tagged hold
+``ery_ro_hold`` that now holds the tau lists and the scores, and the score and weight-window
+lines of the frame builder and register file. The feature has 201 candidate lines, which
+gives 3.7 rows at the first draw's density, so this draw took 4 rows, 2 of each class.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +47,7 @@ which has the same select, and M42 follows it there. M41 followed its line as it
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M52``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M56``, without M11 to M15)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -63,13 +68,13 @@ The draw works as follows:
 2. The list of ``file:line`` keys is shuffled once with ``shuf``. Its random source is a byte
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
    ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third,
-   ``erinys-jet-mutants-4`` for the fourth, ``erinys-jet-mutants-5`` for the fifth and
-   ``erinys-jet-mutants-6`` for the sixth), so
+   ``erinys-jet-mutants-4`` for the fourth, ``erinys-jet-mutants-5`` for the fifth,
+   ``erinys-jet-mutants-6`` for the sixth and ``erinys-jet-mutants-7`` for the seventh), so
    each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
    two in the second, until the draw has its number of control and datapath lines: 15 of
    each in the first draw, 3 of each in the second (``--per-class 3``) and 2 of each in the
-   third, fourth and fifth. Lines that carry a row already are skipped, and new rows are numbered
+   third to seventh. Lines that carry a row already are skipped, and new rows are numbered
    after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
@@ -297,13 +302,16 @@ Results
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``scripts/run_mutants.py --record`` (the script of ``make mutants``) on the present RTL, with
-jet merging. Together the runs give 40 killed, M03, M28, M33 and M43 recorded equivalent, M17
+the anomaly score. Together the runs give 44 killed, M03, M28, M33 and M43 recorded equivalent, M17
 and M25 waived, and M52 surviving as a known survivor (``dv/known_failures.txt``). The rows of
 the sixth draw: M49 and M50 were killed by ``lrmerge_seed1``, M51 by ``readout_lrj_missing``,
 a readout test written for it in which some crossings get no large-radius list, and M52 is
 the reset value of the entry numbers of ``ery_ro_wait``, which are read only under their
 delayed strobes (below). M41 and M42 were killed again on their moved lines by
-``lrjet_seed1``.
+``lrjet_seed1``. Of the seventh draw, M53 (the reset value of the crossing state after the last group) and
+M54 (the rounding of the score) were killed by ``anomaly_seed1``, M55 (the flag that counts
+``ANOMALY_COUNT``) by the readout checker in ``readout_all_1``, and M56 (the decode of the
+weight window) by ``readout_all_1``.
 
 .. list-table::
    :header-rows: 1
@@ -373,13 +381,18 @@ delayed strobes (below). M41 and M42 were killed again on their moved lines by
      -
      -
      -
+   * - anomaly
+     - M53, M54
+     -
+     -
+     -
    * - sums
      - M23, M24, M26, M34, M46, M47
      - M25
      - M33
      -
    * - readout
-     - M27, M29, M30, M35, M36, M39, M40, M44, M48, M51
+     - M27, M29, M30, M35, M36, M39, M40, M44, M48, M51, M55, M56
      -
      - M28, M43
      - M52 (known survivor)

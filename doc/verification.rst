@@ -65,7 +65,23 @@ top-level case and compares the design's output with them, and its own tests
 * the intent of every out-of-time case (``test_oot_cases.py``), each run through the model,
   which must show what the case claims, for example a tower on the threshold that one more
   LSB of ``OOT_THR`` would reject, or a rejected tower that gives the same row density as a
-  raw zero tower and another density than a masked one.
+  raw zero tower and another density than a masked one;
+* the anomaly score against a second implementation in plain loops written from the rule text
+  (``test_anomaly_rule.py``): the regions from a calibrated image, both layers, the clips, the
+  flag, the saturated bit and ``ENABLE``, on 3,000 random networks with shifts of 0 to 15 and
+  biases and offsets up to their limits, each edge (ReLU, clips, saturation, flagged or not)
+  reached at least 50 times, and on 200 raw crossings with hot-masked and bad-link saturated
+  towers and out-of-time rejection. A NumPy matrix product ``W @ x + b`` cross-checks the
+  model's layer-1 sums in every crossing of every ``an_`` case, and worked examples give one
+  region lit, rounding ties, both ReLUs, the 255 and 65535 clips and the weight word layout;
+* the intent of every anomaly case (``test_anomaly_cases.py``), each run through the model,
+  which must show what the case claims, for example a score exactly on the threshold, the
+  65535 clip, a masked stuck tower whose region stays below 1023, refused weight writes and
+  rewritten words that change later scores, and weight writes that act inside short locks;
+* the example weight set (``test_anomaly_example.py``): the committed set equals what
+  ``scripts/anomaly_weights.py`` writes, and the flagged fractions that ``make
+  anomaly-scores`` prints are measured again with the model and with a separate NumPy
+  network.
 
 Top-level testbench
 -------------------
@@ -410,14 +426,50 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
    * - ``oot_random_off``, ``oot_random_below``, ``oot_random_all``
      - Random events with random timing bits in modes 0, 1 and 2, with pileup subtraction, hot
        towers, bad links or saturated towers, and random accepts
+   * - ``an_one_hot``
+     - One region lit per crossing with one-hot weights, so every one of the 32 inputs reaches
+       the score alone
+   * - ``an_relu``
+     - Sums below zero clipped by the hidden ReLU and by the output ReLU
+   * - ``an_extremes``
+     - Every region at 1023 with weights of 127 and of -128 and biases at their limits, so the
+       accumulators reach their largest and smallest values
+   * - ``an_threshold``
+     - A score exactly on ``ANOMALY_THR`` and one LSB below, and a rounding tie
+   * - ``an_clip``
+     - Scores exactly at 65535 and clipped to it
+   * - ``an_saturated``
+     - Saturated towers force their regions to 1023 and set beat 9 bit 81
+   * - ``an_hot_masked``
+     - A hot-masked tower stuck at raw 255, whose region is not forced to 1023 and does not
+       set the saturated bit
+   * - ``an_oot_rejected``
+     - Out-of-time rejected towers left out of their regions
+   * - ``an_weight_writes``
+     - Weight words written and read back under traffic with varied byte strobes, refused to
+       the bank in use and to both banks while a switch to the other bank is armed and in
+       flight, and rewritten words that decide the scores after the switch back
+   * - ``an_short_lock``
+     - Weight writes and reads across resyncs whose new lock starts 2 to 9 cycles after the
+       last crossing start, every score checked and every word read back
+   * - ``an_switch``
+     - Bank and shift switches at orbit boundaries under traffic
+   * - ``an_enable``
+     - The score switched off and on by menu switches
+   * - ``an_example_weights``
+     - The example weight set of ``scripts/anomaly_weights.py`` over background crossings
+       with some narrow high-ET deposits, and ``ANOMALY_COUNT`` read at the end
 
 Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
-10,000 saturated crossings with the reset large-radius tables and cut and with merging on.
+10,000 saturated crossings with the reset large-radius tables and cut, with merging on and with
+the anomaly score on random weights.
 Every ``lrm_`` case is a ring case and also runs on the ring testbench, as listed above. Every
-frame carries beat 9, which is zero in the cases without timing bits.
+frame carries beat 9, which is zero in the cases without timing bits. Under the reset menu the
+anomaly score is off, so beat 9 bits 81:64 and beat 0 bit 58 are zero in the cases written
+before it, and they check that bit 59 stays clear.
 
 Unit testbenches
 ----------------
@@ -476,6 +528,17 @@ the testbench from the specification.
        valid bit). Every list, the absent sides and the
        check word of every word are compared with a loop model of the boundary rule in the
        testbench.
+   * - ``ery_anomaly``
+     - ``dv/unit/anomaly``
+     - Random crossings with random towers (saturated ones included), weights written through
+       the access port before a bank is enabled, random biases, offsets, shifts of 0 to 15 and
+       thresholds near the scores, every score, its cycle, its tag and its marker bit checked
+       against a loop reference in the testbench. Accumulators at their extremes, both ReLU
+       clips, the 255 and 65535 clips, a score on the threshold, bank switches at markers with
+       weight writes to the other bank under traffic, crossings that start 2 to 9 cycles after
+       the last group of the one before, with accesses in flight and every written word read
+       back, and resets of 1 to 4 cycles under traffic. Every access must be acknowledged
+       within 24 cycles.
 
 Assertions and proofs
 ---------------------
