@@ -131,10 +131,23 @@ Verification limits
      - The tower and timing registers of the raw stream have no reset. After a reset of a
        single cycle in the middle of a crossing they can be non-zero for one cycle while the
        sideband is idle. Tower calibration clears every idle beat, so nothing reaches a later
-       unit, and no test resets for a single cycle.
+       unit, and no top-level test resets for a single cycle.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
+   * - Weight access across a reset
+     - No test resets the block while a weight RAM access waits for its cycle. The register
+       file and ``ery_anomaly`` both clear the request on reset, and the RAM keeps its words,
+       but a write cut by the reset between its read and its write is not checked.
+   * - Score of an incomplete crossing
+     - ``ery_anomaly`` sends a score for every group 7 that it sees, also for a crossing whose
+       earlier groups never came, which only a write to ``ALIGN_DELAY`` under traffic can cause.
+       The frames of such crossings are undefined, and no test checks that score.
+   * - ``ANOMALY_COUNT`` in the top-level cases
+     - A read of the counter under traffic races the beat 9 that adds to it, so the cases read
+       it only where no flagged frame is due (``an_example_weights`` and the ``an_`` cases that
+       read it at their end). Every other frame's flag is counted by the readout checker's own
+       copy, which follows beat 9.
    * - Example anomaly weights
      - ``scripts/anomaly_weights.py`` fits its network to eigenvectors of a nearly flat
        covariance, whose eigenvalues lie between about 215 and 604. Another NumPy or linear
