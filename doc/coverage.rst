@@ -14,8 +14,8 @@ Running it
 Run ``make coverage`` from the repository root. It runs ``scripts/coverage.py``, which:
 
 #. Verilates one model for each pair of file list and top module named in the test lists,
-   with the cover points of ``dv/coverage/cover_points.sv`` bound in through
-   ``dv/coverage/cover.f``.
+   with the cover points of ``dv/coverage/cover_points.sv`` and
+   ``dv/coverage/cover_anomaly.sv`` bound in through ``dv/coverage/cover.f``.
 #. Compiles all models under one make, so that they share the job slots (``--jobs``, all
    cores by default).
 #. Writes the vectors of every top-level case from its description in ``dv/tests/cases``.
@@ -156,6 +156,26 @@ testbench both count them.
    * - ``weight_access_waited``
      - ``ery_ro_regfile``
      - A weight RAM access that waited more than one cycle for its acknowledge
+   * - ``anomaly_relu_zero``, ``anomaly_hidden_clipped``
+     - ``ery_anomaly``
+     - A hidden unit clipped to zero by its ReLU, and one clipped at 255
+   * - ``anomaly_score_clipped``, ``anomaly_on_threshold``
+     - ``ery_anomaly``
+     - A score clipped at 65535, and a score exactly on the threshold
+   * - ``anomaly_saturated``
+     - ``ery_anomaly``
+     - A score with a saturated input region
+   * - ``anomaly_accumulator_max``, ``anomaly_accumulator_min``
+     - ``ery_anomaly``
+     - A layer-1 accumulator at the largest and at the smallest value that every region at
+       1023 with weights of 127 and of -128 gives
+   * - ``anomaly_write_held``, ``anomaly_write_short_lock``
+     - ``ery_anomaly``
+     - A weight write held back by a network read, and one done in the idle cycles after a
+       crossing that started less than 10 cycles after the last
+   * - ``anomaly_bank_switch``
+     - ``ery_anomaly``
+     - A switch of the weight bank at the marker
    * - ``tau_cone_n5``, ``tau_cone_n7``, ``tau_cone_n9``
      - ``ery_tau``
      - A tau candidate with each cone size
