@@ -12,7 +12,7 @@ if __name__ == "__main__":
 import numpy as np  # noqa: E402
 import pytest  # noqa: E402
 
-from model import cases, fixed, spec, system  # noqa: E402
+from model import cases, events, fixed, spec, system  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -705,3 +705,19 @@ if __name__ == "__main__":
             path = CASES / f"{name}.json"
             path.write_text(json.dumps(quiet(BUILDERS[name]()), indent=2) + "\n")
             print(f"wrote {path.relative_to(ROOT)}")
+
+
+def test_long_throughput_scores_every_saturated_crossing():
+    case = cases.load(CASES / "long_throughput.json")
+    menu = cases.Builder(case).menus[case["menu"]]
+    assert menu.anomaly_enable == 1
+    rule = case["anomaly_weights"][str(menu.anomaly_bank)]
+    assert "random" in rule
+    weights = cases.weight_set(rule)
+    em, had = events.saturated_ring().instance(case["instance"])
+    result = fixed.run(em, had, menu, case["instance"], weights=weights)
+    values, region_sat = fixed.anomaly_regions(result.et, result.sat)
+    print(f"long_throughput: saturated crossing scores {result.anomaly}")
+    assert len(np.unique(weights)) > 100
+    assert (values == spec.ANOMALY_REGION_MAX).all() and region_sat.all()
+    assert result.anomaly.sat

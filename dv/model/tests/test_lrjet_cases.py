@@ -315,7 +315,8 @@ def test_long_throughput_runs_with_large_radius_jets():
     case = cases.load(CASES / "long_throughput.json")
     menu = cases.Builder(case).menus[case["menu"]]
     em, had = events.saturated_ring().instance(case["instance"])
-    result = fixed.run(em, had, menu, case["instance"])
+    weights = cases.weight_set(case["anomaly_weights"][str(menu.anomaly_bank)])
+    result = fixed.run(em, had, menu, case["instance"], weights=weights)
     print(f"long_throughput: large-radius count {menu.lrj_count}, saturated crossing sends "
           f"{[(l.eta, l.phi, l.et, l.subjets, l.sat) for l in result.lrjets_sent]}")
     assert menu.lrj_count == 4 and result.lrjets_sent

@@ -473,7 +473,8 @@ def test_long_throughput_keeps_every_saturated_tower():
     segment = next(s for s in case.get("ring", case)["traffic"] if s["kind"] == "saturated")
     em, had = events.saturated_ring().instance(case["instance"])
     timing = np.ones_like(em)
-    result = fixed.run(em, had, menu, case["instance"], timing=timing)
+    weights = cases.weight_set(case["anomaly_weights"][str(menu.anomaly_bank)])
+    result = fixed.run(em, had, menu, case["instance"], timing=timing, weights=weights)
     beats = fixed.frame_beats(result, 0, case["instance"], menu.menu_id, 0, True, False, 0)
     print(f"long_throughput: mode {menu.oot_mode}, saturated crossing beat 9 {beats[MONITOR_BEAT]:#x}")
     assert menu.oot_mode == 2 and segment["timing"] == "all"
