@@ -40,6 +40,12 @@ module ery_anomaly
   localparam int FLAG_STAGE = 13;
   localparam int LAST_STAGE = ANOMALY_DEPTH - 1;
 
+  // Stages of the crossing state at which the late menu copies load
+  localparam int OUT_WEIGHT_LOAD = 6;
+  localparam int OFFSET_LOAD = 7;
+  localparam int SHIFT2_LOAD = 9;
+  localparam int THRESHOLD_LOAD = FLAG_STAGE - 2;
+
   localparam int SIDEBAND_SLOTS = 4;
   localparam int SLOT_INDEX_W = $clog2(SIDEBAND_SLOTS);
 
@@ -146,8 +152,12 @@ module ery_anomaly
       sum_step <= '0;
       weight_read <= 1'b0;
     end else begin
-      sum_step <= '{valid: tower_valid, group: tower_group, switched: tower_switch,
-                    enabled: enable_now};
+      sum_step <= '{
+          valid: tower_valid,
+          group: tower_group,
+          switched: tower_switch,
+          enabled: enable_now
+      };
       weight_read <= tower_valid && enable_now;
     end
   end
@@ -309,8 +319,8 @@ module ery_anomaly
   always_ff @(posedge clk) begin
     for (int region = 0; region < REGIONS; region++) begin
       for (int unit = 0; unit < HIDDEN; unit++) begin
-        product[region][unit] <= $signed({1'b0, region_value[region]})
-                               * $signed(row_data[UNIT_WEIGHTS_W*region+WEIGHT_W*unit+:WEIGHT_W]);
+        product[region][unit] <= $signed({1'b0, region_value[region]}) *
+            $signed(row_data[UNIT_WEIGHTS_W*region+WEIGHT_W*unit+:WEIGHT_W]);
       end
     end
     product_sat <= value_sat;
@@ -417,17 +427,17 @@ module ery_anomaly
         shift1 <= menu.shadow.anomaly_shift1;
         half1  <= half_of(menu.shadow.anomaly_shift1);
       end
-      if (done[6].valid && done[6].switched) begin
+      if (done[OUT_WEIGHT_LOAD].valid && done[OUT_WEIGHT_LOAD].switched) begin
         out_weight <= menu.shadow.anomaly_out_weight;
       end
-      if (done[7].valid && done[7].switched) begin
+      if (done[OFFSET_LOAD].valid && done[OFFSET_LOAD].switched) begin
         offset <= menu.shadow.anomaly_offset;
       end
-      if (done[9].valid && done[9].switched) begin
+      if (done[SHIFT2_LOAD].valid && done[SHIFT2_LOAD].switched) begin
         shift2 <= menu.shadow.anomaly_shift2;
         half2  <= Z_W'(half_of(menu.shadow.anomaly_shift2));
       end
-      if (done[11].valid && done[11].switched) begin
+      if (done[THRESHOLD_LOAD].valid && done[THRESHOLD_LOAD].switched) begin
         threshold <= menu.shadow.anomaly_thr;
       end
     end
@@ -438,8 +448,7 @@ module ery_anomaly
 
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < HIDDEN; unit++) begin
-      hidden_rounded[unit] <= (accumulator[unit][ACC_W-1] ? '0 : accumulator[unit])
-                            + half1;
+      hidden_rounded[unit] <= (accumulator[unit][ACC_W-1] ? '0 : accumulator[unit]) + half1;
     end
   end
 

@@ -96,8 +96,8 @@ module ery_anomaly_chk
       expected_queue.delete();
     end else begin
       automatic menu_t menu_now = active;
-      automatic logic switch_now = crossing_switch;
-      automatic logic last_now = cal_sb.valid && cal_sb.group == LAST_GROUP;
+      automatic logic  switch_now = crossing_switch;
+      automatic logic  last_now = cal_sb.valid && cal_sb.group == LAST_GROUP;
       unwritten_weight <= 1'b0;
 
       // Register-file writes land in the copy when acknowledged
@@ -126,7 +126,7 @@ module ery_anomaly_chk
         sat_now = cal_sb.group != '0 && crossing_sat;
         for (int region = 0; region < REGIONS; region++) begin
           longint total;
-          logic saturated;
+          logic   saturated;
           total = 0;
           saturated = 1'b0;
           for (int row_index = 0; row_index < SIDE; row_index++) begin
@@ -146,11 +146,11 @@ module ery_anomaly_chk
           unwritten_weight <= 1'b1;
         end
         for (int unit = 0; unit < ANOMALY_HIDDEN; unit++) begin
-          totals[unit] = cal_sb.group == '0
-              ? signed_field(32'(menu_now.anomaly_bias[unit]), ANOMALY_BIAS_W) : accumulator[unit];
+          totals[unit] = cal_sb.group == '0 ?
+              signed_field(32'(menu_now.anomaly_bias[unit]), ANOMALY_BIAS_W) : accumulator[unit];
           for (int region = 0; region < REGIONS; region++) begin
-            totals[unit] += values[region] * signed_field(
-                32'(weights[128*region+8*unit+:8]), ANOMALY_WEIGHT_W);
+            totals[unit] += values[region] *
+                signed_field(32'(weights[128*region+8*unit+:8]), ANOMALY_WEIGHT_W);
           end
           accumulator[unit] <= totals[unit];
         end
@@ -175,8 +175,8 @@ module ery_anomaly_chk
           entry.enabled = menu_now.anomaly_enable;
           if (menu_now.anomaly_enable) begin
             entry.result.score = ANOMALY_SCORE_W'(score_ref);
-            entry.result.flag = score_ref >= longint'(menu_now.anomaly_thr);
-            entry.result.sat = sat_now;
+            entry.result.flag  = score_ref >= longint'(menu_now.anomaly_thr);
+            entry.result.sat   = sat_now;
           end
           expected_queue.push_back(entry);
         end
@@ -270,56 +270,63 @@ module ery_anomaly_chk
       |-> read_enable == shadow.anomaly_enable && read_bank == shadow.anomaly_bank);
 
   a_read_copy_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed({read_enable, read_bank}) |-> marker_delay[READ_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      {read_enable, read_bank}
+  ) |-> marker_delay[READ_COPY_LAG-1]);
 
   a_bias_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       marker_delay[BIAS_COPY_LAG-1] |-> bias == shadow.anomaly_bias);
 
   a_bias_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(bias) |-> marker_delay[BIAS_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      bias
+  ) |-> marker_delay[BIAS_COPY_LAG-1]);
 
   a_shift1_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[SHIFT1_COPY_LAG-1] |-> shift1 == shadow.anomaly_shift1);
 
   a_shift1_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(shift1) |-> last_marked_delay[SHIFT1_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      shift1
+  ) |-> last_marked_delay[SHIFT1_COPY_LAG-1]);
 
   a_out_weight_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[OUT_WEIGHT_COPY_LAG-1] |-> out_weight == shadow.anomaly_out_weight);
 
   a_out_weight_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(out_weight) |-> last_marked_delay[OUT_WEIGHT_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      out_weight
+  ) |-> last_marked_delay[OUT_WEIGHT_COPY_LAG-1]);
 
   a_offset_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[OFFSET_COPY_LAG-1] |-> offset == shadow.anomaly_offset);
 
   a_offset_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(offset) |-> last_marked_delay[OFFSET_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      offset
+  ) |-> last_marked_delay[OFFSET_COPY_LAG-1]);
 
   a_shift2_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[SHIFT2_COPY_LAG-1] |-> shift2 == shadow.anomaly_shift2);
 
   a_shift2_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(shift2) |-> last_marked_delay[SHIFT2_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      shift2
+  ) |-> last_marked_delay[SHIFT2_COPY_LAG-1]);
 
   a_threshold_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[THRESHOLD_COPY_LAG-1] |-> threshold == shadow.anomaly_thr);
 
   a_threshold_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_last && $changed(threshold) |-> last_marked_delay[THRESHOLD_COPY_LAG-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+      threshold
+  ) |-> last_marked_delay[THRESHOLD_COPY_LAG-1]);
 
 endmodule
 
