@@ -630,9 +630,10 @@ Synthesis
 ``make synth`` passes. Every RAM of the block maps to a macro, so no memory is built
 from registers. The first column is the block before the pipeline registers were narrowed,
 the second the first release after it, the third the block with the tau path, the fourth the
-block with large-radius jets, the fifth the block with out-of-time rejection and the sixth the
-block with jet merging, all measured by ``make synth`` (the third, the fifth and the sixth by
-the synthesis step of ``make gate-sim``, which runs ``make synth``).
+block with large-radius jets, the fifth the block with out-of-time rejection, the sixth the
+block with jet merging and the seventh the block with the anomaly score, all measured by
+``make synth`` (the third and the fifth to seventh by the synthesis step of ``make gate-sim``,
+which runs ``make synth``).
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +644,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - With taus
      - With large-radius jets
      - With out-of-time rejection
+     - With jet merging
      - Now
    * - Cells
      - 751,762
@@ -651,6 +653,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - 748,031
      - 790,157
      - 933,456
+     - 964,647
    * - Registers
      - 163,680
      - 85,107
@@ -658,6 +661,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - 108,536
      - 119,406
      - 147,222
+     - 151,810
    * - Area
      - 132,389 um2
      - 103,962 um2
@@ -665,6 +669,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - 127,937 um2
      - 134,325 um2
      - 156,329 um2
+     - 163,857 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
      - The same
@@ -672,6 +677,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - The same
      - The same
      - The same
+     - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 3 ``fakeram7_64x256``
    * - Worst setup slack, layout estimate
      - 3 ps
      - 20 ps
@@ -679,6 +685,7 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - 6 ps
      - 4 ps
      - 5 ps
+     - 7 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
@@ -686,6 +693,16 @@ the synthesis step of ``make gate-sim``, which runs ``make synth``).
      - -245 ps (total -5,097 ps)
      - -190 ps (total -4,386 ps)
      - -159 ps (total -5,044 ps)
+     - -146 ps (total -3,406 ps)
+
+The anomaly score adds 4,588 registers to the block. ``u_anomaly`` has 3,797, and
+``u_readout`` 810 more for the score hold of 8 entries, the anomaly menu fields and
+``ANOMALY_COUNT``. Alone, ``ery_anomaly`` has 4,919 registers (``make pnr-ery_anomaly``). In
+the block, synthesis finds 9,315 register bits that hold constants (the rounding halves of the
+anomaly shifts among them) and merges registers across units, so the unit counts less there.
+The weight RAM of 16 x 512 bits maps to two ``fakeram7_64x256`` macros side by side, of which
+16 rows are used. The latest path of the layout estimate is still the one-stage compare of
+``ery_seed``.
 
 Jet merging adds 27,816 registers to the block. ``u_lrmerge`` has 25,987, most of them the
 pair bits of the two boundaries and the other side's pieces, held until the seeds are
@@ -736,6 +753,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - With taus
      - With large-radius jets
      - With out-of-time rejection
+     - With jet merging
      - Now
    * - ``u_seed``
      - 55,325
@@ -744,12 +762,14 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 7,124
      - 6,924
      - 7,229
+     - 7,229
    * - ``u_egamma``
      - 28,256
      - 4,427
      - 3,911
      - 3,911
      - 3,911
+     - 3,811
      - 3,811
    * - ``u_tower_cal``
      - 12,656
@@ -758,6 +778,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 12,832
      - 14,547
      - 14,447
+     - 14,447
    * - ``u_jet_sort``
      - 11,858
      - 11,233
@@ -765,6 +786,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 11,746
      - 11,848
      - 11,603
+     - 11,594
    * - ``u_win_sum``
      - 9,774
      - 5,557
@@ -772,11 +794,13 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 5,557
      - 5,555
      - 6,420
+     - 6,421
    * - ``u_link_rx``
      - 8,851
      - 8,851
      - 8,851
      - 8,851
+     - 16,627
      - 16,627
      - 16,627
    * - ``u_readout``
@@ -786,12 +810,14 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 9,178
      - 10,115
      - 12,316
+     - 13,126
    * - ``u_line_buf``
      - 7,748
      - 7,748
      - 7,750
      - 7,750
      - 7,650
+     - 7,750
      - 7,750
    * - ``u_eg_sort``
      - 6,750
@@ -800,6 +826,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 6,521
      - 6,521
      - 6,516
+     - 6,516
    * - ``u_sums``
      - 5,873
      - 6,474
@@ -807,6 +834,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 6,474
      - 6,908
      - 6,011
+     - 5,947
    * - ``u_pileup``
      - 5,040
      - 1,925
@@ -814,8 +842,10 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 1,925
      - 1,925
      - 1,925
+     - 1,924
    * - ``u_olr``
      - 3,530
+     - 3,746
      - 3,746
      - 3,746
      - 3,746
@@ -828,6 +858,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 7,435
      - 7,615
      - 7,435
+     - 7,435
    * - ``u_tau_sort``
      -
      -
@@ -835,12 +866,14 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 4,958
      - 4,984
      - 5,048
+     - 5,102
    * - ``u_cone_sum``
      -
      -
      - 4,819
      - 4,819
      - 4,821
+     - 4,851
      - 4,851
    * - ``u_lrjet``
      -
@@ -849,6 +882,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 5,709
      - 5,709
      - 5,500
+     - 5,500
    * - ``u_lrmerge``
      -
      -
@@ -856,6 +890,15 @@ merges registers that hold the same value in two or more units. The tower ET reg
      -
      -
      - 25,987
+     - 25,987
+   * - ``u_anomaly``
+     -
+     -
+     -
+     -
+     -
+     -
+     - 3,797
    * - Total
      - 163,680
      - 85,107
@@ -863,6 +906,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 108,536
      - 119,406
      - 147,222
+     - 151,810
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
