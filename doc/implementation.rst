@@ -974,20 +974,24 @@ slow corner, where its latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows were measured by two runs of ``make pnr`` and one of ``make pnr-<top>``. The first
-laid out the 14 tops whose RTL jet merging left unchanged (``PNR_UNITS`` without
-``ery_lrmerge``, ``ery_lrjet`` and ``ery_readout``, ``IMPL_CORES=4 PNR_JOBS=2``) on the RTL
-before jet merging, in 128 minutes of wall time beside other work on the machine. Jet merging
-changed only the package in their file lists, with new types and one menu bit that they do not
-read. The second laid out ``ery_lrmerge``, ``ery_lrjet`` and ``ery_readout`` on the RTL with jet
-merging (``IMPL_CORES=6 PNR_JOBS=3``) and ran the netlist tests. The register read of the
-readout was then changed (see Synthesis), and ``make gate-sim pnr-ery_readout`` gave the
-readout row, the block synthesis and the netlist tests on the present RTL. ``syn/pnr_summary.py``
-was then run over the folders of all 17 tops and passed. WNS and TNS are in ps, taken from the
-routed and extracted layout at the slow (WC) and fast (BC) corners. The cells, area and
-registers are those of the synthesis of each top, and the routed cells those of the routed
-netlist without fill, decap and tap cells. The flow time is that of the stock flow on 2 or 3
-cores, with other layouts and tests running beside it.
+The rows were measured by ``make pnr`` in four runs. The first laid out the 14 tops whose RTL
+jet merging left unchanged (``PNR_UNITS`` without ``ery_lrmerge``, ``ery_lrjet`` and
+``ery_readout``, ``IMPL_CORES=4 PNR_JOBS=2``) on the RTL before jet merging, in 128 minutes of
+wall time beside other work on the machine. The second laid out ``ery_lrmerge`` and
+``ery_lrjet`` on the RTL with jet merging (``IMPL_CORES=6 PNR_JOBS=3``). The anomaly score
+changed only the package and the RAM wrapper in the file lists of these 16 tops, with new
+types, menu fields that they do not read and a wrapper arm for a memory shape that they do
+not use, so their rows stand. The third laid out ``ery_anomaly`` and ``ery_readout`` on the RTL
+with the anomaly score and ran the netlist tests (``PNR_UNITS="ery_anomaly ery_readout"``,
+``IMPL_CORES=6 PNR_JOBS=3``). The names of the late menu-copy stages of ``ery_anomaly`` and
+its formatting were then changed, and the fourth run (``PNR_UNITS=ery_anomaly``,
+``IMPL_CORES=4 PNR_JOBS=2``) gave the ``ery_anomaly`` row, the block synthesis and the netlist
+tests on the present RTL. ``syn/pnr_summary.py`` was then run over the folders of all 18 tops
+and passed. WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC)
+and fast (BC) corners. The cells, area and registers are those of the synthesis of each top,
+and the routed cells those of the routed netlist without fill, decap and tap cells. The flow
+time is that of the stock flow on 2 or 3 cores, with other layouts and tests running beside
+it.
 
 .. list-table::
    :header-rows: 1
@@ -1105,17 +1109,17 @@ cores, with other layouts and tests running beside it.
      - pass
      - equivalent
    * - ery_readout
-     - 50528
-     - 21823
-     - 12334
-     - 64158
-     - 482.7 / 0.0
-     - 32.0 / 0.0
-     - 1161.7 / 0.0
-     - 14.5 / 0.0
+     - 53400
+     - 22255
+     - 13144
+     - 67284
+     - 441.6 / 0.0
+     - 34.5 / 0.0
+     - 1199.5 / 0.0
+     - 9.0 / 0.0
      - 0
      - 0
-     - 583
+     - 807
      - pass
      - equivalent
    * - ery_link_rx
@@ -1242,6 +1246,20 @@ cores, with other layouts and tests running beside it.
      - 0
      - 0
      - 993
+     - pass
+     - equivalent
+   * - ery_anomaly
+     - 30255
+     - 7465
+     - 4919
+     - 36431
+     - 599.3 / 0.0
+     - 33.9 / 0.0
+     - 1534.8 / 0.0
+     - 13.7 / 0.0
+     - 0
+     - 0
+     - 655
      - pass
      - equivalent
 
