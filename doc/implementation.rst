@@ -954,10 +954,13 @@ marker select of these gains, with 0 ps to spare, and the routed ``ery_tower_cal
 clock by 329 ps at the slow corner, with the rejection compare in its last stage.
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
-from its fan-out alone, before any buffering. Its worst path is now the ring pileup of
-``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -190 ps, whose row weights
-fan out to the carry-save trees of the four centre rows. It was -245 ps with large-radius
-jets and -149 ps before them, on the same RTL of ``ery_tau``. The routed ``ery_tau`` meets the
+from its fan-out alone, before any buffering. With the anomaly score its worst path is the
+one-stage compare of ``ery_seed`` (``u_seed.tower_et`` to ``u_seed.seed``), at -146 ps, the
+same path as the layout estimate's. With jet merging it was the ring pileup of
+``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -159 ps, whose row weights
+fan out to the carry-save trees of the four centre rows. It was -190 ps with out-of-time
+rejection, -245 ps with large-radius jets and -149 ps before them, on the same RTL of
+``ery_tau``. The routed ``ery_tau`` meets the
 clock by 299 ps at the slow corner. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
