@@ -25,10 +25,6 @@ module ery_anomaly
   localparam int PRODUCT_W = VALUE_W + WEIGHT_W;
   localparam int OUT_PRODUCT_W = ANOMALY_HIDDEN_W + WEIGHT_W;
   localparam int UNIT_WEIGHTS_W = HIDDEN * WEIGHT_W;
-  localparam int BYTE_W = 8;
-  localparam int WORD_W = APB_DATA_W;
-  localparam int WORD_BYTES = APB_STRB_W;
-  localparam int ROW_WORDS = ANOMALY_ROW_WORDS;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
 
   // Half an output LSB of the region value, added before the shift
@@ -64,13 +60,6 @@ module ery_anomaly
     logic enabled;
     logic sat;
   } done_t;
-
-  typedef enum logic [1:0] {
-    ACCESS_IDLE,
-    ACCESS_READ,
-    ACCESS_WRITE,
-    ACCESS_ACK
-  } access_state_e;
 
   // Half of 2^shift, added to round half up; none for a shift of 0
   function automatic logic [ACC_W-1:0] half_of(input logic [SHIFT_W-1:0] shift);
@@ -218,19 +207,15 @@ module ery_anomaly
   end
 
   // Weight RAM and register-file access
-  access_state_e access_state;
   logic [ANOMALY_RAM_W-1:0] row_data;
   logic [ANOMALY_RAM_W-1:0] merged_row;
-  logic [WORD_W-1:0] read_word;
   logic access_read;
   logic access_write;
   logic [ANOMALY_RAM_ADDR_W-1:0] access_address;
   logic [ANOMALY_RAM_ADDR_W-1:0] network_address;
 
-  assign access_address = {weight_access.bank, weight_access.row};
+  assign access_address  = {weight_access.bank, weight_access.row};
   assign network_address = {read_bank, sum_step.group};
-  assign access_read = access_state == ACCESS_IDLE && weight_access.req && !weight_read;
-  assign access_write = access_state == ACCESS_WRITE && !weight_read;
 
   ery_ram_1p #(
       .DEPTH(ANOMALY_RAM_WORDS),
@@ -244,63 +229,25 @@ module ery_anomaly
       .rdata(row_data)
   );
 
-  // Request sequence
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_state <= ACCESS_IDLE;
-    end else begin
-      unique case (access_state)
-        ACCESS_IDLE: begin
-          if (access_read) begin
-            access_state <= ACCESS_READ;
-          end
-        end
-        ACCESS_READ: begin
-          access_state <= weight_access.write ? ACCESS_WRITE : ACCESS_ACK;
-        end
-        ACCESS_WRITE: begin
-          if (access_write) begin
-            access_state <= ACCESS_ACK;
-          end
-        end
-        ACCESS_ACK: begin
-          access_state <= ACCESS_IDLE;
-        end
-        default: begin
-          access_state <= ACCESS_IDLE;
-        end
-      endcase
-    end
-  end
+  ery_ram_rmw #(
+      .ROW_W(ANOMALY_RAM_W)
+  ) u_access (
+      .clk(clk),
+      .rst_n(rst_n),
+      .owner_read(weight_read),
+      .req(weight_access.req),
+      .write(weight_access.write),
+      .word(weight_access.word),
+      .wdata(weight_access.wdata),
+      .wstrb(weight_access.wstrb),
+      .ack(weight_access.ack),
+      .rdata(weight_access.rdata),
+      .ram_read(access_read),
+      .ram_write(access_write),
+      .ram_wdata(merged_row),
+      .ram_rdata(row_data)
+  );
 
-  // Merge the word into the row that was read
-  always_ff @(posedge clk) begin
-    if (access_state == ACCESS_READ) begin
-      for (int word = 0; word < ROW_WORDS; word++) begin
-        for (int lane = 0; lane < WORD_BYTES; lane++) begin
-          if (weight_access.word == ANOMALY_WORD_W'(word) && weight_access.wstrb[lane]) begin
-            merged_row[WORD_W*word+BYTE_W*lane+:BYTE_W] <= weight_access.wdata[BYTE_W*lane+:BYTE_W];
-          end else begin
-            merged_row[WORD_W*word+BYTE_W*lane+:BYTE_W] <= row_data[WORD_W*word+BYTE_W*lane+:BYTE_W];
-          end
-        end
-      end
-    end
-  end
-
-  // Read data and acknowledge
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_word <= '0;
-    end else if (access_state == ACCESS_READ && !weight_access.write) begin
-      read_word <= row_data[WORD_W*weight_access.word+:WORD_W];
-    end else begin
-      read_word <= '0;
-    end
-  end
-
-  assign weight_access.ack = access_state == ACCESS_ACK;
-  assign weight_access.rdata = read_word;
   assign weight_access.active_bank = read_bank;
 
   // Stage 4: layer 1 products, one per region and hidden unit

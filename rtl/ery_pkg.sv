@@ -200,6 +200,14 @@ package ery_pkg;
     logic [OOT_COUNT_W-1:0] flagged;
   } oot_counts_t;
 
+  // Register-file access to a one-port RAM: read the row, merge the word, write it back
+  typedef enum logic [1:0] {
+    RAM_ACCESS_IDLE,
+    RAM_ACCESS_READ,
+    RAM_ACCESS_WRITE,
+    RAM_ACCESS_ACK
+  } ram_access_e;
+
   // Overlap removal
   localparam int DR2_W = 9;
   localparam int DETA2_W = 8;

@@ -129,7 +129,7 @@ bind ery_anomaly ery_anomaly_cov u_anomaly_cov (
     .crossing_last(sum_step.valid && sum_step.group == LAST_GROUP),
     .network_read(weight_read),
     .access_write(u_ram.en && u_ram.we),
-    .write_pending(access_state == ACCESS_WRITE),
+    .write_pending(u_access.state == RAM_ACCESS_WRITE),
     .write(weight_access.write),
     .ack(weight_access.ack),
     .accumulated(done[DONE_STAGE].valid && done[DONE_STAGE].enabled),

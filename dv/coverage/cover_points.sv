@@ -432,7 +432,7 @@ endmodule
 bind ery_olr_table ery_olr_table_cov u_olr_table_cov (
     .clk       (clk),
     .rst_n     (rst_n),
-    .write_held(state == ACCESS_WRITE && matrix_read),
+    .write_held(u_access.state == RAM_ACCESS_WRITE && matrix_read),
     .write     (table_access.write),
     .ack       (table_access.ack)
 );

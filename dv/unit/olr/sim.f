@@ -5,6 +5,7 @@ rtl/ery_table_if.sv
 rtl/ery_olr_if.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
+rtl/ery_ram_rmw.sv
 rtl/ery_olr_table.sv
 rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
