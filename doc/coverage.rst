@@ -282,7 +282,7 @@ never excluded, and they stay in the figures until a test reaches them.
    * - ``ery_wsum_csa.sv``
      - ``remaining``, ``level_count``
      - Constant functions, evaluated at elaboration
-   * - ``ery_olr_table.sv``
+   * - ``ery_ram_rmw.sv``
      - ``default`` of the request state
      - Full case of four states in two bits
    * - ``ery_tower_cal.sv``

@@ -514,7 +514,9 @@ register set from the valid bit of stage 1, so the access logic knows a cycle ah
 cycles are taken. A resync that starts a crossing less than 10 cycles after the last therefore
 still puts no access on a network read.
 
-The register file follows the protocol of the delta-eta table of ``ery_olr``. A request holds
+The register file follows the protocol of the delta-eta table of ``ery_olr``, and both RAMs
+are served by the same access module, ``rtl/ery_ram_rmw.sv``, whose ``owner_read`` input is
+the network's read strobe here and the matrix's row read in ``ery_olr_table``. A request holds
 ``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
 without a network read. A read returns word ``word`` of the row in ``rdata`` with ``ack``. A
 write merges ``wdata`` into the row under the byte strobes ``wstrb`` and writes the whole row

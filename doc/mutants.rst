@@ -39,7 +39,11 @@ seventh draw added M53 to M56 from the lines of the anomaly score alone: the new
 ``ery_anomaly`` (unit ``anomaly``, caught by ``anomaly_seed1``), the tagged hold
 ``ery_ro_hold`` that now holds the tau lists and the scores, and the score and weight-window
 lines of the frame builder and register file. The feature has 201 candidate lines, which
-gives 3.7 rows at the first draw's density, so this draw took 4 rows, 2 of each class.
+gives 3.7 rows at the first draw's density, so this draw took 4 rows, 2 of each class. The
+read-modify-write access of the delta-eta table then moved into ``rtl/ery_ram_rmw.sv``, which
+serves the weight RAM too, and M22 (the word select of the merge, ``==`` made ``!=``) follows
+its line there, where the same compare reads ``word == WORD_INDEX_W'(index)``. It was killed
+again by ``olr_seed1``.
 
 .. list-table::
    :header-rows: 1
