@@ -979,24 +979,24 @@ slow corner, where its latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows were measured by ``make pnr`` in four runs. The first laid out the 14 tops whose RTL
-jet merging left unchanged (``PNR_UNITS`` without ``ery_lrmerge``, ``ery_lrjet`` and
-``ery_readout``, ``IMPL_CORES=4 PNR_JOBS=2``) on the RTL before jet merging, in 128 minutes of
-wall time beside other work on the machine. The second laid out ``ery_lrmerge`` and
-``ery_lrjet`` on the RTL with jet merging (``IMPL_CORES=6 PNR_JOBS=3``). The anomaly score
-changed only the package and the RAM wrapper in the file lists of these 16 tops, with new
-types, menu fields that they do not read and a wrapper arm for a memory shape that they do
-not use, so their rows stand. The third laid out ``ery_anomaly`` and ``ery_readout`` on the RTL
-with the anomaly score and ran the netlist tests (``PNR_UNITS="ery_anomaly ery_readout"``,
-``IMPL_CORES=6 PNR_JOBS=3``). The names of the late menu-copy stages of ``ery_anomaly`` and
-its formatting were then changed, and the fourth run (``PNR_UNITS=ery_anomaly``,
-``IMPL_CORES=4 PNR_JOBS=2``) gave the ``ery_anomaly`` row, the block synthesis and the netlist
-tests on the present RTL. ``syn/pnr_summary.py`` was then run over the folders of all 18 tops
-and passed. WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC)
-and fast (BC) corners. The cells, area and registers are those of the synthesis of each top,
-and the routed cells those of the routed netlist without fill, decap and tap cells. The flow
-time is that of the stock flow on 2 or 3 cores, with other layouts and tests running beside
-it.
+The rows were measured by ``make pnr`` in four runs. The first laid out the 13 tops whose RTL
+neither jet merging nor the anomaly score changed (``PNR_UNITS`` without ``ery_lrmerge``,
+``ery_lrjet``, ``ery_readout``, ``ery_olr`` and ``ery_anomaly``, ``IMPL_CORES=4 PNR_JOBS=2``), on
+the RTL before jet merging, in 128 minutes of wall time beside other work on the machine. The
+second laid out ``ery_lrmerge`` and ``ery_lrjet`` on the RTL with jet merging
+(``IMPL_CORES=6 PNR_JOBS=3``). Later changes touched only the package and the RAM wrapper in
+the file lists of these 15 tops, with new types, menu fields that they do not read and a
+wrapper arm for a memory shape that they do not use, so their rows stand. The third laid out
+``ery_readout`` with the anomaly score (``PNR_UNITS="ery_anomaly ery_readout"``,
+``IMPL_CORES=6 PNR_JOBS=3``). The read-modify-write access of the delta-eta table then moved
+into ``rtl/ery_ram_rmw.sv``, which the weight RAM shares, and the fourth run
+(``PNR_UNITS="ery_olr ery_anomaly"``, ``IMPL_CORES=6 PNR_JOBS=3``) gave the rows of ``ery_olr``
+and ``ery_anomaly``, the block synthesis and the netlist tests on the present RTL.
+``syn/pnr_summary.py`` was then run over the folders of all 18 tops and passed. WNS and TNS are
+in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC) corners. The
+cells, area and registers are those of the synthesis of each top, and the routed cells those of
+the routed netlist without fill, decap and tap cells. The flow time is that of the stock flow
+on 2 or 3 cores, with other layouts and tests running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1198,17 +1198,17 @@ it.
      - pass
      - equivalent
    * - ery_olr
-     - 17339
-     - 4096
+     - 17274
+     - 4091
      - 3755
-     - 20650
-     - 1535.4 / 0.0
-     - 39.7 / 0.0
-     - 1723.1 / 0.0
-     - 14.0 / 0.0
+     - 20589
+     - 1528.2 / 0.0
+     - 45.5 / 0.0
+     - 1742.2 / 0.0
+     - 13.3 / 0.0
      - 0
      - 0
-     - 982
+     - 166
      - pass
      - equivalent
    * - ery_lrjet
@@ -1257,37 +1257,16 @@ it.
      - 30255
      - 7465
      - 4919
-     - 36431
-     - 599.3 / 0.0
-     - 33.9 / 0.0
-     - 1534.8 / 0.0
-     - 13.7 / 0.0
+     - 35376
+     - 607.4 / 0.0
+     - 28.8 / 0.0
+     - 1531.4 / 0.0
+     - 13.3 / 0.0
      - 0
      - 0
-     - 655
+     - 198
      - pass
      - equivalent
-
-Every unit is laid out whole, as its own top, also those over 40,000 cells. ``ery_sort`` is
-laid out with the parameters of the jet instance (``K`` 16, ``ITEM_W`` ``JET_W``),
-``ery_sort_eg`` with those of the e/gamma instance (``K`` 8, ``ITEM_W`` ``EG_W``) and
-``ery_sort_tau`` with those of the tau instance (``K`` 4, ``ITEM_W`` ``TAU_W``). Alone, each
-sorter keeps more registers than its instance in the block, where synthesis removes the bits
-that the candidates leave constant, so these layouts are conservative. ``ery_win_sum`` is laid
-out with the jet window size and ``ery_win_sum_cone`` (``syn/top/ery_win_sum_cone.sv``) with
-the cone size of the tau path. The two differ only in the menu field that sets the size.
-
-Every top passes: every net is routed, the router reports no violation, setup and hold slack
-are positive at both corners, and the routed netlist is proved equal to the RTL of the top
-(the file list in ``syn/top`` for the three wrappers). The least setup slack at the slow
-corner is that of ``ery_tau``, 259 ps, and the least hold slack is 9.3 ps, in ``ery_tau`` at
-the slow corner. ``ery_lrmerge`` meets the clock by 802 ps at the slow corner with six rounds of
-the boundary rule in each of its four chain stages. ``ery_lrjet`` meets it by 1,127 ps, so its
-stages have room to spare.
-
-Hold repair after the clock tree and after global routing aims at 15 ps of slack
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the flow does not repair timing after
-detailed routing, and detailed routing can take a few ps of it on short output paths.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -1305,8 +1284,7 @@ starts unknown.
        then ``trig_valid``, ``trig_sof``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``,
        ``pslverr``, ``busy`` and the valid and kind bits of ``nb_low_out`` and ``nb_high_out``
        checked known on each of 400 cycles after reset, with the neighbour inputs at zero
-     - Passed. The neighbour ports joined the test after ``make gate-sim`` had run, and the
-       test was run again alone on the same block netlist.
+     - Passed
    * - ``tb_l1calo`` with the case ``basic_n3`` (90 crossings, 76 APB writes, 13 reads)
      - Passed
 
@@ -1321,7 +1299,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 933,456 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 964,647 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 5 ps.
+       estimate by 7 ps.

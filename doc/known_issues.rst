@@ -24,12 +24,12 @@ Implementation
    * - Item
      - Reason
    * - Layout of the whole block
-     - The block has about 933,000 cells, so it is laid out unit by unit
+     - The block has about 965,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
    * - Margin of the seed compare
      - ``ery_seed`` takes every compare of its window in one stage. The routed unit meets the
-       clock by 318 ps at the slow corner, and the block synthesis by 5 ps by the layout
+       clock by 318 ps at the slow corner, and the block synthesis by 7 ps by the layout
        estimate, where this stage holds the latest path. Registering the side maxima would
        give more margin for about 5,400 registers.
 
