@@ -53,7 +53,10 @@ Mutants
        runs long. Until it passes, M52 is a known survivor.
    * - Proofs of M28 and M43 on the present readout
      - Both were proved on the readout before jet merging. Jet merging added the frame wait and
-       beat 9 bits to the readout, and the proofs were not decided again on it.
+       beat 9 bits to the readout, and the anomaly score the score hold, and the proofs were not
+       decided again. On the readout with the anomaly score, ``M28.eqy`` proved 395 of its 396
+       partitions, and the partition of the tau list hold had no verdict after 43 minutes, when
+       the run was stopped. M43 and M52 were not started again in that run.
 
 Verification limits
 -------------------

@@ -424,7 +424,9 @@ partition of the tau list hold, which jet merging made 8 entries deep, ran for m
 minutes without a verdict, so M52 stays a known survivor until the proof passes. M28 and M43
 keep the status of their proofs on the readout with out-of-time rejection. Their proofs on
 the readout with the frame wait were started again and had not finished when these results
-were recorded, so they are not counted as proved again.
+were recorded, so they are not counted as proved again. On the readout with the anomaly score,
+``run.sh M28 M43 M52`` with 3 parallel jobs proved 395 of the 396 partitions of M28 and was
+stopped after 50 minutes, with the partition of the tau list hold still open.
 
 M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
 The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until
