@@ -55,7 +55,7 @@ Mutants
      - Both were proved on the readout before jet merging. Jet merging added the frame wait and
        beat 9 bits to the readout, and the anomaly score the score hold, and the proofs were not
        decided again. On the readout with the anomaly score, ``M28.eqy`` proved 395 of its 396
-       partitions, and the partition of the tau list hold had no verdict after 43 minutes, when
+       partitions, and the partition of the tau list hold had no verdict after about 42 minutes, when
        the run was stopped. M43 and M52 were not started again in that run.
 
 Verification limits
