@@ -57,7 +57,7 @@
 
 /* Block register reset values */
 #define ERY_CTRL_RESET                  0x00000000u
-#define ERY_STATUS_RESET                0x00000000u
+#define ERY_STATUS_RESET                0x00000040u
 #define ERY_ORBIT_LENGTH_RESET          3564u
 #define ERY_ALIGN_DELAY_RESET           40u
 #define ERY_LINK_ENABLE_RESET           0x00FFFFFFu

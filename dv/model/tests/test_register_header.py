@@ -89,6 +89,11 @@ def test_command_and_status_bits_match():
     for name, position in bits.items():
         assert header.get(name) == ("bit", position), f"{name}: header {header.get(name)}"
 
+    # After reset only BUSY is set, because busy is high in the first cycle after reset
+    assert header.get("STATUS_RESET") == ("value", 1 << package["STATUS_BUSY"]), \
+        f"STATUS_RESET: header {header.get('STATUS_RESET')}"
+    print("header: command and status bits and the status reset value match the package")
+
 
 def test_identification_values_match():
     package = package_constants()
