@@ -1,15 +1,15 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the
-requirements and the plan, and the plan was then fixed. A second reading of the fixed plan
-added four more cases (rows 12 to 15). The plan of tau identification was reviewed the same way
-before its design work (rows 16 to 18), and so was the plan of large-radius jets and
-out-of-time rejection (rows 19 to 21, and rows 23 and 24), and so was the plan of jet merging
-across instance boundaries (rows 25 to 28) and of the anomaly score (rows 29 and 30). Row 22 is a case that a later reading of the tau
-path found untested. Each row gives the
-failing case, its severity, the fix or the reason for none, and the test that covers it. Top-level tests are named by their case
-file in ``dv/tests/cases``, unit tests by their line in a ``tests.txt``.
+The plan of the block was checked before design work, with only the requirements and the plan
+in hand, and then fixed. A second reading of the fixed plan added four more cases (rows 12 to
+15). The plan of tau identification was checked the same way before its design work (rows 16
+to 18), and so were the plans of large-radius jets and out-of-time rejection (rows 19 to 21,
+and rows 23 and 24), of jet merging across instance boundaries (rows 25 to 28) and of the
+anomaly score (rows 29 and 30). Row 22 is a case that a later reading of the tau path found
+untested. Each row gives the failing case, its severity, the fix or the reason for none, and
+the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
+unit tests by their line in a ``tests.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -536,33 +536,8 @@ It also asserts that no RAM write meets a network read, that no write goes to th
 that every access is acknowledged within 24 cycles, and that each menu copy takes the shadow
 field as the marker passes and holds it until the next marker.
 
-``dv/coverage/cover_anomaly.sv`` holds the unit's cover points.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Event
-   * - ``anomaly_relu_zero``
-     - A hidden unit clipped to zero by its ReLU.
-   * - ``anomaly_hidden_clipped``
-     - A hidden unit clipped at 255.
-   * - ``anomaly_score_clipped``
-     - The score clipped at 65535.
-   * - ``anomaly_on_threshold``
-     - A score equal to the threshold.
-   * - ``anomaly_saturated``
-     - A score with a saturated region.
-   * - ``anomaly_accumulator_max``
-     - An accumulator at its bias plus ``32 x 1023 x 127``.
-   * - ``anomaly_accumulator_min``
-     - An accumulator at its bias minus ``32 x 1023 x 128``.
-   * - ``anomaly_write_held``
-     - A register-file write held off by a network read.
-   * - ``anomaly_write_short_lock``
-     - A RAM write after a crossing that the next one follows by less than 10 cycles.
-   * - ``anomaly_bank_switch``
-     - A marker that selects the other bank.
+``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
+lists.
 
 Constraints
 -----------
@@ -591,7 +566,7 @@ of ``clk`` and no latency. That is exact while the clocks are ideal, in synthesi
 placement. From the clock tree step on, ``syn/pre_cts.tcl`` gives the same delays on ``clk``
 with a reference pin, so that they count from the arrival of the clock tree at one register.
 The timer takes that arrival at each corner separately (about 350 ps at the slow corner and
-210 ps at the fast one in ``ery_line_buf``). A virtual clock carries one latency for all
+210 ps at the fast one in ``ery_line_buf``, ``make pnr-ery_line_buf``). A virtual clock carries one latency for all
 corners, so the fast corner would be timed against the slow arrival and every short output
 path would miss hold. The reference is the clock pin of the register on ``clk`` that comes
 first by name. Its arrival differs from that of the other registers only by the skew of the
@@ -742,7 +717,7 @@ A register is an instance of a library cell with a flip-flop or latch group, and
 to the unit whose instance in ``ery_l1calo`` begins its name. The RAM macros are not
 counted. The total is checked against the register count of synthesis. The counts are
 those of the block netlist and differ from the unit syntheses of ``make pnr-<unit>``
-(``ery_line_buf`` has 7,748 registers here and 8,164 when synthesized alone). Synthesis
+(``ery_line_buf`` has 7,750 registers here and 8,164 when synthesized alone). Synthesis
 merges registers that hold the same value in two or more units. The tower ET registers of
 ``ery_egamma``, ``ery_seed`` and ``ery_tau`` are such a group.
 
@@ -928,9 +903,8 @@ Without taus the block has 48 % fewer registers than before. Three changes give 
   apart and the wait is at most one crossing, so one hold register is enough.
 
 Compare levels were folded only as far as the routed slack allows. The margin kept is at
-least 250 ps of setup slack at the slow corner in every unit that was changed. In the
-present layout (see Layout) it is ``ery_seed`` 304 ps, ``ery_egamma`` 448 ps, ``ery_win_sum``
-485 ps and ``ery_pileup`` 268 ps.
+least 250 ps of setup slack at the slow corner in every unit that was changed (see Layout for
+``ery_seed``, ``ery_egamma``, ``ery_win_sum`` and ``ery_pileup``).
 
 ``SEED_DEPTH`` stays 12 and the latency is unchanged. The candidates of ``ery_seed`` are
 ready at 4 cycles after the neighbourhood, so the depth could fall to 7, the smallest that
@@ -939,9 +913,9 @@ the sums schedule of ``ery_sums`` takes.
 The pass of ``make synth`` is judged by the layout estimate, which counts wires, the clock
 tree and the buffering of large fan-outs. Its latest path runs from the merged tower ET
 registers to ``u_seed.seed``, the one-stage compare of the seed finder, and meets the clock
-with 4 ps to spare (6 ps with large-radius jets, 10 ps with taus, 20 ps without). The seed
-finder did not change, so the difference is that of synthesis across a larger block. The routed ``ery_seed`` meets it by 304 ps at the
-slow corner (see Layout).
+with the slack given in the table above, which shrank as the block grew. The seed finder did
+not change, so the difference is that of synthesis across a larger block. The routed
+``ery_seed`` meets the clock with the margin given in the Layout table.
 
 The gain stage of ``rtl/ery_tower_cal.sv`` no longer selects the calibration constants of a
 row in the cycle of its multiply. Because the groups of a crossing arrive in order, the group
@@ -953,7 +927,7 @@ The paths into ``em_product`` and ``had_product``, which held the latest path wi
 spare before, are no longer among the latest paths of ``make synth``. In the synthesis of
 the unit alone (``make pnr-ery_tower_cal``) the estimate still puts its latest path on the
 marker select of these gains, with 0 ps to spare, and the routed ``ery_tower_cal`` meets the
-clock by 329 ps at the slow corner, with the rejection compare in its last stage.
+clock at the slow corner (see Layout), with the rejection compare in its last stage.
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
 from its fan-out alone, before any buffering. With the anomaly score its worst path is the
@@ -963,7 +937,7 @@ same path as the layout estimate's. With jet merging it was the ring pileup of
 fan out to the carry-save trees of the four centre rows. It was -190 ps with out-of-time
 rejection, -245 ps with large-radius jets and -149 ps before them, on the same RTL of
 ``ery_tau``. The routed ``ery_tau`` meets the
-clock by 299 ps at the slow corner. Without taus it was the density multiply of
+clock with the margin given in the Layout table. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
 lane in one stage. The multiply now takes two stages. The first reduces the partial products
@@ -973,8 +947,8 @@ and the accumulation keep their own stages. The addend of a first step is cleare
 early (``acc_base_x``, ``acc_base_y``), so the step flag no longer gates the accumulator's
 carry chain. Ex and Ey are ready one cycle later (``XY_STAGES`` is 9 in
 ``rtl/ery_sums.sv``), within the slack of the sums schedule, so ``ery_sums`` presents its
-sums in the same cycle as before. The routed ``ery_sums`` meets the clock by 287 ps at the
-slow corner, where its latest path is now the 39-bit add of the accumulation.
+sums in the same cycle as before. The routed ``ery_sums`` meets the clock (see Layout), and its
+latest path is now the 39-bit add of the accumulation.
 
 Layout
 ~~~~~~

@@ -55,8 +55,8 @@ Mutants
      - Both were proved on the readout before jet merging. Jet merging added the frame wait and
        beat 9 bits to the readout, and the anomaly score the score hold, and the proofs were not
        decided again. On the readout with the anomaly score, ``M28.eqy`` proved 395 of its 396
-       partitions, and the partition of the tau list hold had no verdict after about 42 minutes, when
-       the run was stopped. M43 and M52 were not started again in that run.
+       partitions, and the partition of the tau list hold had no verdict when the run was stopped
+       (``doc/mutants.rst``). M43 and M52 were not started again in that run.
 
 Verification limits
 -------------------
@@ -153,8 +153,8 @@ Verification limits
        copy, which follows beat 9.
    * - Example anomaly weights
      - ``scripts/anomaly_weights.py`` fits its network to eigenvectors of a nearly flat
-       covariance, whose eigenvalues lie between about 215 and 604. Another NumPy or linear
-       algebra library can turn directions of near-equal variance, so it may give other weights,
-       and ``make anomaly-scores`` and ``test_anomaly_example.py`` then fail. The set was
+       covariance. Another NumPy or linear algebra library can turn directions of near-equal
+       variance, so it may give other weights, and ``make anomaly-scores`` and
+       ``test_anomaly_example.py`` then fail. The set was
        generated with NumPy 2.4. The example separates its signal mainly by energy, because a
        narrow deposit looks much like a jet at the region level.

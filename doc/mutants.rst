@@ -191,7 +191,7 @@ waiver. A row is set to ``equivalent`` only after every partition of its proof i
 
 Run the proofs from the repository root with::
 
-    dv/mutants/proofs/run.sh            # M03, M17, M28, M33 and M43
+    dv/mutants/proofs/run.sh            # M03, M17, M28, M33, M43 and M52
     dv/mutants/proofs/run.sh M03 M25    # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each

@@ -139,7 +139,7 @@ latest link. When the instances run with different ``ALIGN_DELAY`` values, as in
 scoreboard checks its latency and the log says so. A ring run passes only when the testbench
 passes and ``compare.py`` passes on all six instance folders.
 
-``dv/tb/tests.txt`` runs every case on the single-instance testbench, the merging cases with
+``dv/tb/tests.txt`` and ``dv/tb/tests_long.txt`` run every case on the single-instance testbench, the merging cases with
 both neighbours modelled through the inputs. ``dv/tb/tests_ring.txt`` runs three ring cases on
 the ring testbench in ``make test``: the straddle of all six boundaries
 (``lrm_ring_boundaries``), a neighbour in reset (``lrm_neighbour_reset``) and the staggered
