@@ -684,9 +684,11 @@ def anomaly_regions(et, sat):
 def check_weights(weights):
     weights = np.asarray(weights, dtype=np.int64)
     if weights.shape != (spec.ANOMALY_HIDDEN, spec.ANOMALY_REGIONS):
-        raise ValueError(f"anomaly weights must be a 16 x 32 array, not {weights.shape}")
-    if weights.min() < -128 or weights.max() > 127:
-        raise ValueError("anomaly weights must be signed bytes")
+        raise ValueError(f"anomaly weights must be a {spec.ANOMALY_HIDDEN} x {spec.ANOMALY_REGIONS} array, "
+                         f"not {weights.shape}")
+    weight_max = (1 << (spec.ANOMALY_WEIGHT_BITS - 1)) - 1
+    if weights.min() < -weight_max - 1 or weights.max() > weight_max:
+        raise ValueError(f"anomaly weights must be signed {spec.ANOMALY_WEIGHT_BITS}-bit values")
     return weights
 
 
@@ -707,7 +709,7 @@ def anomaly_network(x, weights, menu, region_sat=None):
     """The score of region values x under the menu's network, whatever its ENABLE bit."""
     x = np.asarray(x, dtype=np.int64)
     if x.shape != (spec.ANOMALY_REGIONS,) or x.min() < 0 or x.max() > spec.ANOMALY_REGION_MAX:
-        raise ValueError("anomaly regions must be 32 values of 0 to 1023")
+        raise ValueError(f"anomaly regions must be {spec.ANOMALY_REGIONS} values of 0 to {spec.ANOMALY_REGION_MAX}")
     a, h = anomaly_layer1(x, weights, menu.anomaly_bias, menu.anomaly_shift1)
     z, score = anomaly_layer2(h, menu.anomaly_out_weight, menu.anomaly_offset, menu.anomaly_shift2)
     sat = bool(np.any(region_sat)) if region_sat is not None else False

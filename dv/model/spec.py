@@ -50,6 +50,7 @@ LINK_ERR_KINDS = ("CRC", "BCID", "LINK_ID", "SOURCE", "FRAMING", "MISSING", "OVE
 
 # Calibrated towers
 RAW_SATURATED = 255
+RAW_COUNTS_PER_GEV = 2
 CAL_FULL_SCALE = 8191
 CAL_EXACT_FRAC = 5
 GAIN_ONE = 512
@@ -159,6 +160,8 @@ ANOMALY_CFG_SHIFT2_LSB = 12
 # Weight RAM: two banks of one row per region row, 16 words of four weights each
 ANOMALY_BANKS = 2
 ANOMALY_ROW_WORDS = 16
+ANOMALY_WORD_WEIGHTS = 4
+ANOMALY_REGION_WORDS = ANOMALY_HIDDEN // ANOMALY_WORD_WEIGHTS
 ANOMALY_W_BASE = 0x3000
 ANOMALY_W_BANK_STRIDE = 0x200
 ANOMALY_W_ROW_STRIDE = 0x40
@@ -170,8 +173,10 @@ def anomaly_w_address(bank, row, word):
 
 
 def anomaly_w_byte(row, word, byte):
-    """Hidden unit and region of byte k of word w of region row g."""
-    return 4 * (word % 4) + byte, 4 * row + word // 4
+    """Hidden unit and region of a byte of a weight word in a region row."""
+    unit = ANOMALY_WORD_WEIGHTS * (word % ANOMALY_REGION_WORDS) + byte
+    region = ANOMALY_REGIONS_PER_ROW * row + word // ANOMALY_REGION_WORDS
+    return unit, region
 
 
 # Readout
