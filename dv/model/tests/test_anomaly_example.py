@@ -47,7 +47,7 @@ def committed():
 
 
 # Score every crossing again from the words of the RAM, apart from the generator
-def spec_scores(regions, menu, weights):
+def reference_scores(regions, menu, weights):
     weights = fixed.weights_from_words(fixed.weight_words(weights))
     a = regions @ weights.T + np.asarray(menu["anomaly_bias"])
     s1, s2 = menu["anomaly_shift1"], menu["anomaly_shift2"]
@@ -66,6 +66,7 @@ def printed_counts(printout):
 def test_committed_set_is_the_generators(run):
     out, _, _ = run
     assert out.read_text() == COMMITTED.read_text()
+    print(f"{COMMITTED.name} matches the generator's output")
 
 
 def test_set_fits_the_block(committed):
@@ -75,6 +76,7 @@ def test_set_fits_the_block(committed):
     menu.check()
     fixed.check_weights(committed["weights"])
     assert 0 < menu.anomaly_thr < spec.ANOMALY_SCORE_MAX
+    print(f"the menu and weights fit the block, threshold {menu.anomaly_thr}")
 
 
 def test_printed_fractions_are_measured(run, committed):
@@ -83,17 +85,20 @@ def test_printed_fractions_are_measured(run, committed):
     model_menu = menu_from_dict(menu, MENU_RESET)
     counts = []
     for sample in (test_set, signal_set):
-        scores = spec_scores(sample, menu, weights)
+        scores = reference_scores(sample, menu, weights)
         flags = [fixed.anomaly_network(x, weights, model_menu).flag for x in sample]
         assert np.array_equal(np.asarray(flags), scores >= menu["anomaly_thr"])
         counts += [int(np.count_nonzero(flags)), len(sample)]
     assert printed_counts(printout) == counts
 
     # Check that the threshold keeps 99.9 % of the fitted background and the score clip is never near
-    fit_scores = spec_scores(fit_set, menu, weights)
+    fit_scores = reference_scores(fit_set, menu, weights)
     assert np.mean(fit_scores >= menu["anomaly_thr"]) <= 1 - anomaly_weights.BACKGROUND_KEPT
     assert np.mean(fit_scores >= menu["anomaly_thr"] - 1) > 1 - anomaly_weights.BACKGROUND_KEPT
-    assert max(fit_scores.max(), spec_scores(test_set, menu, weights).max()) < spec.ANOMALY_SCORE_MAX // 4
+    largest = max(fit_scores.max(), reference_scores(test_set, menu, weights).max())
+    assert largest < spec.ANOMALY_SCORE_MAX // 4
+    print("flagged {} of {} background and {} of {} signal crossings as printed, ".format(*counts)
+          + f"largest background score {largest}")
 
 
 def test_readme_gives_the_measured_figures(run):
@@ -110,6 +115,7 @@ def test_readme_gives_the_measured_figures(run):
         assert "Median {}, 90 % {}, 99 % {}, 99.9 % {}, largest {}".format(*points) in section
     threshold = re.search(r"threshold (\d+)", printout).group(1)
     assert f"``ANOMALY_THR`` = {threshold}" in section
+    print(f"the README gives the printed counts, percentiles and threshold {threshold}")
 
 
 def test_example_case_flags_deposits_only(committed):
@@ -124,9 +130,11 @@ def test_example_case_flags_deposits_only(committed):
     deposits = {n for segment in case["traffic"] if segment["kind"] == "deposits"
                 for n in range(segment["from"], segment["to"])}
     crossing_seq = [cmd.seq for cmd in commands if cmd.kind == "X"]
-    scored = [(crossing_seq.index(frame.seq), frame.beats[9]) for frame in prediction.outputs.frames
-              if frame.beats[9] is not None and frame.seq in crossing_seq]
-    flagged = {n for n, beat in scored if (beat >> 80) & 1}
-    background = [(beat >> 64) & 0xFFFF for n, beat in scored if n not in deposits and (beat >> 64) & 0xFFFF]
+    scored = [(crossing_seq.index(frame.seq), frame.beats[spec.BEAT_MONITOR]) for frame in prediction.outputs.frames
+              if frame.beats[spec.BEAT_MONITOR] is not None and frame.seq in crossing_seq]
+    flagged = {n for n, beat in scored if (beat >> spec.BEAT_ANOMALY_FLAG_BIT) & 1}
+    scores = [(n, (beat >> spec.BEAT_ANOMALY_SCORE_LSB) & spec.ANOMALY_SCORE_MAX) for n, beat in scored]
+    background = [score for n, score in scores if n not in deposits and score]
     assert len(flagged) >= 3 and flagged <= deposits
     assert len(background) >= 40
+    print(f"{len(flagged)} flagged crossings, all with deposits, and {len(background)} scored background crossings")

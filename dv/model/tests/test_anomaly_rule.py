@@ -353,6 +353,7 @@ def test_weight_word_layout():
     assert (fixed.weights_from_words(words) == weights).all()
     # Byte 2 of word 7 of row 3 is W[14][13]
     assert (weight_word(weights, 3, 7) >> 16) & 0xFF == weights[14][13] & 0xFF
+    print("random weights pack into 8 x 16 words and back, byte 2 of word 7 of row 3 is W[14][13]")
 
 
 def test_layer1_matrix_product_in_every_case():
