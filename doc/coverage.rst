@@ -28,8 +28,7 @@ Run ``make coverage`` from the repository root. It runs ``scripts/coverage.py``,
 The run fails when a model does not build, a test fails, a listed cover point is not hit, an
 instrumented RTL file has no data, an exclusion matches nothing, or the line or branch figure
 is below the target. A failing test that is listed in ``dv/known_failures.txt`` is reported
-and its data is left out of the figures. A clean run takes 5 to 6 minutes on 8 cores, most
-of it compiling the models.
+and its data is left out of the figures. Most of a clean run is spent compiling the models.
 
 Use ``--filter TEXT`` to run only the tests whose name holds ``TEXT``, and
 ``--report-only`` to measure the last merged data again, for example after you edit the
@@ -293,8 +292,7 @@ never excluded, and they stay in the figures until a test reaches them.
      - Verilator does not count ``case`` items that end in ``return`` inside a function
 
 Note that the ``clamp_exact`` arms run in every crossing, and each item of ``side_within`` in
-every crossing of its window size, but Verilator 5.052 reports zero for each of them. A small function with three returning arms, each one reached, shows the same
-zero counts.
+every crossing of its window size, but Verilator 5.052 reports zero for each of them.
 
 Measured figures
 ----------------
