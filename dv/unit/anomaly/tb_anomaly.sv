@@ -114,7 +114,9 @@ module tb_anomaly;
 
   // Compute the score as the algorithm specification defines it
   function automatic longint round_shift(longint value, int shift);
-    if (shift == 0) return value;
+    if (shift == 0) begin
+      return value;
+    end
     return (value + (longint'(1) << (shift - 1))) >>> shift;
   endfunction
 
@@ -145,7 +147,9 @@ module tb_anomaly;
         sat |= tower.sat;
       end
     end
-    if (sat) return REGION_FULL;
+    if (sat) begin
+      return REGION_FULL;
+    end
     value = int'(round_shift(sum, ANOMALY_REGION_SHIFT));
     return value > REGION_FULL ? REGION_FULL : value;
   endfunction
@@ -216,8 +220,11 @@ module tb_anomaly;
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       bit region_sat;
       void'(region_value(image, i, region_sat));
-      if (region_sat) regions_saturated++;
-      else if (x[i] == REGION_FULL) regions_clipped++;
+      if (region_sat) begin
+        regions_saturated++;
+      end else if (x[i] == REGION_FULL) begin
+        regions_clipped++;
+      end
     end
     layer1_sums(x, m, a);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
@@ -225,9 +232,13 @@ module tb_anomaly;
         errors++;
         $error("reference: layer 1 sum %0d of unit %0d is outside %0d bits", a[j], j, ANOMALY_LAYER1_W);
       end
-      if (a[j] <= 0) hidden_relu_zero++;
-      else if (round_shift(a[j], m.anomaly_shift1) > HIDDEN_FULL) hidden_clipped++;
-      else hidden_mid++;
+      if (a[j] <= 0) begin
+        hidden_relu_zero++;
+      end else if (round_shift(a[j], m.anomaly_shift1) > HIDDEN_FULL) begin
+        hidden_clipped++;
+      end else begin
+        hidden_mid++;
+      end
     end
     z = layer2_sum(a, m);
     if (z >= longint'(1) <<< (ANOMALY_LAYER2_W - 1) || z < -(longint'(1) <<< (ANOMALY_LAYER2_W - 1))) begin
@@ -235,16 +246,27 @@ module tb_anomaly;
       $error("reference: layer 2 sum %0d is outside %0d bits", z, ANOMALY_LAYER2_W);
     end
     value = score_value(z, m.anomaly_shift2);
-    if (value == 0) scores_zero++;
-    else if (round_shift(z, m.anomaly_shift2) > SCORE_FULL) scores_clipped++;
-    else scores_mid++;
+    if (value == 0) begin
+      scores_zero++;
+    end else if (round_shift(z, m.anomaly_shift2) > SCORE_FULL) begin
+      scores_clipped++;
+    end else begin
+      scores_mid++;
+    end
     result.score = ANOMALY_SCORE_W'(value);
     result.flag = value >= int'(m.anomaly_thr);
     result.sat = sat;
-    if (value == int'(m.anomaly_thr)) scores_on_threshold++;
-    if (result.flag) flags_set++;
-    else flags_clear++;
-    if (sat) crossings_saturated++;
+    if (value == int'(m.anomaly_thr)) begin
+      scores_on_threshold++;
+    end
+    if (result.flag) begin
+      flags_set++;
+    end else begin
+      flags_clear++;
+    end
+    if (sat) begin
+      crossings_saturated++;
+    end
     return result;
   endfunction
 
@@ -284,7 +306,9 @@ module tb_anomaly;
   function automatic group_rows_t random_rows();
     group_rows_t rows;
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      for (int col = 0; col < NUM_COLS; col++) rows[row][col] = random_tower($urandom_range(0, 4));
+      for (int col = 0; col < NUM_COLS; col++) begin
+        rows[row][col] = random_tower($urandom_range(0, 4));
+      end
     end
     return rows;
   endfunction
@@ -295,7 +319,9 @@ module tb_anomaly;
     if (beat_queue.size() > 0 && beat_queue[0].cycle == cycle) begin
       beat_t beat;
       beat = beat_queue.pop_front();
-      if (beat.load_shadow) menu.shadow <= beat.shadow;
+      if (beat.load_shadow) begin
+        menu.shadow <= beat.shadow;
+      end
       cal.sb      <= beat.sb;
       cal.rows    <= beat.rows;
       stream_bank <= beat.bank;
@@ -313,11 +339,17 @@ module tb_anomaly;
     sideband_t sb;
     expected_t expected;
     start = last_group7 + space;
-    if (start < cycle + 1) start = cycle + 1;
-    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) other_spaces++;
+    if (start < cycle + 1) begin
+      start = cycle + 1;
+    end
+    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) begin
+      other_spaces++;
+    end
     marked = switch_pending;
     if (marked) begin
-      if (pending_menu.anomaly_bank != model_active.anomaly_bank) bank_switches++;
+      if (pending_menu.anomaly_bank != model_active.anomaly_bank) begin
+        bank_switches++;
+      end
       model_active = pending_menu;
       switch_pending = 1'b0;
     end
@@ -354,7 +386,9 @@ module tb_anomaly;
     last_group7 = start + NUM_GROUPS - 1;
 
     // Return up to six groups early, so that a shadow write can fall inside this crossing
-    while (cycle < last_group7 - int'($urandom_range(0, 6))) @(negedge clk);
+    while (cycle < last_group7 - int'($urandom_range(0, 6))) begin
+      @(negedge clk);
+    end
   endtask
 
   // Check every score, its cycle and tag, and zero between scores
@@ -374,7 +408,9 @@ module tb_anomaly;
                  expected.sb.seq, score.result.sat, score.result.flag, score.result.score,
                  expected.result.sat, expected.result.flag, expected.result.score);
         end
-        if (expected.sb.menu_switch) armed <= 1'b0;
+        if (expected.sb.menu_switch) begin
+          armed <= 1'b0;
+        end
       end else if (score.sb !== '0 || score.result !== '0) begin
         errors++;
         $error("cycle %0d: score port %h %h without a crossing due", cycle, score.sb, score.result);
@@ -395,7 +431,9 @@ module tb_anomaly;
   bit access_busy = 1'b0;
 
   task automatic acquire_access();
-    while (access_busy) @(negedge clk);
+    while (access_busy) begin
+      @(negedge clk);
+    end
     access_busy = 1'b1;
   endtask
 
@@ -428,11 +466,17 @@ module tb_anomaly;
     short_lock = 1'b0;
     do begin
       @(negedge clk);
-      if (cal.sb.valid) raced = 1'b1;
-      if (cycle >= short_first && cycle <= short_last) short_lock = 1'b1;
+      if (cal.sb.valid) begin
+        raced = 1'b1;
+      end
+      if (cycle >= short_first && cycle <= short_last) begin
+        short_lock = 1'b1;
+      end
     end while (weight_access.ack !== 1'b1 && cycle - start <= ACK_LIMIT + 4);
     waited = cycle - start;
-    if (waited > worst_ack) worst_ack = waited;
+    if (waited > worst_ack) begin
+      worst_ack = waited;
+    end
     if (weight_access.ack !== 1'b1 || waited > ACK_LIMIT) begin
       errors++;
       $error("weight %s bank %0d row %0d word %0d: acknowledged after %0d cycles",
@@ -441,7 +485,9 @@ module tb_anomaly;
     expected_word = weight_model[bank][row][word];
     if (write) begin
       for (int lane = 0; lane < APB_STRB_W; lane++) begin
-        if (wstrb[lane]) weight_model[bank][row][word][8*lane+:8] = wdata[8*lane+:8];
+        if (wstrb[lane]) begin
+          weight_model[bank][row][word][8*lane+:8] = wdata[8*lane+:8];
+        end
       end
       written[bank][row][word] = 1'b1;
       weight_writes++;
@@ -453,8 +499,12 @@ module tb_anomaly;
                weight_access.rdata, expected_word);
       end
     end
-    if (raced) racing_ops++;
-    if (raced && short_lock) short_lock_ops++;
+    if (raced) begin
+      racing_ops++;
+    end
+    if (raced && short_lock) begin
+      short_lock_ops++;
+    end
 
     // Hold the request through the acknowledge cycle
     @(negedge clk);
@@ -486,9 +536,15 @@ module tb_anomaly;
     forever begin
       @(negedge clk);
       bank = !weight_access.active_bank;
-      if (weight_access.active_bank !== stream_bank) continue;
-      if (armed && armed_bank == bank) continue;
-      if (switch_pending) continue;
+      if (weight_access.active_bank !== stream_bank) begin
+        continue;
+      end
+      if (armed && armed_bank == bank) begin
+        continue;
+      end
+      if (switch_pending) begin
+        continue;
+      end
       return;
     end
   endtask
@@ -547,7 +603,9 @@ module tb_anomaly;
           bank = !weight_access.active_bank;
           weight_op(1'b1, bank, row, word, fill_word(FILL_RANDOM, row, word),
                     APB_STRB_W'($urandom_range(1, 15)));
-          if ($urandom_range(0, 3) == 0) weight_op(1'b0, bank, row, word, '0, '0);
+          if ($urandom_range(0, 3) == 0) begin
+            weight_op(1'b0, bank, row, word, '0, '0);
+          end
         end else begin
           weight_op(1'b0, 1'($urandom), row, word, '0, '0);
         end
@@ -561,7 +619,9 @@ module tb_anomaly;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int row = 0; row < NUM_GROUPS; row++) begin
         for (int word = 0; word < ROW_WORDS; word++) begin
-          if (written[bank][row][word]) weight_op(1'b0, 1'(bank), row, word, '0, '0);
+          if (written[bank][row][word]) begin
+            weight_op(1'b0, 1'(bank), row, word, '0, '0);
+          end
         end
       end
     end
@@ -569,7 +629,9 @@ module tb_anomaly;
 
   // Arm a switch, so that the next crossing sent carries the marker
   task automatic arm_switch(input menu_t m);
-    while (armed || switch_pending) @(negedge clk);
+    while (armed || switch_pending) begin
+      @(negedge clk);
+    end
     acquire_access();
     m.menu_id = 16'(crossings_sent);
     armed = 1'b1;
@@ -577,7 +639,9 @@ module tb_anomaly;
     pending_menu = m;
     switch_pending = 1'b1;
     pending_early = $urandom_range(0, 1);
-    if (pending_early) menu.shadow = m;
+    if (pending_early) begin
+      menu.shadow = m;
+    end
     access_busy = 1'b0;
   endtask
 
@@ -585,7 +649,9 @@ module tb_anomaly;
   function automatic image_t random_image(int mode);
     image_t image;
     int sat_towers;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int row = 0; row < ROWS_PER_GROUP; row++) begin
         for (int col = CORE_COL_FIRST; col < CORE_COL_FIRST + CORE_COLS; col++) begin
@@ -610,7 +676,9 @@ module tb_anomaly;
   // Put each wanted region sum in one random tower of its region
   function automatic image_t image_of_sums(region_values_t sums);
     image_t image;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       int row_group;
       int first;
@@ -639,15 +707,21 @@ module tb_anomaly;
     region_values_t sums;
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       sums[i] = 16 * x[i];
-      if (x[i] > 0) sums[i] += int'($urandom_range(0, 15)) - 8;
-      if (sums[i] > 2 * CAL_FULL_SCALE) sums[i] = 2 * CAL_FULL_SCALE;
+      if (x[i] > 0) begin
+        sums[i] += int'($urandom_range(0, 15)) - 8;
+      end
+      if (sums[i] > 2 * CAL_FULL_SCALE) begin
+        sums[i] = 2 * CAL_FULL_SCALE;
+      end
     end
     return image_of_sums(sums);
   endfunction
 
   function automatic image_t uniform_image(int em, int had, bit sat);
     image_t image;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int row = 0; row < ROWS_PER_GROUP; row++) begin
         for (int col = CORE_COL_FIRST; col < CORE_COL_FIRST + CORE_COLS; col++) begin
@@ -681,8 +755,12 @@ module tb_anomaly;
   endfunction
 
   function automatic int clamp(longint value, longint low, longint high);
-    if (value < low) return int'(low);
-    if (value > high) return int'(high);
+    if (value < low) begin
+      return int'(low);
+    end
+    if (value > high) begin
+      return int'(high);
+    end
     return int'(value);
   endfunction
 
@@ -690,7 +768,9 @@ module tb_anomaly;
   function automatic int fitted_shift(longint value, int size);
     int shift;
     shift = 0;
-    while (shift < SHIFT_MAX && (value >>> shift) > size) shift++;
+    while (shift < SHIFT_MAX && (value >>> shift) > size) begin
+      shift++;
+    end
     return shift;
   endfunction
 
@@ -714,7 +794,11 @@ module tb_anomaly;
       regions_of(sample, x, sat);
       layer1_sums(x, m, a);
       largest = 0;
-      foreach (a[j]) if (a[j] > largest) largest = a[j];
+      foreach (a[j]) begin
+        if (a[j] > largest) begin
+          largest = a[j];
+        end
+      end
       m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(largest, 300));
       m.anomaly_shift2 = ANOMALY_SHIFT_W'(fitted_shift(layer2_sum(a, m), 40000));
     end
@@ -737,7 +821,9 @@ module tb_anomaly;
   // Run the directed cases
   task automatic case_reset_values();
     $display("case: crossings with the reset menu give zero");
-    for (int n = 0; n < 3; n++) send_crossing(random_image(1));
+    for (int n = 0; n < 3; n++) begin
+      send_crossing(random_image(1));
+    end
   endtask
 
   task automatic case_fill_banks();
@@ -749,7 +835,9 @@ module tb_anomaly;
     m.anomaly_bank = bank;
     arm_switch(m);
     send_crossing(random_image(0));
-    for (int n = 0; n < 3; n++) send_crossing(random_image(0));
+    for (int n = 0; n < 3; n++) begin
+      send_crossing(random_image(0));
+    end
     fill_bank(FILL_RANDOM, bank);
     for (int n = 0; n < 32; n++) begin
       weight_op(1'b0, 1'($urandom), $urandom_range(0, NUM_GROUPS - 1),
@@ -802,21 +890,33 @@ module tb_anomaly;
     $display("case: region sums on the rounding and 1023 edges");
     fill_bank(FILL_DIAGONAL, bank);
     for (int n = 0; n < 4; n++) begin
-      foreach (sums[i]) sums[i] = high_sums[$urandom_range(0, 7)];
-      if (n == 0) send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, -1900, 1, 0, 0), 0);
-      else send_crossing(image_of_sums(sums));
+      foreach (sums[i]) begin
+        sums[i] = high_sums[$urandom_range(0, 7)];
+      end
+      if (n == 0) begin
+        send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, -1900, 1, 0, 0), 0);
+      end else begin
+        send_crossing(image_of_sums(sums));
+      end
     end
     send_crossing(uniform_image(1022, 1, 1'b0));
     send_crossing(uniform_image(1023, 1, 1'b0));
     send_crossing(uniform_image(1024, 0, 1'b0));
     for (int n = 0; n < 4; n++) begin
-      foreach (sums[i]) sums[i] = low_sums[$urandom_range(0, 7)];
-      if (n == 0) send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, 0, 1, 0, 0), 0);
-      else send_crossing(image_of_sums(sums));
+      foreach (sums[i]) begin
+        sums[i] = low_sums[$urandom_range(0, 7)];
+      end
+      if (n == 0) begin
+        send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, 0, 1, 0, 0), 0);
+      end else begin
+        send_crossing(image_of_sums(sums));
+      end
     end
 
     // Saturate one tower in a region of small sums
-    foreach (sums[i]) sums[i] = low_sums[$urandom_range(0, 7)];
+    foreach (sums[i]) begin
+      sums[i] = low_sums[$urandom_range(0, 7)];
+    end
     for (int n = 0; n < 3; n++) begin
       image_t image;
       int region;
@@ -850,7 +950,9 @@ module tb_anomaly;
                   (longint'(511) << shift1) / 2, longint'(256) << shift1,
                   (longint'(256) << shift1) + 1, longint'(300) << shift1, -300000, 200000,
                   longint'(37) << shift1};
-      foreach (x[i]) x[i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, REGION_FULL) : 0;
+      foreach (x[i]) begin
+        x[i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, REGION_FULL) : 0;
+      end
       image = image_of_regions(x);
       m = anomaly_menu(bank, shift1, 0, 0, 0, 0, 0);
       regions_of(image, x, sat);
@@ -887,7 +989,9 @@ module tb_anomaly;
         regions_of(image, x, sat);
         layer1_sums(x, m, a);
         m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(a[0] > a[1] ? a[0] : a[1], 255));
-        for (int j = 0; j < ANOMALY_HIDDEN; j++) m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+        for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+          m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+        end
         m.anomaly_offset = '0;
         m.anomaly_offset = ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, m), OFFSET_MIN, OFFSET_MAX));
         send_with_menu(image, m, int'(t % 3) - 1);
@@ -902,7 +1006,9 @@ module tb_anomaly;
       image_t image;
       bit bank;
       image = random_image(1);
-      while (armed) @(negedge clk);
+      while (armed) begin
+        @(negedge clk);
+      end
       wait_writable(bank);
       for (int n = 0; n < 2; n++) begin
         weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1),
@@ -919,7 +1025,9 @@ module tb_anomaly;
       image = random_image($urandom_range(0, 2));
       arm_switch(random_menu(n % 3 == 2 ? model_active.anomaly_bank : !model_active.anomaly_bank,
                              image));
-      for (int k = 0; k < 4; k++) send_crossing(k == 0 ? image : random_image(0));
+      for (int k = 0; k < 4; k++) begin
+        send_crossing(k == 0 ? image : random_image(0));
+      end
     end
     traffic_on = 1'b0;
   endtask
@@ -927,20 +1035,30 @@ module tb_anomaly;
   // Start crossings 2 to 9 cycles after the last group of the previous one
   task automatic case_short_lock();
     $display("case: short locks with weight accesses in flight");
-    foreach (written[b, r, w]) written[b][r][w] = 1'b0;
+    foreach (written[b, r, w]) begin
+      written[b][r][w] = 1'b0;
+    end
     traffic_on = 1'b1;
     for (int round = 0; round < 6; round++) begin
       for (int space = 2; space <= 9; space++) begin
         image_t image;
         image = random_image(0);
-        if ((space == 5 || (space == 2 && round % 2 == 1)) && !armed) arm_switch(random_menu(!model_active.anomaly_bank, image));
+        if ((space == 5 || (space == 2 && round % 2 == 1)) && !armed) begin
+          arm_switch(random_menu(!model_active.anomaly_bank, image));
+        end
         send_crossing(image, space);
-        for (int k = 0; k < 2; k++) send_crossing(random_image(0));
+        for (int k = 0; k < 2; k++) begin
+          send_crossing(random_image(0));
+        end
       end
-      for (int k = 0; k < 20; k++) send_crossing(random_image(0), 2);
+      for (int k = 0; k < 20; k++) begin
+        send_crossing(random_image(0), 2);
+      end
     end
     traffic_on = 1'b0;
-    while (access_busy) @(negedge clk);
+    while (access_busy) begin
+      @(negedge clk);
+    end
     read_back_all();
   endtask
 
@@ -952,7 +1070,9 @@ module tb_anomaly;
       arm_switch(anomaly_menu(!model_active.anomaly_bank, 8, 2, 1000, 50, 100, 500));
       send_crossing(random_image(0));
       send_crossing(random_image(0), n == 0 ? 2 : NORMAL_SPACE);
-      while (access_busy) @(negedge clk);
+      while (access_busy) begin
+        @(negedge clk);
+      end
       repeat ($urandom_range(0, 14)) @(negedge clk);
       rst_n = 1'b0;
       $display("  reset from cycle %0d with %0d scores in flight", cycle, expected_queue.size());
@@ -967,9 +1087,13 @@ module tb_anomaly;
       repeat ($urandom_range(1, 4)) @(negedge clk);
       rst_n = 1'b1;
       $display("  reset released in cycle %0d", cycle);
-      for (int k = 0; k < 2; k++) send_crossing(random_image(1));
+      for (int k = 0; k < 2; k++) begin
+        send_crossing(random_image(1));
+      end
       arm_switch(random_menu(1'b1, random_image(0)));
-      for (int k = 0; k < 3; k++) send_crossing(random_image(0));
+      for (int k = 0; k < 3; k++) begin
+        send_crossing(random_image(0));
+      end
     end
   endtask
 
@@ -991,7 +1115,9 @@ module tb_anomaly;
         default: space = NORMAL_SPACE;
       endcase
       send_crossing(image, space);
-      if (n % 100 == 99) $display("  %0d crossings sent", n + 1);
+      if (n % 100 == 99) begin
+        $display("  %0d crossings sent", n + 1);
+      end
     end
     traffic_on = 1'b0;
   endtask
@@ -999,8 +1125,12 @@ module tb_anomaly;
   // Run the sequence
   initial begin
     int random_count;
-    if (!$value$plusargs("crossings=%d", random_count)) random_count = 300;
-    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("crossings=%d", random_count)) begin
+      random_count = 300;
+    end
+    if (!$value$plusargs("resets=%d", resets)) begin
+      resets = 0;
+    end
     menu.shadow = MENU_RESET;
     model_active = MENU_RESET;
     pending_menu = MENU_RESET;
@@ -1013,7 +1143,9 @@ module tb_anomaly;
     weight_access.word = '0;
     weight_access.wdata = '0;
     weight_access.wstrb = '0;
-    foreach (weight_model[b, r, w]) weight_model[b][r][w] = 'x;
+    foreach (weight_model[b, r, w]) begin
+      weight_model[b][r][w] = 'x;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     if (weight_access.active_bank !== 1'b0) begin
@@ -1029,12 +1161,18 @@ module tb_anomaly;
     case_score_edges();
     case_bank_switch();
     case_short_lock();
-    if (resets) case_reset();
+    if (resets) begin
+      case_reset();
+    end
     case_random(random_count);
 
     repeat (ANOMALY_DEPTH + 2 * XING_CYCLES) @(negedge clk);
-    while (access_busy) @(negedge clk);
-    foreach (written[b, r, w]) written[b][r][w] = 1'b1;
+    while (access_busy) begin
+      @(negedge clk);
+    end
+    foreach (written[b, r, w]) begin
+      written[b][r][w] = 1'b1;
+    end
     read_back_all();
 
     $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
