@@ -16,6 +16,10 @@ module tb_anomaly;
   localparam int OFFSET_MAX = (1 << (ANOMALY_OFFSET_W - 1)) - 1;
   localparam int OFFSET_MIN = -(1 << (ANOMALY_OFFSET_W - 1));
   localparam int SHIFT_MAX = (1 << ANOMALY_SHIFT_W) - 1;
+  localparam int WEIGHTS_PER_WORD = APB_DATA_W / ANOMALY_WEIGHT_W;
+  localparam int REGION_WORDS = ANOMALY_HIDDEN / WEIGHTS_PER_WORD;
+  localparam int WEIGHT_MAX = (1 << (ANOMALY_WEIGHT_W - 1)) - 1;
+  localparam int WEIGHT_MIN = -(1 << (ANOMALY_WEIGHT_W - 1));
 
   typedef cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_rows_t;
   typedef group_rows_t [NUM_GROUPS-1:0] image_t;
@@ -77,7 +81,7 @@ module tb_anomaly;
   menu_t model_active;
   expected_t expected_queue[$];
   beat_t beat_queue[$];
-  int last_group7 = -100;
+  int last_group_cycle = -100;
   int short_first = -100;
   int short_last = -100;
   logic [SEQ_W-1:0] next_seq = '0;
@@ -112,7 +116,7 @@ module tb_anomaly;
   int short_lock_ops = 0;
   int worst_ack = 0;
 
-  // Compute the score as the algorithm specification defines it
+  // Reference score model
   function automatic longint round_shift(longint value, int shift);
     if (shift == 0) begin
       return value;
@@ -125,9 +129,9 @@ module tb_anomaly;
     int word;
     int lane;
     row  = region / ANOMALY_REGIONS_PER_GROUP;
-    word = ANOMALY_REGION_SIDE * (region % ANOMALY_REGIONS_PER_GROUP) + unit / 4;
-    lane = unit % 4;
-    return int'($signed(weight_model[bank][row][word][8*lane+:8]));
+    word = REGION_WORDS * (region % ANOMALY_REGIONS_PER_GROUP) + unit / WEIGHTS_PER_WORD;
+    lane = unit % WEIGHTS_PER_WORD;
+    return int'($signed(weight_model[bank][row][word][ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W]));
   endfunction
 
   function automatic int region_value(image_t image, int region, output bit sat);
@@ -163,12 +167,12 @@ module tb_anomaly;
     end
   endfunction
 
-  function automatic void layer1_sums(input region_values_t x, input menu_t m,
+  function automatic void layer1_sums(input region_values_t x, input menu_t menu_cfg,
                                       output hidden_sums_t a);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      a[j] = longint'($signed(m.anomaly_bias[j]));
+      a[j] = longint'($signed(menu_cfg.anomaly_bias[j]));
       for (int i = 0; i < ANOMALY_REGIONS; i++) begin
-        a[j] += longint'(weight_of(m.anomaly_bank, j, i)) * longint'(x[i]);
+        a[j] += longint'(weight_of(menu_cfg.anomaly_bank, j, i)) * longint'(x[i]);
       end
     end
   endfunction
@@ -179,11 +183,11 @@ module tb_anomaly;
     return h > HIDDEN_FULL ? HIDDEN_FULL : int'(h);
   endfunction
 
-  function automatic longint layer2_sum(hidden_sums_t a, menu_t m);
+  function automatic longint layer2_sum(hidden_sums_t a, menu_t menu_cfg);
     longint z;
-    z = longint'($signed(m.anomaly_offset));
+    z = longint'($signed(menu_cfg.anomaly_offset));
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      z += longint'($signed(m.anomaly_out_weight[j])) * longint'(hidden_value(a[j], m.anomaly_shift1));
+      z += longint'($signed(menu_cfg.anomaly_out_weight[j])) * longint'(hidden_value(a[j], menu_cfg.anomaly_shift1));
     end
     return z;
   endfunction
@@ -194,17 +198,17 @@ module tb_anomaly;
     return s > SCORE_FULL ? SCORE_FULL : int'(s);
   endfunction
 
-  function automatic int raw_score(image_t image, menu_t m);
+  function automatic int raw_score(image_t image, menu_t menu_cfg);
     region_values_t x;
     hidden_sums_t a;
     bit sat;
     regions_of(image, x, sat);
-    layer1_sums(x, m, a);
-    return score_value(layer2_sum(a, m), m.anomaly_shift2);
+    layer1_sums(x, menu_cfg, a);
+    return score_value(layer2_sum(a, menu_cfg), menu_cfg.anomaly_shift2);
   endfunction
 
   // Score a crossing and count every clip it meets
-  function automatic anomaly_t model_crossing(image_t image, menu_t m);
+  function automatic anomaly_t model_crossing(image_t image, menu_t menu_cfg);
     anomaly_t result;
     region_values_t x;
     hidden_sums_t a;
@@ -212,7 +216,7 @@ module tb_anomaly;
     bit sat;
     int value;
     result = '0;
-    if (!m.anomaly_enable) begin
+    if (!menu_cfg.anomaly_enable) begin
       crossings_disabled++;
       return result;
     end
@@ -226,7 +230,7 @@ module tb_anomaly;
         regions_clipped++;
       end
     end
-    layer1_sums(x, m, a);
+    layer1_sums(x, menu_cfg, a);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
       if (a[j] >= longint'(1) <<< (ANOMALY_LAYER1_W - 1) || a[j] < -(longint'(1) <<< (ANOMALY_LAYER1_W - 1))) begin
         errors++;
@@ -234,29 +238,29 @@ module tb_anomaly;
       end
       if (a[j] <= 0) begin
         hidden_relu_zero++;
-      end else if (round_shift(a[j], m.anomaly_shift1) > HIDDEN_FULL) begin
+      end else if (round_shift(a[j], menu_cfg.anomaly_shift1) > HIDDEN_FULL) begin
         hidden_clipped++;
       end else begin
         hidden_mid++;
       end
     end
-    z = layer2_sum(a, m);
+    z = layer2_sum(a, menu_cfg);
     if (z >= longint'(1) <<< (ANOMALY_LAYER2_W - 1) || z < -(longint'(1) <<< (ANOMALY_LAYER2_W - 1))) begin
       errors++;
       $error("reference: layer 2 sum %0d is outside %0d bits", z, ANOMALY_LAYER2_W);
     end
-    value = score_value(z, m.anomaly_shift2);
+    value = score_value(z, menu_cfg.anomaly_shift2);
     if (value == 0) begin
       scores_zero++;
-    end else if (round_shift(z, m.anomaly_shift2) > SCORE_FULL) begin
+    end else if (round_shift(z, menu_cfg.anomaly_shift2) > SCORE_FULL) begin
       scores_clipped++;
     end else begin
       scores_mid++;
     end
     result.score = ANOMALY_SCORE_W'(value);
-    result.flag = value >= int'(m.anomaly_thr);
+    result.flag = value >= int'(menu_cfg.anomaly_thr);
     result.sat = sat;
-    if (value == int'(m.anomaly_thr)) begin
+    if (value == int'(menu_cfg.anomaly_thr)) begin
       scores_on_threshold++;
     end
     if (result.flag) begin
@@ -270,7 +274,7 @@ module tb_anomaly;
     return result;
   endfunction
 
-  // Drive one beat a cycle from the queue, and random rows when idle
+  // Draw random towers
   function automatic cal_tower_t random_tower(int kind);
     cal_tower_t tower;
     tower = '0;
@@ -313,6 +317,7 @@ module tb_anomaly;
     return rows;
   endfunction
 
+  // Drive one beat a cycle from the queue, and random rows when idle
   bit stream_bank = 1'b0;
 
   always @(negedge clk) begin
@@ -338,11 +343,11 @@ module tb_anomaly;
     bit marked;
     sideband_t sb;
     expected_t expected;
-    start = last_group7 + space;
+    start = last_group_cycle + space;
     if (start < cycle + 1) begin
       start = cycle + 1;
     end
-    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) begin
+    if (start - last_group_cycle != NORMAL_SPACE && last_group_cycle >= 0) begin
       other_spaces++;
     end
     marked = switch_pending;
@@ -353,8 +358,8 @@ module tb_anomaly;
       model_active = pending_menu;
       switch_pending = 1'b0;
     end
-    if (start - last_group7 < NORMAL_SPACE) begin
-      short_first = last_group7;
+    if (start - last_group_cycle < NORMAL_SPACE) begin
+      short_first = last_group_cycle;
       short_last = start + NUM_GROUPS - 1;
     end
     sb = '0;
@@ -383,10 +388,10 @@ module tb_anomaly;
     expected_queue.push_back(expected);
     crossings_sent++;
     next_seq++;
-    last_group7 = start + NUM_GROUPS - 1;
+    last_group_cycle = start + NUM_GROUPS - 1;
 
     // Return up to six groups early, so that a shadow write can fall inside this crossing
-    while (cycle < last_group7 - int'($urandom_range(0, 6))) begin
+    while (cycle < last_group_cycle - int'($urandom_range(0, 6))) begin
       @(negedge clk);
     end
   endtask
@@ -561,18 +566,20 @@ module tb_anomaly;
   // j + 16 and 0 elsewhere, so each region value shows alone in the score.
   function automatic logic [APB_DATA_W-1:0] fill_word(fill_e fill, int row, int word);
     logic [APB_DATA_W-1:0] value;
-    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+    for (int lane = 0; lane < WEIGHTS_PER_WORD; lane++) begin
       int unit;
       int region;
-      unit = 4 * (word % 4) + lane;
-      region = ANOMALY_REGION_SIDE * row + word / 4;
+      logic [ANOMALY_WEIGHT_W-1:0] weight;
+      unit = WEIGHTS_PER_WORD * (word % REGION_WORDS) + lane;
+      region = ANOMALY_REGIONS_PER_GROUP * row + word / REGION_WORDS;
       case (fill)
-        FILL_MAX: value[8*lane+:8] = 8'd127;
-        FILL_MIN: value[8*lane+:8] = 8'h80;
-        FILL_SMALL: value[8*lane+:8] = 8'($urandom_range(0, 15) - 7);
-        FILL_DIAGONAL: value[8*lane+:8] = 8'(region % ANOMALY_HIDDEN == unit);
-        default: value[8*lane+:8] = 8'($urandom);
+        FILL_MAX: weight = ANOMALY_WEIGHT_W'(WEIGHT_MAX);
+        FILL_MIN: weight = ANOMALY_WEIGHT_W'(WEIGHT_MIN);
+        FILL_SMALL: weight = ANOMALY_WEIGHT_W'($urandom_range(0, 15) - 7);
+        FILL_DIAGONAL: weight = ANOMALY_WEIGHT_W'(region % ANOMALY_HIDDEN == unit);
+        default: weight = ANOMALY_WEIGHT_W'($urandom);
       endcase
+      value[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W] = weight;
     end
     return value;
   endfunction
@@ -628,19 +635,19 @@ module tb_anomaly;
   endtask
 
   // Arm a switch, so that the next crossing sent carries the marker
-  task automatic arm_switch(input menu_t m);
+  task automatic arm_switch(input menu_t menu_cfg);
     while (armed || switch_pending) begin
       @(negedge clk);
     end
     acquire_access();
-    m.menu_id = 16'(crossings_sent);
+    menu_cfg.menu_id = 16'(crossings_sent);
     armed = 1'b1;
-    armed_bank = m.anomaly_bank;
-    pending_menu = m;
+    armed_bank = menu_cfg.anomaly_bank;
+    pending_menu = menu_cfg;
     switch_pending = 1'b1;
     pending_early = $urandom_range(0, 1);
     if (pending_early) begin
-      menu.shadow = m;
+      menu.shadow = menu_cfg;
     end
     access_busy = 1'b0;
   endtask
@@ -739,19 +746,19 @@ module tb_anomaly;
   // Build menus
   function automatic menu_t anomaly_menu(bit bank, int shift1, int shift2, int bias, int out_weight,
                                          int offset, int threshold);
-    menu_t m;
-    m = MENU_RESET;
-    m.anomaly_enable = 1'b1;
-    m.anomaly_bank = bank;
-    m.anomaly_shift1 = ANOMALY_SHIFT_W'(shift1);
-    m.anomaly_shift2 = ANOMALY_SHIFT_W'(shift2);
-    m.anomaly_thr = ANOMALY_SCORE_W'(threshold);
-    m.anomaly_offset = ANOMALY_OFFSET_W'(offset);
+    menu_t menu_cfg;
+    menu_cfg = MENU_RESET;
+    menu_cfg.anomaly_enable = 1'b1;
+    menu_cfg.anomaly_bank = bank;
+    menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(shift1);
+    menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'(shift2);
+    menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(threshold);
+    menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'(offset);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      m.anomaly_bias[j] = ANOMALY_BIAS_W'(bias);
-      m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(out_weight);
+      menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'(bias);
+      menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(out_weight);
     end
-    return m;
+    return menu_cfg;
   endfunction
 
   function automatic int clamp(longint value, longint low, longint high);
@@ -777,44 +784,44 @@ module tb_anomaly;
   // Draw a menu on a bank, with shifts fitted to a sample image half the time and a
   // threshold near its score
   function automatic menu_t random_menu(bit bank, image_t sample);
-    menu_t m;
+    menu_t menu_cfg;
     region_values_t x;
     hidden_sums_t a;
     longint largest;
     bit sat;
     int value;
-    m = anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
-    m.anomaly_enable = $urandom_range(0, 7) != 0;
-    m.anomaly_offset = ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
+    menu_cfg = anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
+    menu_cfg.anomaly_enable = $urandom_range(0, 7) != 0;
+    menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      m.anomaly_bias[j] = ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
-      m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+      menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
+      menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
     end
     if ($urandom_range(0, 1) == 0) begin
       regions_of(sample, x, sat);
-      layer1_sums(x, m, a);
+      layer1_sums(x, menu_cfg, a);
       largest = 0;
       foreach (a[j]) begin
         if (a[j] > largest) begin
           largest = a[j];
         end
       end
-      m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(largest, 300));
-      m.anomaly_shift2 = ANOMALY_SHIFT_W'(fitted_shift(layer2_sum(a, m), 40000));
+      menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(largest, 300));
+      menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'(fitted_shift(layer2_sum(a, menu_cfg), 40000));
     end
-    value = raw_score(sample, m);
+    value = raw_score(sample, menu_cfg);
     case ($urandom_range(0, 7))
-      0: m.anomaly_thr = '0;
-      1: m.anomaly_thr = ANOMALY_SCORE_W'($urandom);
-      default: m.anomaly_thr = ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
+      0: menu_cfg.anomaly_thr = '0;
+      1: menu_cfg.anomaly_thr = ANOMALY_SCORE_W'($urandom);
+      default: menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
     endcase
-    return m;
+    return menu_cfg;
   endfunction
 
   // Switch to a menu and send one crossing, the threshold on, below or above its score
-  task automatic send_with_menu(input image_t image, input menu_t m, input int threshold_step);
-    m.anomaly_thr = ANOMALY_SCORE_W'(clamp(raw_score(image, m) + threshold_step, 0, SCORE_FULL));
-    arm_switch(m);
+  task automatic send_with_menu(input image_t image, input menu_t menu_cfg, input int threshold_step);
+    menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(clamp(raw_score(image, menu_cfg) + threshold_step, 0, SCORE_FULL));
+    arm_switch(menu_cfg);
     send_crossing(image);
   endtask
 
@@ -828,12 +835,12 @@ module tb_anomaly;
 
   task automatic case_fill_banks();
     bit bank;
-    menu_t m;
+    menu_t menu_cfg;
     $display("case: fill both weight banks, the active one after a switch away from it");
     fill_bank(FILL_RANDOM, bank);
-    m = MENU_RESET;
-    m.anomaly_bank = bank;
-    arm_switch(m);
+    menu_cfg = MENU_RESET;
+    menu_cfg.anomaly_bank = bank;
+    arm_switch(menu_cfg);
     send_crossing(random_image(0));
     for (int n = 0; n < 3; n++) begin
       send_crossing(random_image(0));
@@ -856,10 +863,10 @@ module tb_anomaly;
 
     // Reach the largest sums with every pair of extreme shifts
     for (int shifts = 0; shifts < 4; shifts++) begin
-      menu_t m;
-      m = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX, 127,
+      menu_t menu_cfg;
+      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX, 127,
                        OFFSET_MAX, 0);
-      send_with_menu(full_sat, m, 0);
+      send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
     send_with_menu(full_et, anomaly_menu(bank, 12, 4, BIAS_MAX, 127, OFFSET_MAX, 0), -1);
@@ -868,14 +875,13 @@ module tb_anomaly;
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, -128, OFFSET_MIN, 0), 0);
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MIN, -128, OFFSET_MAX, 0), 1);
 
-
     // Reach the lowest hidden sums with the weights -128
     fill_bank(FILL_MIN, bank);
     for (int shifts = 0; shifts < 4; shifts++) begin
-      menu_t m;
-      m = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? 4 : 0, BIAS_MIN, 127,
+      menu_t menu_cfg;
+      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? 4 : 0, BIAS_MIN, 127,
                        OFFSET_MAX, 0);
-      send_with_menu(full_sat, m, 0);
+      send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, 127, OFFSET_MIN, 0), 0);
@@ -938,7 +944,7 @@ module tb_anomaly;
       int shift1;
       region_values_t x;
       image_t image;
-      menu_t m;
+      menu_t menu_cfg;
       hidden_sums_t a;
       bit sat;
       longint half;
@@ -954,15 +960,15 @@ module tb_anomaly;
         x[i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, REGION_FULL) : 0;
       end
       image = image_of_regions(x);
-      m = anomaly_menu(bank, shift1, 0, 0, 0, 0, 0);
+      menu_cfg = anomaly_menu(bank, shift1, 0, 0, 0, 0, 0);
       regions_of(image, x, sat);
-      layer1_sums(x, m, a);
+      layer1_sums(x, menu_cfg, a);
       for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-        m.anomaly_bias[j] = ANOMALY_BIAS_W'(clamp(targets[j] - a[j], BIAS_MIN, BIAS_MAX));
-        m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(j + 1);
+        menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'(clamp(targets[j] - a[j], BIAS_MIN, BIAS_MAX));
+        menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(j + 1);
       end
-      m.anomaly_shift2 = ANOMALY_SHIFT_W'($urandom_range(0, 3));
-      send_with_menu(image, m, 0);
+      menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'($urandom_range(0, 3));
+      send_with_menu(image, menu_cfg, 0);
     end
   endtask
 
@@ -981,20 +987,20 @@ module tb_anomaly;
                   (longint'(131071) << shift2) / 2, longint'(65536) << shift2,
                   (longint'(65536) << shift2) + 1};
       foreach (targets[t]) begin
-        menu_t m;
+        menu_t menu_cfg;
         hidden_sums_t a;
         region_values_t x;
         bit sat;
-        m = anomaly_menu(bank, 0, shift2, 0, 0, 0, 0);
+        menu_cfg = anomaly_menu(bank, 0, shift2, 0, 0, 0, 0);
         regions_of(image, x, sat);
-        layer1_sums(x, m, a);
-        m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(a[0] > a[1] ? a[0] : a[1], 255));
+        layer1_sums(x, menu_cfg, a);
+        menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(a[0] > a[1] ? a[0] : a[1], 255));
         for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-          m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+          menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
         end
-        m.anomaly_offset = '0;
-        m.anomaly_offset = ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, m), OFFSET_MIN, OFFSET_MAX));
-        send_with_menu(image, m, int'(t % 3) - 1);
+        menu_cfg.anomaly_offset = '0;
+        menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, menu_cfg), OFFSET_MIN, OFFSET_MAX));
+        send_with_menu(image, menu_cfg, int'(t % 3) - 1);
       end
     end
   endtask
@@ -1175,9 +1181,9 @@ module tb_anomaly;
     end
     read_back_all();
 
-    $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
+    $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the %0d-cycle spacing %0d, bank switches %0d",
              crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
-             other_spaces, bank_switches);
+             XING_CYCLES, other_spaces, bank_switches);
     $display("regions clipped %0d, saturated %0d; hidden zero %0d, clipped %0d, between %0d",
              regions_clipped, regions_saturated, hidden_relu_zero, hidden_clipped, hidden_mid);
     $display("scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
