@@ -187,7 +187,8 @@ module tb_anomaly;
     longint z;
     z = longint'($signed(menu_cfg.anomaly_offset));
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      z += longint'($signed(menu_cfg.anomaly_out_weight[j])) * longint'(hidden_value(a[j], menu_cfg.anomaly_shift1));
+      z += longint'($signed(menu_cfg.anomaly_out_weight[j])) *
+          longint'(hidden_value(a[j], menu_cfg.anomaly_shift1));
     end
     return z;
   endfunction
@@ -234,7 +235,8 @@ module tb_anomaly;
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
       if (a[j] >= longint'(1) <<< (ANOMALY_LAYER1_W - 1) || a[j] < -(longint'(1) <<< (ANOMALY_LAYER1_W - 1))) begin
         errors++;
-        $error("reference: layer 1 sum %0d of unit %0d is outside %0d bits", a[j], j, ANOMALY_LAYER1_W);
+        $error("reference: layer 1 sum %0d of unit %0d is outside %0d bits", a[j], j,
+               ANOMALY_LAYER1_W);
       end
       if (a[j] <= 0) begin
         hidden_relu_zero++;
@@ -258,8 +260,8 @@ module tb_anomaly;
       scores_mid++;
     end
     result.score = ANOMALY_SCORE_W'(value);
-    result.flag = value >= int'(menu_cfg.anomaly_thr);
-    result.sat = sat;
+    result.flag  = value >= int'(menu_cfg.anomaly_thr);
+    result.sat   = sat;
     if (value == int'(menu_cfg.anomaly_thr)) begin
       scores_on_threshold++;
     end
@@ -355,12 +357,12 @@ module tb_anomaly;
       if (pending_menu.anomaly_bank != model_active.anomaly_bank) begin
         bank_switches++;
       end
-      model_active = pending_menu;
+      model_active   = pending_menu;
       switch_pending = 1'b0;
     end
     if (start - last_group_cycle < NORMAL_SPACE) begin
       short_first = last_group_cycle;
-      short_last = start + NUM_GROUPS - 1;
+      short_last  = start + NUM_GROUPS - 1;
     end
     sb = '0;
     sb.valid = 1'b1;
@@ -570,7 +572,7 @@ module tb_anomaly;
       int unit;
       int region;
       logic [ANOMALY_WEIGHT_W-1:0] weight;
-      unit = WEIGHTS_PER_WORD * (word % REGION_WORDS) + lane;
+      unit   = WEIGHTS_PER_WORD * (word % REGION_WORDS) + lane;
       region = ANOMALY_REGIONS_PER_GROUP * row + word / REGION_WORDS;
       case (fill)
         FILL_MAX: weight = ANOMALY_WEIGHT_W'(WEIGHT_MAX);
@@ -790,11 +792,14 @@ module tb_anomaly;
     longint largest;
     bit sat;
     int value;
-    menu_cfg = anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
+    menu_cfg =
+        anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
     menu_cfg.anomaly_enable = $urandom_range(0, 7) != 0;
-    menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
+    menu_cfg.anomaly_offset =
+        ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
+      menu_cfg.anomaly_bias[j] =
+          ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
       menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
     end
     if ($urandom_range(0, 1) == 0) begin
@@ -813,14 +818,19 @@ module tb_anomaly;
     case ($urandom_range(0, 7))
       0: menu_cfg.anomaly_thr = '0;
       1: menu_cfg.anomaly_thr = ANOMALY_SCORE_W'($urandom);
-      default: menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
+      default: begin
+        menu_cfg.anomaly_thr =
+            ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
+      end
     endcase
     return menu_cfg;
   endfunction
 
   // Switch to a menu and send one crossing, the threshold on, below or above its score
-  task automatic send_with_menu(input image_t image, input menu_t menu_cfg, input int threshold_step);
-    menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(clamp(raw_score(image, menu_cfg) + threshold_step, 0, SCORE_FULL));
+  task automatic send_with_menu(input image_t image, input menu_t menu_cfg,
+                                input int threshold_step);
+    menu_cfg.anomaly_thr =
+        ANOMALY_SCORE_W'(clamp(raw_score(image, menu_cfg) + threshold_step, 0, SCORE_FULL));
     arm_switch(menu_cfg);
     send_crossing(image);
   endtask
@@ -858,14 +868,14 @@ module tb_anomaly;
     image_t full_et;
     $display("case: accumulators at their extremes, weights 127 then -128");
     full_sat = uniform_image(8191, 8191, 1'b1);
-    full_et = uniform_image(8191, 8191, 1'b0);
+    full_et  = uniform_image(8191, 8191, 1'b0);
     fill_bank(FILL_MAX, bank);
 
     // Reach the largest sums with every pair of extreme shifts
     for (int shifts = 0; shifts < 4; shifts++) begin
       menu_t menu_cfg;
-      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX, 127,
-                       OFFSET_MAX, 0);
+      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX,
+                              127, OFFSET_MAX, 0);
       send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
@@ -880,7 +890,7 @@ module tb_anomaly;
     for (int shifts = 0; shifts < 4; shifts++) begin
       menu_t menu_cfg;
       menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? 4 : 0, BIAS_MIN, 127,
-                       OFFSET_MAX, 0);
+                              OFFSET_MAX, 0);
       send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
@@ -999,7 +1009,8 @@ module tb_anomaly;
           menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
         end
         menu_cfg.anomaly_offset = '0;
-        menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, menu_cfg), OFFSET_MIN, OFFSET_MAX));
+        menu_cfg.anomaly_offset =
+            ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, menu_cfg), OFFSET_MIN, OFFSET_MAX));
         send_with_menu(image, menu_cfg, int'(t % 3) - 1);
       end
     end
@@ -1017,8 +1028,8 @@ module tb_anomaly;
       end
       wait_writable(bank);
       for (int n = 0; n < 2; n++) begin
-        weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1),
-                  fill_word(FILL_RANDOM, row, 0), APB_STRB_W'($urandom_range(1, 15)));
+        weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1), fill_word(FILL_RANDOM, row, 0),
+                  APB_STRB_W'($urandom_range(1, 15)));
       end
       arm_switch(random_menu(bank, image));
       send_crossing(image, 2);
@@ -1181,15 +1192,18 @@ module tb_anomaly;
     end
     read_back_all();
 
-    $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the %0d-cycle spacing %0d, bank switches %0d",
-             crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
-             XING_CYCLES, other_spaces, bank_switches);
+    $display(
+        "crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the %0d-cycle spacing %0d, bank switches %0d",
+        crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
+        XING_CYCLES, other_spaces, bank_switches);
     $display("regions clipped %0d, saturated %0d; hidden zero %0d, clipped %0d, between %0d",
              regions_clipped, regions_saturated, hidden_relu_zero, hidden_clipped, hidden_mid);
-    $display("scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
-             scores_zero, scores_clipped, scores_mid, scores_on_threshold, flags_set, flags_clear);
-    $display("weight reads %0d, writes %0d, skipped %0d, racing the network %0d, in short locks %0d, slowest acknowledge %0d cycles",
-             weight_reads, weight_writes, writes_skipped, racing_ops, short_lock_ops, worst_ack);
+    $display(
+        "scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
+        scores_zero, scores_clipped, scores_mid, scores_on_threshold, flags_set, flags_clear);
+    $display(
+        "weight reads %0d, writes %0d, skipped %0d, racing the network %0d, in short locks %0d, slowest acknowledge %0d cycles",
+        weight_reads, weight_writes, writes_skipped, racing_ops, short_lock_ops, worst_ack);
     if (crossings_checked + crossings_cut != crossings_sent || expected_queue.size() != 0) begin
       errors++;
       $error("%0d crossings sent but %0d checked and %0d cut by a reset", crossings_sent,
@@ -1206,8 +1220,9 @@ module tb_anomaly;
       errors++;
       $error("active bank %b, expected %b", weight_access.active_bank, model_active.anomaly_bank);
     end
-    $display("summary: %0d crossings checked, %0d weight reads and %0d writes, slowest acknowledge %0d cycles, %0d errors",
-             crossings_checked, weight_reads, weight_writes, worst_ack, errors);
+    $display(
+        "summary: %0d crossings checked, %0d weight reads and %0d writes, slowest acknowledge %0d cycles, %0d errors",
+        crossings_checked, weight_reads, weight_writes, worst_ack, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
