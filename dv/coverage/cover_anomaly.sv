@@ -30,8 +30,13 @@ module ery_anomaly_cov
 );
 
   localparam int SHORT_LOCK = XING_CYCLES;
-  localparam longint PRODUCTS_MAX = longint'(ANOMALY_REGIONS) * 1023 * 127;
-  localparam longint PRODUCTS_MIN = -longint'(ANOMALY_REGIONS) * 1023 * 128;
+  localparam longint WEIGHT_MAX = (longint'(1) << (ANOMALY_WEIGHT_W - 1)) - 1;
+  localparam longint WEIGHT_MIN = -(longint'(1) << (ANOMALY_WEIGHT_W - 1));
+  localparam longint REGION_TOTAL_MAX = longint'(ANOMALY_REGIONS) * longint'(ANOMALY_REGION_MAX);
+  localparam longint PRODUCTS_MAX = REGION_TOTAL_MAX * WEIGHT_MAX;
+  localparam longint PRODUCTS_MIN = REGION_TOTAL_MAX * WEIGHT_MIN;
+  localparam int HIDDEN_MAX = (1 << ANOMALY_HIDDEN_W) - 1;
+  localparam int SCORE_MAX = (1 << ANOMALY_SCORE_W) - 1;
 
   logic relu_zero;
   logic hidden_clipped;
@@ -53,11 +58,11 @@ module ery_anomaly_cov
       longint products;
       products = longint'($signed(accumulator[unit])) - longint'($signed(bias[unit]));
       if (accumulated && accumulator[unit][ANOMALY_LAYER1_W-1]) relu_zero = 1'b1;
-      if (rounded && (hidden_rounded[unit] >> shift1) > 255) hidden_clipped = 1'b1;
+      if (rounded && (hidden_rounded[unit] >> shift1) > HIDDEN_MAX) hidden_clipped = 1'b1;
       if (accumulated && products == PRODUCTS_MAX) accumulator_max = 1'b1;
       if (accumulated && products == PRODUCTS_MIN) accumulator_min = 1'b1;
     end
-    score_clipped = scored && (score_rounded >> shift2) > 65535;
+    score_clipped = scored && (score_rounded >> shift2) > SCORE_MAX;
   end
 
   // Remember a write held off by a group read until it is acknowledged
@@ -119,6 +124,9 @@ module ery_anomaly_cov
 
 endmodule
 
+// Stage of the unit that holds the rounded output sum
+localparam int ANOMALY_SCORE_ROUND_STAGE = 11;
+
 bind ery_anomaly ery_anomaly_cov u_anomaly_cov (
     .clk(clk),
     .rst_n(rst_n),
@@ -138,7 +146,7 @@ bind ery_anomaly ery_anomaly_cov u_anomaly_cov (
     .rounded(done[DONE_STAGE+1].valid && done[DONE_STAGE+1].enabled),
     .hidden_rounded(hidden_rounded),
     .shift1(shift1),
-    .scored(done[11].valid && done[11].enabled),
+    .scored(done[ANOMALY_SCORE_ROUND_STAGE].valid && done[ANOMALY_SCORE_ROUND_STAGE].enabled),
     .score_rounded(score_rounded),
     .shift2(shift2),
     .score_sb(score.sb),
