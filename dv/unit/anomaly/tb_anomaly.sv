@@ -16,6 +16,10 @@ module tb_anomaly;
   localparam int OFFSET_MAX = (1 << (ANOMALY_OFFSET_W - 1)) - 1;
   localparam int OFFSET_MIN = -(1 << (ANOMALY_OFFSET_W - 1));
   localparam int SHIFT_MAX = (1 << ANOMALY_SHIFT_W) - 1;
+  localparam int WEIGHTS_PER_WORD = APB_DATA_W / ANOMALY_WEIGHT_W;
+  localparam int REGION_WORDS = ANOMALY_HIDDEN / WEIGHTS_PER_WORD;
+  localparam int WEIGHT_MAX = (1 << (ANOMALY_WEIGHT_W - 1)) - 1;
+  localparam int WEIGHT_MIN = -(1 << (ANOMALY_WEIGHT_W - 1));
 
   typedef cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_rows_t;
   typedef group_rows_t [NUM_GROUPS-1:0] image_t;
@@ -77,7 +81,7 @@ module tb_anomaly;
   menu_t model_active;
   expected_t expected_queue[$];
   beat_t beat_queue[$];
-  int last_group7 = -100;
+  int last_group_cycle = -100;
   int short_first = -100;
   int short_last = -100;
   logic [SEQ_W-1:0] next_seq = '0;
@@ -112,9 +116,11 @@ module tb_anomaly;
   int short_lock_ops = 0;
   int worst_ack = 0;
 
-  // Compute the score as the algorithm specification defines it
+  // Reference score model
   function automatic longint round_shift(longint value, int shift);
-    if (shift == 0) return value;
+    if (shift == 0) begin
+      return value;
+    end
     return (value + (longint'(1) << (shift - 1))) >>> shift;
   endfunction
 
@@ -123,9 +129,9 @@ module tb_anomaly;
     int word;
     int lane;
     row  = region / ANOMALY_REGIONS_PER_GROUP;
-    word = ANOMALY_REGION_SIDE * (region % ANOMALY_REGIONS_PER_GROUP) + unit / 4;
-    lane = unit % 4;
-    return int'($signed(weight_model[bank][row][word][8*lane+:8]));
+    word = REGION_WORDS * (region % ANOMALY_REGIONS_PER_GROUP) + unit / WEIGHTS_PER_WORD;
+    lane = unit % WEIGHTS_PER_WORD;
+    return int'($signed(weight_model[bank][row][word][ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W]));
   endfunction
 
   function automatic int region_value(image_t image, int region, output bit sat);
@@ -145,7 +151,9 @@ module tb_anomaly;
         sat |= tower.sat;
       end
     end
-    if (sat) return REGION_FULL;
+    if (sat) begin
+      return REGION_FULL;
+    end
     value = int'(round_shift(sum, ANOMALY_REGION_SHIFT));
     return value > REGION_FULL ? REGION_FULL : value;
   endfunction
@@ -159,12 +167,12 @@ module tb_anomaly;
     end
   endfunction
 
-  function automatic void layer1_sums(input region_values_t x, input menu_t m,
+  function automatic void layer1_sums(input region_values_t x, input menu_t menu_cfg,
                                       output hidden_sums_t a);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      a[j] = longint'($signed(m.anomaly_bias[j]));
+      a[j] = longint'($signed(menu_cfg.anomaly_bias[j]));
       for (int i = 0; i < ANOMALY_REGIONS; i++) begin
-        a[j] += longint'(weight_of(m.anomaly_bank, j, i)) * longint'(x[i]);
+        a[j] += longint'(weight_of(menu_cfg.anomaly_bank, j, i)) * longint'(x[i]);
       end
     end
   endfunction
@@ -175,11 +183,12 @@ module tb_anomaly;
     return h > HIDDEN_FULL ? HIDDEN_FULL : int'(h);
   endfunction
 
-  function automatic longint layer2_sum(hidden_sums_t a, menu_t m);
+  function automatic longint layer2_sum(hidden_sums_t a, menu_t menu_cfg);
     longint z;
-    z = longint'($signed(m.anomaly_offset));
+    z = longint'($signed(menu_cfg.anomaly_offset));
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      z += longint'($signed(m.anomaly_out_weight[j])) * longint'(hidden_value(a[j], m.anomaly_shift1));
+      z += longint'($signed(menu_cfg.anomaly_out_weight[j])) *
+          longint'(hidden_value(a[j], menu_cfg.anomaly_shift1));
     end
     return z;
   endfunction
@@ -190,17 +199,17 @@ module tb_anomaly;
     return s > SCORE_FULL ? SCORE_FULL : int'(s);
   endfunction
 
-  function automatic int raw_score(image_t image, menu_t m);
+  function automatic int raw_score(image_t image, menu_t menu_cfg);
     region_values_t x;
     hidden_sums_t a;
     bit sat;
     regions_of(image, x, sat);
-    layer1_sums(x, m, a);
-    return score_value(layer2_sum(a, m), m.anomaly_shift2);
+    layer1_sums(x, menu_cfg, a);
+    return score_value(layer2_sum(a, menu_cfg), menu_cfg.anomaly_shift2);
   endfunction
 
   // Score a crossing and count every clip it meets
-  function automatic anomaly_t model_crossing(image_t image, menu_t m);
+  function automatic anomaly_t model_crossing(image_t image, menu_t menu_cfg);
     anomaly_t result;
     region_values_t x;
     hidden_sums_t a;
@@ -208,7 +217,7 @@ module tb_anomaly;
     bit sat;
     int value;
     result = '0;
-    if (!m.anomaly_enable) begin
+    if (!menu_cfg.anomaly_enable) begin
       crossings_disabled++;
       return result;
     end
@@ -216,39 +225,58 @@ module tb_anomaly;
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       bit region_sat;
       void'(region_value(image, i, region_sat));
-      if (region_sat) regions_saturated++;
-      else if (x[i] == REGION_FULL) regions_clipped++;
+      if (region_sat) begin
+        regions_saturated++;
+      end else if (x[i] == REGION_FULL) begin
+        regions_clipped++;
+      end
     end
-    layer1_sums(x, m, a);
+    layer1_sums(x, menu_cfg, a);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
       if (a[j] >= longint'(1) <<< (ANOMALY_LAYER1_W - 1) || a[j] < -(longint'(1) <<< (ANOMALY_LAYER1_W - 1))) begin
         errors++;
-        $error("reference: layer 1 sum %0d of unit %0d is outside %0d bits", a[j], j, ANOMALY_LAYER1_W);
+        $error("reference: layer 1 sum %0d of unit %0d is outside %0d bits", a[j], j,
+               ANOMALY_LAYER1_W);
       end
-      if (a[j] <= 0) hidden_relu_zero++;
-      else if (round_shift(a[j], m.anomaly_shift1) > HIDDEN_FULL) hidden_clipped++;
-      else hidden_mid++;
+      if (a[j] <= 0) begin
+        hidden_relu_zero++;
+      end else if (round_shift(a[j], menu_cfg.anomaly_shift1) > HIDDEN_FULL) begin
+        hidden_clipped++;
+      end else begin
+        hidden_mid++;
+      end
     end
-    z = layer2_sum(a, m);
+    z = layer2_sum(a, menu_cfg);
     if (z >= longint'(1) <<< (ANOMALY_LAYER2_W - 1) || z < -(longint'(1) <<< (ANOMALY_LAYER2_W - 1))) begin
       errors++;
       $error("reference: layer 2 sum %0d is outside %0d bits", z, ANOMALY_LAYER2_W);
     end
-    value = score_value(z, m.anomaly_shift2);
-    if (value == 0) scores_zero++;
-    else if (round_shift(z, m.anomaly_shift2) > SCORE_FULL) scores_clipped++;
-    else scores_mid++;
+    value = score_value(z, menu_cfg.anomaly_shift2);
+    if (value == 0) begin
+      scores_zero++;
+    end else if (round_shift(z, menu_cfg.anomaly_shift2) > SCORE_FULL) begin
+      scores_clipped++;
+    end else begin
+      scores_mid++;
+    end
     result.score = ANOMALY_SCORE_W'(value);
-    result.flag = value >= int'(m.anomaly_thr);
-    result.sat = sat;
-    if (value == int'(m.anomaly_thr)) scores_on_threshold++;
-    if (result.flag) flags_set++;
-    else flags_clear++;
-    if (sat) crossings_saturated++;
+    result.flag  = value >= int'(menu_cfg.anomaly_thr);
+    result.sat   = sat;
+    if (value == int'(menu_cfg.anomaly_thr)) begin
+      scores_on_threshold++;
+    end
+    if (result.flag) begin
+      flags_set++;
+    end else begin
+      flags_clear++;
+    end
+    if (sat) begin
+      crossings_saturated++;
+    end
     return result;
   endfunction
 
-  // Drive one beat a cycle from the queue, and random rows when idle
+  // Draw random towers
   function automatic cal_tower_t random_tower(int kind);
     cal_tower_t tower;
     tower = '0;
@@ -284,18 +312,23 @@ module tb_anomaly;
   function automatic group_rows_t random_rows();
     group_rows_t rows;
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      for (int col = 0; col < NUM_COLS; col++) rows[row][col] = random_tower($urandom_range(0, 4));
+      for (int col = 0; col < NUM_COLS; col++) begin
+        rows[row][col] = random_tower($urandom_range(0, 4));
+      end
     end
     return rows;
   endfunction
 
+  // Drive one beat a cycle from the queue, and random rows when idle
   bit stream_bank = 1'b0;
 
   always @(negedge clk) begin
     if (beat_queue.size() > 0 && beat_queue[0].cycle == cycle) begin
       beat_t beat;
       beat = beat_queue.pop_front();
-      if (beat.load_shadow) menu.shadow <= beat.shadow;
+      if (beat.load_shadow) begin
+        menu.shadow <= beat.shadow;
+      end
       cal.sb      <= beat.sb;
       cal.rows    <= beat.rows;
       stream_bank <= beat.bank;
@@ -312,18 +345,24 @@ module tb_anomaly;
     bit marked;
     sideband_t sb;
     expected_t expected;
-    start = last_group7 + space;
-    if (start < cycle + 1) start = cycle + 1;
-    if (start - last_group7 != NORMAL_SPACE && last_group7 >= 0) other_spaces++;
+    start = last_group_cycle + space;
+    if (start < cycle + 1) begin
+      start = cycle + 1;
+    end
+    if (start - last_group_cycle != NORMAL_SPACE && last_group_cycle >= 0) begin
+      other_spaces++;
+    end
     marked = switch_pending;
     if (marked) begin
-      if (pending_menu.anomaly_bank != model_active.anomaly_bank) bank_switches++;
-      model_active = pending_menu;
+      if (pending_menu.anomaly_bank != model_active.anomaly_bank) begin
+        bank_switches++;
+      end
+      model_active   = pending_menu;
       switch_pending = 1'b0;
     end
-    if (start - last_group7 < NORMAL_SPACE) begin
-      short_first = last_group7;
-      short_last = start + NUM_GROUPS - 1;
+    if (start - last_group_cycle < NORMAL_SPACE) begin
+      short_first = last_group_cycle;
+      short_last  = start + NUM_GROUPS - 1;
     end
     sb = '0;
     sb.valid = 1'b1;
@@ -351,10 +390,12 @@ module tb_anomaly;
     expected_queue.push_back(expected);
     crossings_sent++;
     next_seq++;
-    last_group7 = start + NUM_GROUPS - 1;
+    last_group_cycle = start + NUM_GROUPS - 1;
 
     // Return up to six groups early, so that a shadow write can fall inside this crossing
-    while (cycle < last_group7 - int'($urandom_range(0, 6))) @(negedge clk);
+    while (cycle < last_group_cycle - int'($urandom_range(0, 6))) begin
+      @(negedge clk);
+    end
   endtask
 
   // Check every score, its cycle and tag, and zero between scores
@@ -374,7 +415,9 @@ module tb_anomaly;
                  expected.sb.seq, score.result.sat, score.result.flag, score.result.score,
                  expected.result.sat, expected.result.flag, expected.result.score);
         end
-        if (expected.sb.menu_switch) armed <= 1'b0;
+        if (expected.sb.menu_switch) begin
+          armed <= 1'b0;
+        end
       end else if (score.sb !== '0 || score.result !== '0) begin
         errors++;
         $error("cycle %0d: score port %h %h without a crossing due", cycle, score.sb, score.result);
@@ -395,7 +438,9 @@ module tb_anomaly;
   bit access_busy = 1'b0;
 
   task automatic acquire_access();
-    while (access_busy) @(negedge clk);
+    while (access_busy) begin
+      @(negedge clk);
+    end
     access_busy = 1'b1;
   endtask
 
@@ -428,11 +473,17 @@ module tb_anomaly;
     short_lock = 1'b0;
     do begin
       @(negedge clk);
-      if (cal.sb.valid) raced = 1'b1;
-      if (cycle >= short_first && cycle <= short_last) short_lock = 1'b1;
+      if (cal.sb.valid) begin
+        raced = 1'b1;
+      end
+      if (cycle >= short_first && cycle <= short_last) begin
+        short_lock = 1'b1;
+      end
     end while (weight_access.ack !== 1'b1 && cycle - start <= ACK_LIMIT + 4);
     waited = cycle - start;
-    if (waited > worst_ack) worst_ack = waited;
+    if (waited > worst_ack) begin
+      worst_ack = waited;
+    end
     if (weight_access.ack !== 1'b1 || waited > ACK_LIMIT) begin
       errors++;
       $error("weight %s bank %0d row %0d word %0d: acknowledged after %0d cycles",
@@ -441,7 +492,9 @@ module tb_anomaly;
     expected_word = weight_model[bank][row][word];
     if (write) begin
       for (int lane = 0; lane < APB_STRB_W; lane++) begin
-        if (wstrb[lane]) weight_model[bank][row][word][8*lane+:8] = wdata[8*lane+:8];
+        if (wstrb[lane]) begin
+          weight_model[bank][row][word][8*lane+:8] = wdata[8*lane+:8];
+        end
       end
       written[bank][row][word] = 1'b1;
       weight_writes++;
@@ -453,8 +506,12 @@ module tb_anomaly;
                weight_access.rdata, expected_word);
       end
     end
-    if (raced) racing_ops++;
-    if (raced && short_lock) short_lock_ops++;
+    if (raced) begin
+      racing_ops++;
+    end
+    if (raced && short_lock) begin
+      short_lock_ops++;
+    end
 
     // Hold the request through the acknowledge cycle
     @(negedge clk);
@@ -486,9 +543,15 @@ module tb_anomaly;
     forever begin
       @(negedge clk);
       bank = !weight_access.active_bank;
-      if (weight_access.active_bank !== stream_bank) continue;
-      if (armed && armed_bank == bank) continue;
-      if (switch_pending) continue;
+      if (weight_access.active_bank !== stream_bank) begin
+        continue;
+      end
+      if (armed && armed_bank == bank) begin
+        continue;
+      end
+      if (switch_pending) begin
+        continue;
+      end
       return;
     end
   endtask
@@ -505,18 +568,20 @@ module tb_anomaly;
   // j + 16 and 0 elsewhere, so each region value shows alone in the score.
   function automatic logic [APB_DATA_W-1:0] fill_word(fill_e fill, int row, int word);
     logic [APB_DATA_W-1:0] value;
-    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+    for (int lane = 0; lane < WEIGHTS_PER_WORD; lane++) begin
       int unit;
       int region;
-      unit = 4 * (word % 4) + lane;
-      region = ANOMALY_REGION_SIDE * row + word / 4;
+      logic [ANOMALY_WEIGHT_W-1:0] weight;
+      unit   = WEIGHTS_PER_WORD * (word % REGION_WORDS) + lane;
+      region = ANOMALY_REGIONS_PER_GROUP * row + word / REGION_WORDS;
       case (fill)
-        FILL_MAX: value[8*lane+:8] = 8'd127;
-        FILL_MIN: value[8*lane+:8] = 8'h80;
-        FILL_SMALL: value[8*lane+:8] = 8'($urandom_range(0, 15) - 7);
-        FILL_DIAGONAL: value[8*lane+:8] = 8'(region % ANOMALY_HIDDEN == unit);
-        default: value[8*lane+:8] = 8'($urandom);
+        FILL_MAX: weight = ANOMALY_WEIGHT_W'(WEIGHT_MAX);
+        FILL_MIN: weight = ANOMALY_WEIGHT_W'(WEIGHT_MIN);
+        FILL_SMALL: weight = ANOMALY_WEIGHT_W'($urandom_range(0, 15) - 7);
+        FILL_DIAGONAL: weight = ANOMALY_WEIGHT_W'(region % ANOMALY_HIDDEN == unit);
+        default: weight = ANOMALY_WEIGHT_W'($urandom);
       endcase
+      value[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W] = weight;
     end
     return value;
   endfunction
@@ -547,7 +612,9 @@ module tb_anomaly;
           bank = !weight_access.active_bank;
           weight_op(1'b1, bank, row, word, fill_word(FILL_RANDOM, row, word),
                     APB_STRB_W'($urandom_range(1, 15)));
-          if ($urandom_range(0, 3) == 0) weight_op(1'b0, bank, row, word, '0, '0);
+          if ($urandom_range(0, 3) == 0) begin
+            weight_op(1'b0, bank, row, word, '0, '0);
+          end
         end else begin
           weight_op(1'b0, 1'($urandom), row, word, '0, '0);
         end
@@ -561,23 +628,29 @@ module tb_anomaly;
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int row = 0; row < NUM_GROUPS; row++) begin
         for (int word = 0; word < ROW_WORDS; word++) begin
-          if (written[bank][row][word]) weight_op(1'b0, 1'(bank), row, word, '0, '0);
+          if (written[bank][row][word]) begin
+            weight_op(1'b0, 1'(bank), row, word, '0, '0);
+          end
         end
       end
     end
   endtask
 
   // Arm a switch, so that the next crossing sent carries the marker
-  task automatic arm_switch(input menu_t m);
-    while (armed || switch_pending) @(negedge clk);
+  task automatic arm_switch(input menu_t menu_cfg);
+    while (armed || switch_pending) begin
+      @(negedge clk);
+    end
     acquire_access();
-    m.menu_id = 16'(crossings_sent);
+    menu_cfg.menu_id = 16'(crossings_sent);
     armed = 1'b1;
-    armed_bank = m.anomaly_bank;
-    pending_menu = m;
+    armed_bank = menu_cfg.anomaly_bank;
+    pending_menu = menu_cfg;
     switch_pending = 1'b1;
     pending_early = $urandom_range(0, 1);
-    if (pending_early) menu.shadow = m;
+    if (pending_early) begin
+      menu.shadow = menu_cfg;
+    end
     access_busy = 1'b0;
   endtask
 
@@ -585,7 +658,9 @@ module tb_anomaly;
   function automatic image_t random_image(int mode);
     image_t image;
     int sat_towers;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int row = 0; row < ROWS_PER_GROUP; row++) begin
         for (int col = CORE_COL_FIRST; col < CORE_COL_FIRST + CORE_COLS; col++) begin
@@ -610,7 +685,9 @@ module tb_anomaly;
   // Put each wanted region sum in one random tower of its region
   function automatic image_t image_of_sums(region_values_t sums);
     image_t image;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       int row_group;
       int first;
@@ -639,15 +716,21 @@ module tb_anomaly;
     region_values_t sums;
     for (int i = 0; i < ANOMALY_REGIONS; i++) begin
       sums[i] = 16 * x[i];
-      if (x[i] > 0) sums[i] += int'($urandom_range(0, 15)) - 8;
-      if (sums[i] > 2 * CAL_FULL_SCALE) sums[i] = 2 * CAL_FULL_SCALE;
+      if (x[i] > 0) begin
+        sums[i] += int'($urandom_range(0, 15)) - 8;
+      end
+      if (sums[i] > 2 * CAL_FULL_SCALE) begin
+        sums[i] = 2 * CAL_FULL_SCALE;
+      end
     end
     return image_of_sums(sums);
   endfunction
 
   function automatic image_t uniform_image(int em, int had, bit sat);
     image_t image;
-    for (int g = 0; g < NUM_GROUPS; g++) image[g] = random_rows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      image[g] = random_rows();
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int row = 0; row < ROWS_PER_GROUP; row++) begin
         for (int col = CORE_COL_FIRST; col < CORE_COL_FIRST + CORE_COLS; col++) begin
@@ -665,24 +748,28 @@ module tb_anomaly;
   // Build menus
   function automatic menu_t anomaly_menu(bit bank, int shift1, int shift2, int bias, int out_weight,
                                          int offset, int threshold);
-    menu_t m;
-    m = MENU_RESET;
-    m.anomaly_enable = 1'b1;
-    m.anomaly_bank = bank;
-    m.anomaly_shift1 = ANOMALY_SHIFT_W'(shift1);
-    m.anomaly_shift2 = ANOMALY_SHIFT_W'(shift2);
-    m.anomaly_thr = ANOMALY_SCORE_W'(threshold);
-    m.anomaly_offset = ANOMALY_OFFSET_W'(offset);
+    menu_t menu_cfg;
+    menu_cfg = MENU_RESET;
+    menu_cfg.anomaly_enable = 1'b1;
+    menu_cfg.anomaly_bank = bank;
+    menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(shift1);
+    menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'(shift2);
+    menu_cfg.anomaly_thr = ANOMALY_SCORE_W'(threshold);
+    menu_cfg.anomaly_offset = ANOMALY_OFFSET_W'(offset);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      m.anomaly_bias[j] = ANOMALY_BIAS_W'(bias);
-      m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(out_weight);
+      menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'(bias);
+      menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(out_weight);
     end
-    return m;
+    return menu_cfg;
   endfunction
 
   function automatic int clamp(longint value, longint low, longint high);
-    if (value < low) return int'(low);
-    if (value > high) return int'(high);
+    if (value < low) begin
+      return int'(low);
+    end
+    if (value > high) begin
+      return int'(high);
+    end
     return int'(value);
   endfunction
 
@@ -690,66 +777,84 @@ module tb_anomaly;
   function automatic int fitted_shift(longint value, int size);
     int shift;
     shift = 0;
-    while (shift < SHIFT_MAX && (value >>> shift) > size) shift++;
+    while (shift < SHIFT_MAX && (value >>> shift) > size) begin
+      shift++;
+    end
     return shift;
   endfunction
 
   // Draw a menu on a bank, with shifts fitted to a sample image half the time and a
   // threshold near its score
   function automatic menu_t random_menu(bit bank, image_t sample);
-    menu_t m;
+    menu_t menu_cfg;
     region_values_t x;
     hidden_sums_t a;
     longint largest;
     bit sat;
     int value;
-    m = anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
-    m.anomaly_enable = $urandom_range(0, 7) != 0;
-    m.anomaly_offset = ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
+    menu_cfg =
+        anomaly_menu(bank, $urandom_range(0, SHIFT_MAX), $urandom_range(0, SHIFT_MAX), 0, 0, 0, 0);
+    menu_cfg.anomaly_enable = $urandom_range(0, 7) != 0;
+    menu_cfg.anomaly_offset =
+        ANOMALY_OFFSET_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 4000) - 2000);
     for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-      m.anomaly_bias[j] = ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
-      m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+      menu_cfg.anomaly_bias[j] =
+          ANOMALY_BIAS_W'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 100000) - 50000);
+      menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
     end
     if ($urandom_range(0, 1) == 0) begin
       regions_of(sample, x, sat);
-      layer1_sums(x, m, a);
+      layer1_sums(x, menu_cfg, a);
       largest = 0;
-      foreach (a[j]) if (a[j] > largest) largest = a[j];
-      m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(largest, 300));
-      m.anomaly_shift2 = ANOMALY_SHIFT_W'(fitted_shift(layer2_sum(a, m), 40000));
+      foreach (a[j]) begin
+        if (a[j] > largest) begin
+          largest = a[j];
+        end
+      end
+      menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(largest, 300));
+      menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'(fitted_shift(layer2_sum(a, menu_cfg), 40000));
     end
-    value = raw_score(sample, m);
+    value = raw_score(sample, menu_cfg);
     case ($urandom_range(0, 7))
-      0: m.anomaly_thr = '0;
-      1: m.anomaly_thr = ANOMALY_SCORE_W'($urandom);
-      default: m.anomaly_thr = ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
+      0: menu_cfg.anomaly_thr = '0;
+      1: menu_cfg.anomaly_thr = ANOMALY_SCORE_W'($urandom);
+      default: begin
+        menu_cfg.anomaly_thr =
+            ANOMALY_SCORE_W'(clamp(value + int'($urandom_range(0, 6)) - 3, 0, SCORE_FULL));
+      end
     endcase
-    return m;
+    return menu_cfg;
   endfunction
 
   // Switch to a menu and send one crossing, the threshold on, below or above its score
-  task automatic send_with_menu(input image_t image, input menu_t m, input int threshold_step);
-    m.anomaly_thr = ANOMALY_SCORE_W'(clamp(raw_score(image, m) + threshold_step, 0, SCORE_FULL));
-    arm_switch(m);
+  task automatic send_with_menu(input image_t image, input menu_t menu_cfg,
+                                input int threshold_step);
+    menu_cfg.anomaly_thr =
+        ANOMALY_SCORE_W'(clamp(raw_score(image, menu_cfg) + threshold_step, 0, SCORE_FULL));
+    arm_switch(menu_cfg);
     send_crossing(image);
   endtask
 
   // Run the directed cases
   task automatic case_reset_values();
     $display("case: crossings with the reset menu give zero");
-    for (int n = 0; n < 3; n++) send_crossing(random_image(1));
+    for (int n = 0; n < 3; n++) begin
+      send_crossing(random_image(1));
+    end
   endtask
 
   task automatic case_fill_banks();
     bit bank;
-    menu_t m;
+    menu_t menu_cfg;
     $display("case: fill both weight banks, the active one after a switch away from it");
     fill_bank(FILL_RANDOM, bank);
-    m = MENU_RESET;
-    m.anomaly_bank = bank;
-    arm_switch(m);
+    menu_cfg = MENU_RESET;
+    menu_cfg.anomaly_bank = bank;
+    arm_switch(menu_cfg);
     send_crossing(random_image(0));
-    for (int n = 0; n < 3; n++) send_crossing(random_image(0));
+    for (int n = 0; n < 3; n++) begin
+      send_crossing(random_image(0));
+    end
     fill_bank(FILL_RANDOM, bank);
     for (int n = 0; n < 32; n++) begin
       weight_op(1'b0, 1'($urandom), $urandom_range(0, NUM_GROUPS - 1),
@@ -763,15 +868,15 @@ module tb_anomaly;
     image_t full_et;
     $display("case: accumulators at their extremes, weights 127 then -128");
     full_sat = uniform_image(8191, 8191, 1'b1);
-    full_et = uniform_image(8191, 8191, 1'b0);
+    full_et  = uniform_image(8191, 8191, 1'b0);
     fill_bank(FILL_MAX, bank);
 
     // Reach the largest sums with every pair of extreme shifts
     for (int shifts = 0; shifts < 4; shifts++) begin
-      menu_t m;
-      m = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX, 127,
-                       OFFSET_MAX, 0);
-      send_with_menu(full_sat, m, 0);
+      menu_t menu_cfg;
+      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? SHIFT_MAX : 0, BIAS_MAX,
+                              127, OFFSET_MAX, 0);
+      send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
     send_with_menu(full_et, anomaly_menu(bank, 12, 4, BIAS_MAX, 127, OFFSET_MAX, 0), -1);
@@ -780,14 +885,13 @@ module tb_anomaly;
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, -128, OFFSET_MIN, 0), 0);
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MIN, -128, OFFSET_MAX, 0), 1);
 
-
     // Reach the lowest hidden sums with the weights -128
     fill_bank(FILL_MIN, bank);
     for (int shifts = 0; shifts < 4; shifts++) begin
-      menu_t m;
-      m = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? 4 : 0, BIAS_MIN, 127,
-                       OFFSET_MAX, 0);
-      send_with_menu(full_sat, m, 0);
+      menu_t menu_cfg;
+      menu_cfg = anomaly_menu(bank, shifts[0] ? SHIFT_MAX : 0, shifts[1] ? 4 : 0, BIAS_MIN, 127,
+                              OFFSET_MAX, 0);
+      send_with_menu(full_sat, menu_cfg, 0);
       send_crossing(full_et);
     end
     send_with_menu(full_sat, anomaly_menu(bank, 0, 0, BIAS_MAX, 127, OFFSET_MIN, 0), 0);
@@ -802,21 +906,33 @@ module tb_anomaly;
     $display("case: region sums on the rounding and 1023 edges");
     fill_bank(FILL_DIAGONAL, bank);
     for (int n = 0; n < 4; n++) begin
-      foreach (sums[i]) sums[i] = high_sums[$urandom_range(0, 7)];
-      if (n == 0) send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, -1900, 1, 0, 0), 0);
-      else send_crossing(image_of_sums(sums));
+      foreach (sums[i]) begin
+        sums[i] = high_sums[$urandom_range(0, 7)];
+      end
+      if (n == 0) begin
+        send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, -1900, 1, 0, 0), 0);
+      end else begin
+        send_crossing(image_of_sums(sums));
+      end
     end
     send_crossing(uniform_image(1022, 1, 1'b0));
     send_crossing(uniform_image(1023, 1, 1'b0));
     send_crossing(uniform_image(1024, 0, 1'b0));
     for (int n = 0; n < 4; n++) begin
-      foreach (sums[i]) sums[i] = low_sums[$urandom_range(0, 7)];
-      if (n == 0) send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, 0, 1, 0, 0), 0);
-      else send_crossing(image_of_sums(sums));
+      foreach (sums[i]) begin
+        sums[i] = low_sums[$urandom_range(0, 7)];
+      end
+      if (n == 0) begin
+        send_with_menu(image_of_sums(sums), anomaly_menu(bank, 0, 0, 0, 1, 0, 0), 0);
+      end else begin
+        send_crossing(image_of_sums(sums));
+      end
     end
 
     // Saturate one tower in a region of small sums
-    foreach (sums[i]) sums[i] = low_sums[$urandom_range(0, 7)];
+    foreach (sums[i]) begin
+      sums[i] = low_sums[$urandom_range(0, 7)];
+    end
     for (int n = 0; n < 3; n++) begin
       image_t image;
       int region;
@@ -838,7 +954,7 @@ module tb_anomaly;
       int shift1;
       region_values_t x;
       image_t image;
-      menu_t m;
+      menu_t menu_cfg;
       hidden_sums_t a;
       bit sat;
       longint half;
@@ -850,17 +966,19 @@ module tb_anomaly;
                   (longint'(511) << shift1) / 2, longint'(256) << shift1,
                   (longint'(256) << shift1) + 1, longint'(300) << shift1, -300000, 200000,
                   longint'(37) << shift1};
-      foreach (x[i]) x[i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, REGION_FULL) : 0;
-      image = image_of_regions(x);
-      m = anomaly_menu(bank, shift1, 0, 0, 0, 0, 0);
-      regions_of(image, x, sat);
-      layer1_sums(x, m, a);
-      for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
-        m.anomaly_bias[j] = ANOMALY_BIAS_W'(clamp(targets[j] - a[j], BIAS_MIN, BIAS_MAX));
-        m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(j + 1);
+      foreach (x[i]) begin
+        x[i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, REGION_FULL) : 0;
       end
-      m.anomaly_shift2 = ANOMALY_SHIFT_W'($urandom_range(0, 3));
-      send_with_menu(image, m, 0);
+      image = image_of_regions(x);
+      menu_cfg = anomaly_menu(bank, shift1, 0, 0, 0, 0, 0);
+      regions_of(image, x, sat);
+      layer1_sums(x, menu_cfg, a);
+      for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+        menu_cfg.anomaly_bias[j] = ANOMALY_BIAS_W'(clamp(targets[j] - a[j], BIAS_MIN, BIAS_MAX));
+        menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'(j + 1);
+      end
+      menu_cfg.anomaly_shift2 = ANOMALY_SHIFT_W'($urandom_range(0, 3));
+      send_with_menu(image, menu_cfg, 0);
     end
   endtask
 
@@ -879,18 +997,21 @@ module tb_anomaly;
                   (longint'(131071) << shift2) / 2, longint'(65536) << shift2,
                   (longint'(65536) << shift2) + 1};
       foreach (targets[t]) begin
-        menu_t m;
+        menu_t menu_cfg;
         hidden_sums_t a;
         region_values_t x;
         bit sat;
-        m = anomaly_menu(bank, 0, shift2, 0, 0, 0, 0);
+        menu_cfg = anomaly_menu(bank, 0, shift2, 0, 0, 0, 0);
         regions_of(image, x, sat);
-        layer1_sums(x, m, a);
-        m.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(a[0] > a[1] ? a[0] : a[1], 255));
-        for (int j = 0; j < ANOMALY_HIDDEN; j++) m.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
-        m.anomaly_offset = '0;
-        m.anomaly_offset = ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, m), OFFSET_MIN, OFFSET_MAX));
-        send_with_menu(image, m, int'(t % 3) - 1);
+        layer1_sums(x, menu_cfg, a);
+        menu_cfg.anomaly_shift1 = ANOMALY_SHIFT_W'(fitted_shift(a[0] > a[1] ? a[0] : a[1], 255));
+        for (int j = 0; j < ANOMALY_HIDDEN; j++) begin
+          menu_cfg.anomaly_out_weight[j] = ANOMALY_WEIGHT_W'($urandom);
+        end
+        menu_cfg.anomaly_offset = '0;
+        menu_cfg.anomaly_offset =
+            ANOMALY_OFFSET_W'(clamp(targets[t] - layer2_sum(a, menu_cfg), OFFSET_MIN, OFFSET_MAX));
+        send_with_menu(image, menu_cfg, int'(t % 3) - 1);
       end
     end
   endtask
@@ -902,11 +1023,13 @@ module tb_anomaly;
       image_t image;
       bit bank;
       image = random_image(1);
-      while (armed) @(negedge clk);
+      while (armed) begin
+        @(negedge clk);
+      end
       wait_writable(bank);
       for (int n = 0; n < 2; n++) begin
-        weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1),
-                  fill_word(FILL_RANDOM, row, 0), APB_STRB_W'($urandom_range(1, 15)));
+        weight_op(1'b1, bank, row, $urandom_range(0, ROW_WORDS - 1), fill_word(FILL_RANDOM, row, 0),
+                  APB_STRB_W'($urandom_range(1, 15)));
       end
       arm_switch(random_menu(bank, image));
       send_crossing(image, 2);
@@ -919,7 +1042,9 @@ module tb_anomaly;
       image = random_image($urandom_range(0, 2));
       arm_switch(random_menu(n % 3 == 2 ? model_active.anomaly_bank : !model_active.anomaly_bank,
                              image));
-      for (int k = 0; k < 4; k++) send_crossing(k == 0 ? image : random_image(0));
+      for (int k = 0; k < 4; k++) begin
+        send_crossing(k == 0 ? image : random_image(0));
+      end
     end
     traffic_on = 1'b0;
   endtask
@@ -927,20 +1052,30 @@ module tb_anomaly;
   // Start crossings 2 to 9 cycles after the last group of the previous one
   task automatic case_short_lock();
     $display("case: short locks with weight accesses in flight");
-    foreach (written[b, r, w]) written[b][r][w] = 1'b0;
+    foreach (written[b, r, w]) begin
+      written[b][r][w] = 1'b0;
+    end
     traffic_on = 1'b1;
     for (int round = 0; round < 6; round++) begin
       for (int space = 2; space <= 9; space++) begin
         image_t image;
         image = random_image(0);
-        if ((space == 5 || (space == 2 && round % 2 == 1)) && !armed) arm_switch(random_menu(!model_active.anomaly_bank, image));
+        if ((space == 5 || (space == 2 && round % 2 == 1)) && !armed) begin
+          arm_switch(random_menu(!model_active.anomaly_bank, image));
+        end
         send_crossing(image, space);
-        for (int k = 0; k < 2; k++) send_crossing(random_image(0));
+        for (int k = 0; k < 2; k++) begin
+          send_crossing(random_image(0));
+        end
       end
-      for (int k = 0; k < 20; k++) send_crossing(random_image(0), 2);
+      for (int k = 0; k < 20; k++) begin
+        send_crossing(random_image(0), 2);
+      end
     end
     traffic_on = 1'b0;
-    while (access_busy) @(negedge clk);
+    while (access_busy) begin
+      @(negedge clk);
+    end
     read_back_all();
   endtask
 
@@ -952,7 +1087,9 @@ module tb_anomaly;
       arm_switch(anomaly_menu(!model_active.anomaly_bank, 8, 2, 1000, 50, 100, 500));
       send_crossing(random_image(0));
       send_crossing(random_image(0), n == 0 ? 2 : NORMAL_SPACE);
-      while (access_busy) @(negedge clk);
+      while (access_busy) begin
+        @(negedge clk);
+      end
       repeat ($urandom_range(0, 14)) @(negedge clk);
       rst_n = 1'b0;
       $display("  reset from cycle %0d with %0d scores in flight", cycle, expected_queue.size());
@@ -967,9 +1104,13 @@ module tb_anomaly;
       repeat ($urandom_range(1, 4)) @(negedge clk);
       rst_n = 1'b1;
       $display("  reset released in cycle %0d", cycle);
-      for (int k = 0; k < 2; k++) send_crossing(random_image(1));
+      for (int k = 0; k < 2; k++) begin
+        send_crossing(random_image(1));
+      end
       arm_switch(random_menu(1'b1, random_image(0)));
-      for (int k = 0; k < 3; k++) send_crossing(random_image(0));
+      for (int k = 0; k < 3; k++) begin
+        send_crossing(random_image(0));
+      end
     end
   endtask
 
@@ -991,7 +1132,9 @@ module tb_anomaly;
         default: space = NORMAL_SPACE;
       endcase
       send_crossing(image, space);
-      if (n % 100 == 99) $display("  %0d crossings sent", n + 1);
+      if (n % 100 == 99) begin
+        $display("  %0d crossings sent", n + 1);
+      end
     end
     traffic_on = 1'b0;
   endtask
@@ -999,8 +1142,12 @@ module tb_anomaly;
   // Run the sequence
   initial begin
     int random_count;
-    if (!$value$plusargs("crossings=%d", random_count)) random_count = 300;
-    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("crossings=%d", random_count)) begin
+      random_count = 300;
+    end
+    if (!$value$plusargs("resets=%d", resets)) begin
+      resets = 0;
+    end
     menu.shadow = MENU_RESET;
     model_active = MENU_RESET;
     pending_menu = MENU_RESET;
@@ -1013,7 +1160,9 @@ module tb_anomaly;
     weight_access.word = '0;
     weight_access.wdata = '0;
     weight_access.wstrb = '0;
-    foreach (weight_model[b, r, w]) weight_model[b][r][w] = 'x;
+    foreach (weight_model[b, r, w]) begin
+      weight_model[b][r][w] = 'x;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     if (weight_access.active_bank !== 1'b0) begin
@@ -1029,23 +1178,32 @@ module tb_anomaly;
     case_score_edges();
     case_bank_switch();
     case_short_lock();
-    if (resets) case_reset();
+    if (resets) begin
+      case_reset();
+    end
     case_random(random_count);
 
     repeat (ANOMALY_DEPTH + 2 * XING_CYCLES) @(negedge clk);
-    while (access_busy) @(negedge clk);
-    foreach (written[b, r, w]) written[b][r][w] = 1'b1;
+    while (access_busy) begin
+      @(negedge clk);
+    end
+    foreach (written[b, r, w]) begin
+      written[b][r][w] = 1'b1;
+    end
     read_back_all();
 
-    $display("crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the 10-cycle spacing %0d, bank switches %0d",
-             crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
-             other_spaces, bank_switches);
+    $display(
+        "crossings sent %0d, checked %0d, cut by a reset %0d; disabled %0d, saturated %0d, off the %0d-cycle spacing %0d, bank switches %0d",
+        crossings_sent, crossings_checked, crossings_cut, crossings_disabled, crossings_saturated,
+        XING_CYCLES, other_spaces, bank_switches);
     $display("regions clipped %0d, saturated %0d; hidden zero %0d, clipped %0d, between %0d",
              regions_clipped, regions_saturated, hidden_relu_zero, hidden_clipped, hidden_mid);
-    $display("scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
-             scores_zero, scores_clipped, scores_mid, scores_on_threshold, flags_set, flags_clear);
-    $display("weight reads %0d, writes %0d, skipped %0d, racing the network %0d, in short locks %0d, slowest acknowledge %0d cycles",
-             weight_reads, weight_writes, writes_skipped, racing_ops, short_lock_ops, worst_ack);
+    $display(
+        "scores zero %0d, clipped %0d, between %0d, on the threshold %0d; flags set %0d, clear %0d",
+        scores_zero, scores_clipped, scores_mid, scores_on_threshold, flags_set, flags_clear);
+    $display(
+        "weight reads %0d, writes %0d, skipped %0d, racing the network %0d, in short locks %0d, slowest acknowledge %0d cycles",
+        weight_reads, weight_writes, writes_skipped, racing_ops, short_lock_ops, worst_ack);
     if (crossings_checked + crossings_cut != crossings_sent || expected_queue.size() != 0) begin
       errors++;
       $error("%0d crossings sent but %0d checked and %0d cut by a reset", crossings_sent,
@@ -1062,8 +1220,9 @@ module tb_anomaly;
       errors++;
       $error("active bank %b, expected %b", weight_access.active_bank, model_active.anomaly_bank);
     end
-    $display("summary: %0d crossings checked, %0d weight reads and %0d writes, slowest acknowledge %0d cycles, %0d errors",
-             crossings_checked, weight_reads, weight_writes, worst_ack, errors);
+    $display(
+        "summary: %0d crossings checked, %0d weight reads and %0d writes, slowest acknowledge %0d cycles, %0d errors",
+        crossings_checked, weight_reads, weight_writes, worst_ack, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
