@@ -124,9 +124,6 @@ module ery_anomaly_cov
 
 endmodule
 
-// Stage of the unit that holds the rounded output sum
-localparam int ANOMALY_SCORE_ROUND_STAGE = 11;
-
 bind ery_anomaly ery_anomaly_cov u_anomaly_cov (
     .clk(clk),
     .rst_n(rst_n),
@@ -146,7 +143,7 @@ bind ery_anomaly ery_anomaly_cov u_anomaly_cov (
     .rounded(done[DONE_STAGE+1].valid && done[DONE_STAGE+1].enabled),
     .hidden_rounded(hidden_rounded),
     .shift1(shift1),
-    .scored(done[ANOMALY_SCORE_ROUND_STAGE].valid && done[ANOMALY_SCORE_ROUND_STAGE].enabled),
+    .scored(done[FLAG_STAGE-2].valid && done[FLAG_STAGE-2].enabled),
     .score_rounded(score_rounded),
     .shift2(shift2),
     .score_sb(score.sb),
