@@ -391,6 +391,8 @@ class Builder:
             self.at(index).insert(0, Command("Z", [cycles, phase]))
             if "probe" in action:
                 self.at(index).insert(1, Command("Q", list(action["probe"])))
+            if "cut_write" in action:
+                self.cut_write(index, phase, cycles, action["cut_write"])
             release = index + (phase + cycles + spec.XING_CYCLES - 1) // spec.XING_CYCLES
             menu = self.menus[action.get("menu_after", self.case["menu"])]
             first_reads = [self.raw_op(["R", addr]) for addr in action.get("first_reads", [])]
@@ -412,10 +414,21 @@ class Builder:
                      for word in range(system.SPY_WORDS)]
             self.spread(index, reads, action.get("per_crossing", REGISTER_OPS_PER_XING))
 
-    # Reads whose setup phase is in the first cycle after a reset
+    # A table write whose setup phase is offset cycles before the reset, held into the reset's second cycle
+    def cut_write(self, index, phase, cycles, entry):
+        addr, data, strobes, offset = entry
+        if offset < 1 or cycles < 2:
+            raise system.CaseError("a cut write needs its setup phase before the reset and a reset of 2 cycles or more")
+        crossing, write_phase = divmod(index * spec.XING_CYCLES + phase - offset, spec.XING_CYCLES)
+        pending = self.at(crossing)
+        first = next((n for n, op in enumerate(pending) if op.kind not in ("Z", "Q")), len(pending))
+        pending.insert(first, Command("U", [write_phase, offset + 1, int(addr, 0), int(data, 0), int(strobes, 0), None]))
+
+    # Transfers whose setup phase is in the first cycle after a reset: reads, and writes given as ["W", ...]
     def release_reads(self, index, release, addresses):
         crossing = index + release // spec.XING_CYCLES
-        reads = [self.raw_op(["R"] + ([entry] if isinstance(entry, str) else list(entry))) for entry in addresses]
+        reads = [self.raw_op(list(entry)) if not isinstance(entry, str) and entry[0] == "W"
+                 else self.raw_op(["R"] + ([entry] if isinstance(entry, str) else list(entry))) for entry in addresses]
         ops = [Command("A", [release % spec.XING_CYCLES])] + reads
         pending = self.at(crossing)
         first = next((n for n, op in enumerate(pending) if op.kind in ("W", "R", "K")), len(pending))
@@ -530,10 +543,16 @@ def fill(commands, prediction):
                 raise system.CaseError(f"read {cmd.args[0]:#06x} is never played")
             cmd.args[1] = cmd.result[0] & cmd.args[2]
             cmd.args[3] = cmd.result[1]
+            alternative = cmd.result[2] & cmd.args[2] if len(cmd.result) > 2 and cmd.result[2] is not None else None
+            cmd.args[4:] = [alternative if alternative != cmd.args[1] else None]
+        elif cmd.kind == "U":
+            if cmd.result is None:
+                raise system.CaseError(f"write {cmd.args[2]:#06x} cut by a reset is never played")
+            cmd.args[5] = cmd.result[0]
 
 
 def snapshot(commands, prediction):
-    ops = [(cmd.kind, tuple(cmd.result) if cmd.result else None) for cmd in commands if cmd.kind in ("W", "R")]
+    ops = [(cmd.kind, tuple(cmd.result) if cmd.result else None) for cmd in commands if cmd.kind in ("W", "R", "U")]
     xs = [cmd.dut_seq for cmd in commands if cmd.kind == "X"]
     frames = [(f.seq, tuple(f.beats)) for f in prediction.outputs.frames]
     words = [(line.seq, line.inputs, line.outputs) for line in prediction.outputs.neighbours]

@@ -100,7 +100,12 @@ def format_command(cmd, memo=None):
     if cmd.kind == "W":
         return f"W {a[0]:04x} {a[1]:08x} {a[2]:x} {a[3]}"
     if cmd.kind == "R":
-        return f"R {a[0]:04x} {a[1]:08x} {a[2]:08x} {a[3]}"
+        text = f"R {a[0]:04x} {a[1]:08x} {a[2]:08x} {a[3]}"
+        if len(a) > 4 and a[4] is not None:
+            text += f" {a[4]:08x}"
+        return text
+    if cmd.kind == "U":
+        return f"U {a[0]} {a[1]} {a[2]:04x} {a[3]:08x} {a[4]:x} {a[5]}"
     if cmd.kind == "X":
         seq = NO_SEQUENCE if a[0] is None else a[0]
         if memo is None:
@@ -132,7 +137,15 @@ def parse_command(line, number=0):
         if kind == "W":
             return Command("W", [int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])])
         if kind == "R":
-            return Command("R", [int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])])
+            # A fifth field is the other value that a word left undecided by a reset may read
+            if len(fields) not in (5, 6):
+                raise ValueError(f"R line has {len(fields) - 1} fields, expected 4 or 5")
+            alternative = int(fields[5], 16) if len(fields) == 6 else None
+            return Command("R", [int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4]),
+                                 alternative])
+        if kind == "U" and len(fields) == 7:
+            return Command("U", [int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16),
+                                 int(fields[5], 16), int(fields[6])])
         if kind == "X":
             if len(fields) != 7:
                 raise ValueError(f"X line has {len(fields) - 1} fields, expected 6")

@@ -240,9 +240,14 @@ class Player:
         self.last_word_time = None
         self.params.update({f"skew{i}": 0 for i in range(spec.NUM_LINKS)})
         self.deta = [[[None] * spec.NUM_ROWS for _ in range(spec.NUM_ROWS)] for _ in range(2)]
+        # Entries of a delta-eta write cut by a reset, which read as before or as written, by (bank, row, entry)
+        self.deta_alt = {}
         # Weight RAM as W[b][j][i], not reset, and which of its bytes were written since the start
         self.weight_ram = np.zeros(WEIGHT_SHAPE, dtype=np.int64)
         self.weight_written = np.zeros(WEIGHT_SHAPE, dtype=bool)
+        # Bytes of a weight write cut by a reset: the word reads either weight_ram or these bytes merged in
+        self.weight_alt = np.zeros(WEIGHT_SHAPE, dtype=np.int64)
+        self.weight_either = np.zeros(WEIGHT_SHAPE, dtype=bool)
         self.notes = []
         self.outputs_by_cycle = {}
         self.reset_state()
@@ -300,6 +305,7 @@ class Player:
         self.resets = []
         self.strobes = {}
         self.probes = []
+        self.cut_writes = []
         self.setup = []
         pending = []
         shift = 0
@@ -342,6 +348,17 @@ class Player:
                             raise CaseError(f"the APB probe at cycle {at} meets a transfer still in progress")
                         self.probes.append((at, at + op.args[1]))
                         apb_free = at + op.args[1] + 1
+                    elif op.kind == "U":
+                        # A table write that a reset cuts, decided in its setup cycle, the last one before the reset
+                        at = start + op.args[0]
+                        if not 0 <= op.args[0] < spec.XING_CYCLES:
+                            raise CaseError(f"U phase {op.args[0]} is outside the crossing")
+                        if apb_free > at:
+                            raise CaseError(f"the write cut by a reset at cycle {at} meets a transfer still in progress")
+                        self.cut_writes.append((at, at + op.args[1]))
+                        self.apb.setdefault(at, []).append(op)
+                        op.x_index = index
+                        apb_free = at + op.args[1] + 1
                     elif op.kind == "L":
                         self.l1a.setdefault(start + op.args[0], []).append(index)
                     elif op.kind == "T":
@@ -375,6 +392,10 @@ class Player:
         for first, last in self.probes:
             if not any(low <= first and last < high for low, high in self.resets):
                 raise CaseError(f"the APB probe at cycle {first} is not inside a reset")
+        for first, last in self.cut_writes:
+            if not any(first < low <= last < high for low, high in self.resets):
+                raise CaseError(f"the write at cycle {first} is not cut by a reset that starts while it is held "
+                                "and outlasts it")
 
     def apb_cycles(self, op):
         if op.kind == "K":
@@ -571,9 +592,35 @@ class Player:
             value = self.shadow.read(addr)
         return value, 0
 
-    def write_register(self, addr, data, strb, t):
-        """Apply one write; return 1 when it is refused."""
+    def read_alternative(self, addr):
+        """The other value that a table word left undecided by a reset may read, or None."""
         kind = self.decode(addr)
+        if kind == "deta":
+            offset = addr - REG_DETA_BASE
+            bank, row, word = offset // 0x400, (offset % 0x400) // 0x20, (offset % 0x20) // 4
+            entries = range(4 * word, 4 * word + 4)
+            if not any((bank, row, entry) in self.deta_alt for entry in entries):
+                return None
+            return sum(self.deta_alt.get((bank, row, entry), self.deta[bank][row][entry]) << (8 * j)
+                       for j, entry in enumerate(entries))
+        if kind == "weights":
+            bank, row, word = self.weight_place(addr)
+            places = [spec.anomaly_w_byte(row, word, byte) for byte in range(4)]
+            if not any(self.weight_either[bank, unit, region] for unit, region in places):
+                return None
+            value = 0
+            for byte, (unit, region) in enumerate(places):
+                source = self.weight_alt if self.weight_either[bank, unit, region] else self.weight_ram
+                value |= (int(source[bank, unit, region]) & 0xFF) << (8 * byte)
+            return value
+        return None
+
+    def write_register(self, addr, data, strb, t, cut=False):
+        """Apply one write; return 1 when it is refused. A write cut by a reset leaves each byte it
+        would change undecided between its old and its new value."""
+        kind = self.decode(addr)
+        if cut and kind not in ("deta", "weights"):
+            raise CaseError(f"the write at {addr:#06x} cut by a reset is not to the delta-eta table or the weight RAM")
         if kind in (None, "ro", "counter", "link_err", "spy"):
             return 1
         if kind == "deta":
@@ -582,12 +629,21 @@ class Player:
             if bank == self.builder_bank or bank == self.pipeline_bank() or \
                     (self.switch_busy(t) and bank == self.shadow.olr_bank):
                 return 1
+            if cut and any((bank, row, entry) in self.deta_alt for entry in range(4 * word, 4 * word + 4)):
+                raise CaseError(f"the delta-eta write {addr:#06x} cut at cycle {t} meets a word that an earlier "
+                                "reset left undecided")
             for j in range(4):
                 if (strb >> j) & 1:
-                    self.deta[bank][row][4 * word + j] = (data >> (8 * j)) & 0xFF
+                    entry = 4 * word + j
+                    value = (data >> (8 * j)) & 0xFF
+                    if not cut:
+                        self.deta[bank][row][entry] = value
+                        self.deta_alt.pop((bank, row, entry), None)
+                    elif self.deta[bank][row][entry] != value:
+                        self.deta_alt[(bank, row, entry)] = value
             return 0
         if kind == "weights":
-            return self.write_weight_word(addr, data, strb, t)
+            return self.write_weight_word(addr, data, strb, t, cut)
         if strb != 0xF:
             return 1
         if kind == "rw":
@@ -651,7 +707,7 @@ class Player:
             value |= (int(self.weight_ram[bank, unit, region]) & 0xFF) << (8 * byte)
         return value
 
-    def write_weight_word(self, addr, data, strb, t):
+    def write_weight_word(self, addr, data, strb, t, cut=False):
         bank, row, word = self.weight_place(addr)
         if bank == self.active.anomaly_bank or (self.switch_busy(t) and bank == self.shadow.anomaly_bank):
             return 1
@@ -661,14 +717,27 @@ class Player:
                 raise CaseError(f"weight write {addr:#06x} at cycle {t} meets the switch away from bank {bank} "
                                 f"at cycle {switch_time}, while earlier crossings may still read it")
 
+        places = [spec.anomaly_w_byte(row, word, byte) for byte in range(4)]
+        if cut and any(self.weight_either[bank, unit, region] for unit, region in places):
+            raise CaseError(f"the weight write {addr:#06x} cut at cycle {t} meets a word that an earlier reset "
+                            "left undecided")
+
         # Copy on write, so that every crossing keeps the RAM it was read with
         self.weight_ram = self.weight_ram.copy()
         self.weight_written = self.weight_written.copy()
-        for byte in range(4):
-            if (strb >> byte) & 1:
-                unit, region = spec.anomaly_w_byte(row, word, byte)
-                self.weight_ram[bank, unit, region] = spec.signed(data >> (8 * byte), spec.ANOMALY_WEIGHT_BITS)
+        self.weight_alt = self.weight_alt.copy()
+        self.weight_either = self.weight_either.copy()
+        for byte, (unit, region) in enumerate(places):
+            if not (strb >> byte) & 1:
+                continue
+            value = spec.signed(data >> (8 * byte), spec.ANOMALY_WEIGHT_BITS)
+            if not cut:
+                self.weight_ram[bank, unit, region] = value
                 self.weight_written[bank, unit, region] = True
+                self.weight_either[bank, unit, region] = False
+            elif not self.weight_written[bank, unit, region] or self.weight_ram[bank, unit, region] != value:
+                self.weight_alt[bank, unit, region] = value
+                self.weight_either[bank, unit, region] = True
         return 0
 
     def pipeline_bank(self):
@@ -680,12 +749,15 @@ class Player:
             if err:
                 raise CaseError(f"MENU_ARM at cycle {t} is refused, but K expects no error")
             return
+        if op.kind == "U":
+            op.result = [self.write_register(op.args[2] & 0xFFFC, op.args[3], op.args[4], t, cut=True)]
+            return
         addr = op.args[0] & 0xFFFC
         if op.kind == "W":
             op.result = [self.write_register(addr, op.args[1], op.args[2], t)]
         else:
             value, err = self.read_register(addr, t)
-            op.result = [value, err]
+            op.result = [value, err, None if err else self.read_alternative(addr)]
 
     # Links
     def unlock(self, link, t, view_delay=1):
@@ -923,12 +995,18 @@ class Player:
             bank = self.active.anomaly_bank
             if not self.weight_written[bank].all():
                 raise CaseError(f"crossing {crossing.seq} uses weight bank {bank} before every word is written")
+            if self.weight_either[bank].any():
+                raise CaseError(f"crossing {crossing.seq} uses weight bank {bank} with a word that a reset left "
+                                "undecided")
             crossing.weights = self.weight_ram[bank]
         bank = self.active.olr_bank
         if self.active.olr_enable:
             rows = self.deta[bank]
             if any(value is None for row in rows for value in row):
                 raise CaseError(f"crossing {crossing.seq} uses delta-eta bank {bank} before it is written")
+            if any(key[0] == bank for key in self.deta_alt):
+                raise CaseError(f"crossing {crossing.seq} uses delta-eta bank {bank} with a word that a reset left "
+                                "undecided")
             crossing.deta = [list(row) for row in rows]
 
     def compute(self, crossing):

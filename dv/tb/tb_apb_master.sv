@@ -29,6 +29,9 @@ module tb_apb_master
     longint                earliest;
     int                    probe_cycles;
     bit                    exact;
+    bit                    either;
+    logic [APB_DATA_W-1:0] other;
+    int                    cut_cycles;
   } transfer_t;
 
   transfer_t queue           [$];
@@ -37,6 +40,10 @@ module tb_apb_master
   longint    reads = 0;
   longint    refused = 0;
   longint    probes = 0;
+  longint    cut_writes = 0;
+  longint    cut_completed = 0;
+  longint    either_reads = 0;
+  longint    either_other = 0;
   longint    wait_states = 0;
   int        errors = 0;
   bit        trace = 0;
@@ -57,14 +64,38 @@ module tb_apb_master
                             input logic [APB_STRB_W-1:0] strb, input bit error,
                             input longint earliest);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
-                    earliest: earliest, probe_cycles: 0, exact: 0});
+                    earliest: earliest, probe_cycles: 0, exact: 0, either: 0, other: '0,
+                    cut_cycles: 0});
   endtask
 
   task automatic post_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                            input logic [APB_DATA_W-1:0] mask, input bit error,
                            input longint earliest);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
-                    earliest: earliest, probe_cycles: 0, exact: 0});
+                    earliest: earliest, probe_cycles: 0, exact: 0, either: 0, other: '0,
+                    cut_cycles: 0});
+  endtask
+
+  // Queue a read of a table word that a reset left undecided, which must return data or other
+  task automatic post_read_either(input logic [APB_ADDR_W-1:0] addr,
+                                  input logic [APB_DATA_W-1:0] data,
+                                  input logic [APB_DATA_W-1:0] other,
+                                  input logic [APB_DATA_W-1:0] mask, input bit error,
+                                  input longint earliest);
+    queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
+                    earliest: earliest, probe_cycles: 0, exact: 0, either: 1, other: other,
+                    cut_cycles: 0});
+  endtask
+
+  // Queue a table write whose setup phase is exactly at cycle at and whose access phase is held
+  // for at most cycles cycles, into a reset that starts while it waits
+  task automatic post_cut_write(input logic [APB_ADDR_W-1:0] addr,
+                                input logic [APB_DATA_W-1:0] data,
+                                input logic [APB_STRB_W-1:0] strb, input bit error,
+                                input longint at, input int cycles);
+    queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
+                    earliest: at, probe_cycles: 0, exact: 1, either: 0, other: '0,
+                    cut_cycles: cycles});
   endtask
 
   // Require the last queued transfer to have its setup phase exactly at its earliest cycle
@@ -76,7 +107,8 @@ module tb_apb_master
   // cycles without completing; the bus is then released
   task automatic post_probe(input logic [APB_ADDR_W-1:0] addr, input longint at, input int cycles);
     queue.push_back('{write: 0, addr: addr, data: '0, mask: '0, strb: '0, error: 0,
-                    earliest: at, probe_cycles: cycles, exact: 1});
+                    earliest: at, probe_cycles: cycles, exact: 1, either: 0, other: '0,
+                    cut_cycles: 0});
   endtask
 
   function automatic bit idle();
@@ -136,7 +168,21 @@ module tb_apb_master
       writes++;
     end else begin
       reads++;
-      if ((prdata & item.mask) !== (item.data & item.mask)) begin
+      if (item.either) begin
+        either_reads++;
+        if ((prdata & item.mask) === (item.other & item.mask)) begin
+          either_other++;
+          $display("apb: cycle %0d read %04h returned %08h, the value of the write cut by the reset",
+                   cycle, item.addr, prdata);
+        end else if ((prdata & item.mask) === (item.data & item.mask)) begin
+          $display("apb: cycle %0d read %04h returned %08h, the value before the write cut by the reset",
+                   cycle, item.addr, prdata);
+        end else begin
+          $error("apb: read %04h returned %08h, expected %08h or %08h under mask %08h (cycle %0d)",
+                 item.addr, prdata, item.data, item.other, item.mask, cycle);
+          errors++;
+        end
+      end else if ((prdata & item.mask) !== (item.data & item.mask)) begin
         $error("apb: read %04h returned %08h, expected %08h under mask %08h (cycle %0d)",
                item.addr, prdata, item.data, item.mask, cycle);
         errors++;
@@ -176,6 +222,58 @@ module tb_apb_master
     active = 0;
   endtask
 
+  // Drive a table write and hold its access phase for at most cut_cycles cycles, across the start
+  // of a reset. It may complete while the slave still runs. Otherwise psel is dropped without a
+  // response, which is only done while the slave is in reset.
+  task automatic cut_write(input transfer_t item);
+    int waits;
+    bit completed;
+    if (item.earliest != cycle + 1) begin
+      $error("apb: write %04h cut by reset for cycle %0d starts at cycle %0d", item.addr,
+             item.earliest, cycle + 1);
+      errors++;
+    end
+    active = 1;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= item.addr;
+    pwdata <= item.data;
+    pstrb <= item.strb;
+    @(posedge clk);
+    penable <= 1'b1;
+    completed = 0;
+    for (waits = 0; waits < item.cut_cycles; waits++) begin
+      @(posedge clk);
+      if (pready === 1'b1) begin
+        completed = 1;
+        break;
+      end
+      if (pready !== 1'b0) begin
+        $error("apb: pready is %b at %04h", pready, item.addr);
+        errors++;
+      end
+    end
+
+    // Check a response that came before the reset
+    if (completed) begin
+      cut_completed++;
+      if (pslverr !== item.error) begin
+        $error("apb: write %04h data %08h strb %h before the reset: pslverr %b, expected %0d (cycle %0d)",
+               item.addr, item.data, item.strb, pslverr, item.error, cycle);
+        errors++;
+      end
+      $display("apb: cycle %0d write %04h data %08h strb %h completed after %0d wait states, before the reset",
+               cycle, item.addr, item.data, item.strb, waits);
+    end else begin
+      $display("apb: cycle %0d write %04h data %08h strb %h held %0d cycles without pready into the reset",
+               cycle, item.addr, item.data, item.strb, item.cut_cycles);
+    end
+    cut_writes++;
+    writes++;
+    active = 0;
+  endtask
+
   // Blocking transfers for direct use
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                        input logic [APB_STRB_W-1:0] strb, input bit error);
@@ -195,6 +293,7 @@ module tb_apb_master
     forever begin
       if (queue.size() != 0 && queue[0].earliest <= cycle + 1) begin
         if (queue[0].probe_cycles != 0) probe(queue.pop_front());
+        else if (queue[0].cut_cycles != 0) cut_write(queue.pop_front());
         else transfer(queue.pop_front());
       end else begin
         psel <= 1'b0;

@@ -249,7 +249,7 @@ module tb_harness
   // Script
   typedef struct {
     byte                       kind;
-    longint                    arg[4];
+    longint                    arg[6];
     int                        line;
     int                        towers;
     logic [NUM_LINKS-1:0][3:0] faults;
@@ -350,16 +350,36 @@ module tb_harness
           continue;
         end
         "W", "R": begin
-          if (fields.size() != 5) begin
-            parse_error(n + 1, "W and R need four fields");
+          // A read may give a fifth field, the other value of a word that a reset left undecided
+          if (fields.size() != 5 && !(command.kind == "R" && fields.size() == 6)) begin
+            parse_error(n + 1, "W needs four fields, R four or five");
           end else begin
-            for (int f = 1; f <= 4; f++) begin
+            for (int f = 1; f < fields.size(); f++) begin
               if (!parse_number(fields[f], value)) parse_error(n + 1, {"bad number ", fields[f]});
               command.arg[f-1] = longint'(value);
             end
+            command.arg[5] = (fields.size() == 6) ? 1 : 0;
             if (command.arg[0] > ADDR_MAX || command.arg[1] > DATA_MAX
                 || (command.kind == "W" && command.arg[2] > STRB_MAX)
-                || (command.kind == "R" && command.arg[2] > DATA_MAX) || command.arg[3] > 1)
+                || (command.kind == "R" && command.arg[2] > DATA_MAX) || command.arg[3] > 1
+                || command.arg[4] > DATA_MAX)
+              parse_error(n + 1, "field out of range");
+          end
+        end
+        "U": begin
+          if (fields.size() != 7 || !parse_dec(fields[1], number)) begin
+            parse_error(n + 1, "U needs phase, cycles, address, data, strobes and error");
+          end else begin
+            command.arg[0] = number;
+            if (!parse_dec(fields[2], number) || command.arg[0] >= XING || number < 1)
+              parse_error(n + 1, "bad U phase or length");
+            command.arg[1] = number;
+            for (int f = 3; f <= 6; f++) begin
+              if (!parse_number(fields[f], value)) parse_error(n + 1, {"bad number ", fields[f]});
+              command.arg[f-1] = longint'(value);
+            end
+            if (command.arg[2] > ADDR_MAX || command.arg[3] > DATA_MAX || command.arg[4] > STRB_MAX
+                || command.arg[5] > 1)
               parse_error(n + 1, "field out of range");
           end
         end
@@ -515,7 +535,7 @@ module tb_harness
         "D": next_start += script[k].arg[0];
         "S": next_start += script[k].arg[0];
         "X": next_start += XING;
-        "W", "R", "K": apb_transfers++;
+        "W", "R", "K", "U": apb_transfers++;
         default: ;
       endcase
     end
@@ -551,9 +571,18 @@ module tb_harness
         u_apb.post_write(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
                          APB_STRB_W'(command.arg[2]), command.arg[3] != 0, earliest);
         "R":
-        u_apb.post_read(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
-                        APB_DATA_W'(command.arg[2]), command.arg[3] != 0, earliest);
+        if (command.arg[5] != 0)
+          u_apb.post_read_either(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
+                                 APB_DATA_W'(command.arg[4]), APB_DATA_W'(command.arg[2]),
+                                 command.arg[3] != 0, earliest);
+        else
+          u_apb.post_read(APB_ADDR_W'(command.arg[0]), APB_DATA_W'(command.arg[1]),
+                          APB_DATA_W'(command.arg[2]), command.arg[3] != 0, earliest);
         "K": u_apb.post_write(REG_CTRL, APB_DATA_W'(1) << CTRL_MENU_ARM, '1, 0, earliest);
+        "U":
+        u_apb.post_cut_write(APB_ADDR_W'(command.arg[2]), APB_DATA_W'(command.arg[3]),
+                             APB_STRB_W'(command.arg[4]), command.arg[5] != 0,
+                             start + command.arg[0], int'(command.arg[1]));
         "L": begin
           u_l1a.pulse(start + command.arg[0]);
           accepts++;
@@ -704,6 +733,10 @@ module tb_harness
     note($sformatf("%0d crossings played, %0d accepts, %0d resets, %0d APB writes, %0d reads (%0d refused as expected or not), %0d probes in reset, %0d port check failures",
         crossings, accepts, resets, u_apb.writes, u_apb.reads, u_apb.refused, u_apb.probes,
         u_port_chk.failures));
+    if (u_apb.cut_writes != 0 || u_apb.either_reads != 0) begin
+      note($sformatf("%0d table writes met a reset (%0d completed before it), %0d reads of an undecided word (%0d returned the written value)",
+          u_apb.cut_writes, u_apb.cut_completed, u_apb.either_reads, u_apb.either_other));
+    end
     failed = total_errors();
     if (failed != 0) complain($sformatf("%0d errors", failed));
   endtask

@@ -435,6 +435,73 @@ def build_enable():
     }
 
 
+# Crossings of one reset in the reset case: the reset, the row read back, the switch back to bank 1
+# and the rewrite of the cut word, each slow enough for the slowest transfers
+RESET_EPISODE = 96
+RESET_OFFSETS = [1, 3, 6, 9, 12, 15, 17, 19]
+# Phase of the first reset cycle, at a frame boundary with ALIGN_DELAY 40
+RESET_PHASE = 9
+
+
+def reset_episode_base(episode):
+    return 32 * LOAD_ORBITS + RESET_EPISODE * episode
+
+
+def build_reset_write():
+    rng = np.random.default_rng(5121)
+    common = dict(shift1=7, shift2=3, thr=1500, bias=[int(b) for b in rng.integers(-500, 1, HIDDEN)],
+                  out=[int(v) for v in rng.integers(-60, 128, HIDDEN)])
+    actions = [{"at": 52, "anomaly_weights": {"0": random_bank(5122, -60, 100)}}]
+    accepts = []
+    for episode, offset in enumerate(RESET_OFFSETS):
+        base = reset_episode_base(episode)
+        group, word = episode % 8, (5 * episode + 3) % 16
+        address = f"{weight_address(0, group, word):#06x}"
+        data = f"{int(rng.integers(0, 1 << 32)):#010x}"
+
+        # A write to bank 0, inactive, cut by a reset offset cycles after its setup phase
+        reset = {"at": base + 4, "reset": [6, RESET_PHASE], "cut_write": [address, data, "0xF", offset]}
+
+        # A bank 1 write or a read of the cut word with its setup phase in the first cycle after release
+        if episode % 2 == 0:
+            other = f"{weight_address(1, (group + 1) % 8, episode):#06x}"
+            reset["release_reads"] = [["W", other, f"{int(rng.integers(0, 1 << 32)):#010x}", "0xF"]]
+            actions.append({"at": base + 8, "read": [other, "0xFFFFFFFF"]})
+        else:
+            reset["release_reads"] = [[address, "0xFFFFFFFF"]]
+        actions.append(reset)
+        actions += [{"at": base + 8, "read": [f"{weight_address(0, group, n):#06x}", "0xFFFFFFFF"]}
+                    for n in range(16)]
+
+        # Back on bank 1 from base + 32: rewrite the cut word and read it back
+        rewrite = f"{int(rng.integers(0, 1 << 32)):#010x}"
+        actions.append({"at": base + 56, "write": [address, rewrite, "0xF"]})
+        actions.append({"at": base + 56, "read": [address, "0xFFFFFFFF"]})
+        accepts.append({"from": base + 40, "to": base + 88, "one_in": 12, "min_spacing": 3})
+    final = reset_episode_base(len(RESET_OFFSETS))
+    actions.append({"at": final + 4, "menu": "zero"})
+    end = final + 32 + 48
+    accepts.append({"from": final + 8, "to": end - 20, "one_in": 12, "min_spacing": 3})
+    return {
+        "description": "Resets under traffic while a weight write to the inactive bank 0 waits, 1 to 19 cycles after "
+                       "its setup phase, with every score checked: each cut word reads its old value or the bytes "
+                       "written, the rest of its row keeps its value, a bank 1 write or a read of the cut word has "
+                       "its setup phase in the first cycle after release, bank 1 scores again after the switch "
+                       "back, and the rewritten bank 0 decides the scores at the end. "
+                       f"{WRITTEN_BY}",
+        "seed": 5121, "instance": 1, "orbit_length": 32, "crossings": end,
+        "align_delay": 40, "skew": {"min": 0, "max": 9},
+        "registers": {"l1_latency": 20},
+        "setup_before_traffic": True,
+        "anomaly_weights": {"1": random_bank(5123, -60, 100)},
+        "menus": {"one": anomaly_menu(0x5121, bank=1, **common), "zero": anomaly_menu(0x5131, bank=0, **common)},
+        "menu": "one",
+        "l1a_random": accepts,
+        "actions": actions,
+        "traffic": [{"kind": "random", "mix": BACKGROUND}],
+    }
+
+
 # Empty crossings at the end, so that no frame is counted around the final counter reads
 QUIET_END = 12
 
@@ -457,6 +524,7 @@ BUILDERS = {
     "an_short_lock": build_short_lock,
     "an_switch": build_switch,
     "an_enable": build_enable,
+    "an_reset_write": build_reset_write,
 }
 
 
@@ -721,3 +789,72 @@ def test_long_throughput_scores_every_saturated_crossing():
     assert len(np.unique(weights)) > 100
     assert (values == spec.ANOMALY_REGION_MAX).all() and region_sat.all()
     assert result.anomaly.sat
+
+
+def test_cut_write_leaves_either_value():
+    player = system.Player([], system.Timing(slow=False))
+    address, neighbour = weight_address(1, 2, 5), weight_address(1, 2, 6)
+    assert player.write_register(address, 0x11223344, 0xF, 0) == 0
+    assert player.write_register(neighbour, 0x01020304, 0xF, 0) == 0
+    assert player.write_register(address, 0x55667788, 0x5, 1, cut=True) == 0
+    assert player.read_register(address, 2) == (0x11223344, 0)
+    assert player.read_alternative(address) == 0x11663388
+    assert player.read_alternative(neighbour) is None
+    assert player.weight_either[1].sum() == 2
+    with pytest.raises(system.CaseError):
+        player.write_register(address, 0x0, 0xF, 3, cut=True)
+
+    # A rewrite decides the bytes it writes, and a whole one the word
+    assert player.write_register(address, 0xAA, 0x1, 4) == 0
+    assert player.read_register(address, 5) == (0x112233AA, 0) and player.read_alternative(address) == 0x116633AA
+    assert player.write_register(address, 0xCAFEF00D, 0xF, 6) == 0
+    assert player.read_alternative(address) is None and not player.weight_either.any()
+
+    # A cut write equal to the old bytes leaves nothing undecided, and one to the bank in use changes nothing
+    assert player.write_register(neighbour, 0x01020304, 0xF, 7, cut=True) == 0
+    assert player.write_register(weight_address(0, 0, 0), 0x1, 0xF, 8, cut=True) == 1
+    assert not player.weight_either.any()
+
+    # The same for a delta-eta word of the bank not in use
+    deta = 0x1400 + 0x20 * 3 + 4 * 2
+    assert player.write_register(deta, 0x0A0B0C0D, 0xF, 9) == 0
+    assert player.write_register(deta, 0x1A1B1C1D, 0xC, 10, cut=True) == 0
+    assert player.read_register(deta, 11) == (0x0A0B0C0D, 0) and player.read_alternative(deta) == 0x1A1B0C0D
+    assert player.write_register(deta, 0x0, 0xF, 12) == 0 and player.read_alternative(deta) is None
+    with pytest.raises(system.CaseError):
+        player.write_register(system.REG_L1_LATENCY, 20, 0xF, 13, cut=True)
+
+
+def test_reset_write_cuts_and_reads():
+    case, commands, prediction, _ = generate("an_reset_write")
+    cut = [cmd for cmd in commands if cmd.kind == "U"]
+    assert len(cut) == len(RESET_OFFSETS) and all(cmd.args[1] == offset + 1 and cmd.args[5] == 0
+                                                  for cmd, offset in zip(cut, RESET_OFFSETS))
+
+    # Every read of a cut word, before its rewrite, gives the old word and the written one
+    written, either = {}, 0
+    pending = {}
+    for cmd in commands:
+        if cmd.kind == "W" and cmd.args[0] >= REG_WEIGHTS and not cmd.args[3]:
+            written[cmd.args[0]] = cmd.args[1]
+            pending.pop(cmd.args[0], None)
+        elif cmd.kind == "U":
+            pending[cmd.args[2]] = cmd.args[3]
+        elif cmd.kind == "R" and cmd.args[0] >= REG_WEIGHTS:
+            alternative = cmd.args[4] if len(cmd.args) > 4 else None
+            if cmd.args[0] in pending:
+                assert cmd.args[1] == written[cmd.args[0]] and alternative == pending[cmd.args[0]]
+                either += 1
+            else:
+                assert alternative is None and cmd.args[1] == written[cmd.args[0]]
+    print(f"an_reset_write: {len(cut)} cut writes, {either} reads of either value")
+    assert either == len(RESET_OFFSETS) + len(RESET_OFFSETS) // 2 and not pending
+
+    # Bank 1 scores after every reset, and the rewritten bank 0 at the end
+    ones, zeros = scored("an_reset_write", "one"), scored("an_reset_write", "zero")
+    after = [c for c in ones if c.index > reset_episode_base(0)]
+    assert len({c.epoch for c in after}) >= len(RESET_OFFSETS)
+    first = prediction.crossings[0].weight_ram[0]
+    final = zeros[-1].weights
+    assert not (first[0] == final).all()
+    print(f"an_reset_write: {len(after)} crossings on bank 1 after the first reset, {len(zeros)} on bank 0")
