@@ -502,6 +502,62 @@ def build_reset_write():
     }
 
 
+# Overlap removal on delta-eta bank 1, as in olr_policies
+OLR_MENU = dict(BASE_MENU, jet_seed_thr=48, pu_thr=96, eg_hoe_cut=16, eg_iso_cut=40, sum_tower_thr=16, ht_thr=640,
+                olr_enable=1, olr_cut=12, olr_bank=1, dphi2="default")
+DETA_OFFSETS = [1, 2, 3, 4, 6, 9, 13, 16, 19]
+DETA_ROWS = [3, 17, 30]
+
+
+def deta_address(bank, row, word):
+    return 0x1000 + 0x400 * bank + 0x20 * row + 4 * word
+
+
+def build_olr_reset_write():
+    rng = np.random.default_rng(5131)
+    default = cases.default_deta(0)
+    actions = [{"at": 50 + row, "write": [f"{deta_address(0, eta, word):#06x}",
+                                          f"{sum(default[eta][4 * word + j] << (8 * j) for j in range(4)):#010x}",
+                                          "0xF"]}
+               for row, eta in enumerate(DETA_ROWS) for word in range(8)]
+    accepts = []
+    for episode, offset in enumerate(DETA_OFFSETS):
+        base = 128 + RESET_EPISODE * episode
+        row, word = DETA_ROWS[episode % len(DETA_ROWS)], (3 * episode + 1) % 8
+        address = f"{deta_address(0, row, word):#06x}"
+        data = f"{int(rng.integers(0, 1 << 32)):#010x}"
+        reset = {"at": base + 4, "reset": [6, RESET_PHASE], "cut_write": [address, data, "0xF", offset]}
+        if episode % 2 == 0:
+            other = f"{deta_address(1, (row + 1) % spec.NUM_ROWS, word):#06x}"
+            reset["release_reads"] = [["W", other, f"{int(rng.integers(0, 1 << 32)):#010x}", "0xF"]]
+            actions.append({"at": base + 8, "read": [other, "0xFFFFFFFF"]})
+        else:
+            reset["release_reads"] = [[address, "0xFFFFFFFF"]]
+        actions.append(reset)
+        actions += [{"at": base + 8, "read": [f"{deta_address(0, row, n):#06x}", "0xFFFFFFFF"]} for n in range(8)]
+        rewrite = f"{int(rng.integers(0, 1 << 32)):#010x}"
+        actions.append({"at": base + 56, "write": [address, rewrite, "0xF"]})
+        actions.append({"at": base + 56, "read": [address, "0xFFFFFFFF"]})
+        accepts.append({"from": base + 40, "to": base + 88, "one_in": 12, "min_spacing": 3})
+    end = 128 + RESET_EPISODE * len(DETA_OFFSETS) + 16
+    return {
+        "description": "Resets under traffic while a write to delta-eta bank 0, not in use, waits 1 to 19 cycles after "
+                       "its setup phase, with overlap removal on bank 1 and every frame checked: each cut word reads "
+                       "its old value or the bytes written, the rest of its row keeps its value, a bank 1 write or a "
+                       "read of the cut word has its setup phase in the first cycle after release, and the cut word "
+                       f"is rewritten once the menu is back on bank 1. {WRITTEN_BY}",
+        "seed": 5131, "instance": 2, "orbit_length": 32, "crossings": end,
+        "align_delay": 40, "skew": {"min": 0, "max": 9},
+        "registers": {"l1_latency": 20},
+        "setup_before_traffic": True,
+        "menus": {"one": dict(OLR_MENU, menu_id=0x5131)},
+        "menu": "one",
+        "l1a_random": accepts,
+        "actions": actions,
+        "traffic": [{"kind": "overlap"}],
+    }
+
+
 # Empty crossings at the end, so that no frame is counted around the final counter reads
 QUIET_END = 12
 
@@ -526,13 +582,17 @@ BUILDERS = {
     "an_enable": build_enable,
     "an_reset_write": build_reset_write,
 }
+# Cases of other families that this file writes
+OTHER_BUILDERS = {
+    "olr_reset_write": build_olr_reset_write,
+}
 
 
 # Intent of each case
 @functools.lru_cache(maxsize=None)
 def generate(name):
     case = cases.load(CASES / f"{name}.json")
-    assert case == quiet(BUILDERS[name]()), f"{name}.json differs from its builder, run --write"
+    assert case == quiet({**BUILDERS, **OTHER_BUILDERS}[name]()), f"{name}.json differs from its builder, run --write"
     commands, prediction, builder = cases.generate(case)
     print(f"{name}: {len(prediction.crossings)} crossings played")
     return case, commands, prediction, builder
@@ -769,9 +829,10 @@ if __name__ == "__main__":
     parser.add_argument("names", nargs="*")
     arguments = parser.parse_args()
     if arguments.write:
-        for name in arguments.names or sorted(BUILDERS):
+        builders = {**BUILDERS, **OTHER_BUILDERS}
+        for name in arguments.names or sorted(builders):
             path = CASES / f"{name}.json"
-            path.write_text(json.dumps(quiet(BUILDERS[name]()), indent=2) + "\n")
+            path.write_text(json.dumps(quiet(builders[name]()), indent=2) + "\n")
             print(f"wrote {path.relative_to(ROOT)}")
 
 
@@ -825,30 +886,35 @@ def test_cut_write_leaves_either_value():
         player.write_register(system.REG_L1_LATENCY, 20, 0xF, 13, cut=True)
 
 
-def test_reset_write_cuts_and_reads():
-    case, commands, prediction, _ = generate("an_reset_write")
+def cut_reads(name, offsets, low, high):
+    """Check every table read of a reset case against the words written, and count the reads of a
+    cut word, which must list the old word and the written one."""
+    _, commands, _, _ = generate(name)
     cut = [cmd for cmd in commands if cmd.kind == "U"]
-    assert len(cut) == len(RESET_OFFSETS) and all(cmd.args[1] == offset + 1 and cmd.args[5] == 0
-                                                  for cmd, offset in zip(cut, RESET_OFFSETS))
-
-    # Every read of a cut word, before its rewrite, gives the old word and the written one
+    assert len(cut) == len(offsets) and all(cmd.args[1] == offset + 1 and cmd.args[5] == 0
+                                            for cmd, offset in zip(cut, offsets))
     written, either = {}, 0
     pending = {}
     for cmd in commands:
-        if cmd.kind == "W" and cmd.args[0] >= REG_WEIGHTS and not cmd.args[3]:
+        if cmd.kind == "W" and low <= cmd.args[0] < high and not cmd.args[3]:
             written[cmd.args[0]] = cmd.args[1]
             pending.pop(cmd.args[0], None)
         elif cmd.kind == "U":
             pending[cmd.args[2]] = cmd.args[3]
-        elif cmd.kind == "R" and cmd.args[0] >= REG_WEIGHTS:
+        elif cmd.kind == "R" and low <= cmd.args[0] < high:
             alternative = cmd.args[4] if len(cmd.args) > 4 else None
             if cmd.args[0] in pending:
                 assert cmd.args[1] == written[cmd.args[0]] and alternative == pending[cmd.args[0]]
                 either += 1
             else:
                 assert alternative is None and cmd.args[1] == written[cmd.args[0]]
-    print(f"an_reset_write: {len(cut)} cut writes, {either} reads of either value")
-    assert either == len(RESET_OFFSETS) + len(RESET_OFFSETS) // 2 and not pending
+    print(f"{name}: {len(cut)} cut writes, {either} reads of either value")
+    assert either == len(offsets) + len(offsets) // 2 and not pending
+
+
+def test_reset_write_cuts_and_reads():
+    _, _, prediction, _ = generate("an_reset_write")
+    cut_reads("an_reset_write", RESET_OFFSETS, REG_WEIGHTS, REG_WEIGHTS + 0x400)
 
     # Bank 1 scores after every reset, and the rewritten bank 0 at the end
     ones, zeros = scored("an_reset_write", "one"), scored("an_reset_write", "zero")
@@ -858,3 +924,15 @@ def test_reset_write_cuts_and_reads():
     final = zeros[-1].weights
     assert not (first[0] == final).all()
     print(f"an_reset_write: {len(after)} crossings on bank 1 after the first reset, {len(zeros)} on bank 0")
+
+
+def test_olr_reset_write_cuts_and_reads():
+    _, _, prediction, _ = generate("olr_reset_write")
+    cut_reads("olr_reset_write", DETA_OFFSETS, 0x1000, 0x1800)
+
+    # Overlap removal on bank 1 after every reset, with the bank 1 words written in the first cycle after release
+    used = [c for c in prediction.crossings if c.beats is not None and c.deta is not None]
+    epochs = {c.epoch for c in used}
+    tables = {str(c.deta) for c in used}
+    print(f"olr_reset_write: {len(used)} crossings with overlap removal in {len(epochs)} locks, {len(tables)} tables")
+    assert len(epochs) == len(DETA_OFFSETS) + 1 and len(tables) == len(DETA_OFFSETS) // 2 + 2
