@@ -138,10 +138,18 @@ Verification limits
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
-   * - Weight access across a reset
-     - No test resets the block while a weight RAM access waits for its cycle. The register
-       file and ``ery_anomaly`` both clear the request on reset, and the RAM keeps its words,
-       but a write cut by the reset between its read and its write is not checked.
+   * - Table writes across a reset
+     - ``an_reset_write`` and ``olr_reset_write`` reset the block while a weight or delta-eta
+       write waits, and check that the cut word reads its old value or the bytes written and
+       that the rest of its row and the bank in use keep their words. A reset must start on a
+       frame boundary (phase 9 of the read start with ``ALIGN_DELAY`` at 40), because the
+       scoreboard cannot check a frame cut short. In these runs the writes under traffic gave
+       ``pready`` at phase 7 (weights) and at phase 2 or 3 (delta-eta), never in the cycles just
+       before a reset, so no reset falls in the last cycles of a write, where the RAM row may
+       already hold the new word. Every write cut in the two cases read its old word after
+       release, and every write that completed before the reset read as written. A reset
+       between the RAM write and ``pready``, and one between the read and the write of the
+       row, are not tested.
    * - Score of an incomplete crossing
      - ``ery_anomaly`` sends a score for every group 7 that it sees, also for a crossing whose
        earlier groups never came, which only a write to ``ALIGN_DELAY`` under traffic can cause.

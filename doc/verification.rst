@@ -77,7 +77,9 @@ top-level case and compares the design's output with them, and its own tests
 * the intent of every anomaly case (``test_anomaly_cases.py``), each run through the model,
   which must show what the case claims, for example a score exactly on the threshold, the
   65535 clip, a masked stuck tower whose region stays below 1023, refused weight writes and
-  rewritten words that change later scores, and weight writes that act inside short locks;
+  rewritten words that change later scores, weight writes that act inside short locks, and
+  table writes cut by a reset whose words are read as either of exactly two values. The same
+  file writes ``olr_reset_write`` and checks it;
 * the example weight set (``test_anomaly_example.py``): the committed set equals what
   ``scripts/anomaly_weights.py`` writes, and the flagged fractions that ``make
   anomaly-scores`` prints are measured again with the model and with a separate NumPy
@@ -205,6 +207,15 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
        row group alone
    * - ``olr_policies``
      - Overlap removal: electron priority, jet priority, each qualifier and removal off, on bank 1 loaded before traffic, delta-eta writes to a bank in use are refused
+   * - ``olr_reset_write``
+     - Nine resets under traffic, each while a write to delta-eta bank 0 (not in use) waits,
+       with the reset 1, 2, 3, 4, 6, 9, 13, 16 and 19 cycles after the write's setup phase and
+       overlap removal on bank 1. After release the whole row of the cut word is read back, the
+       cut word must read its old value or the bytes written and every other word its own value,
+       a bank 1 write or a read of the cut word has its setup phase in the first cycle, and the
+       cut word is rewritten and read back once the menu is back on bank 1. Every frame is
+       checked, so the bank 1 table, with the words written after release, decides overlap
+       removal. Written by ``dv/model/tests/test_anomaly_cases.py``
    * - ``phase_step``
      - A strobe phase step of 3 cycles, then a resync
    * - ``pileup_heavy_off``
@@ -449,6 +460,14 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
      - Weight words written and read back under traffic with varied byte strobes, refused to
        the bank in use and to both banks while a switch to the other bank is armed and in
        flight, and rewritten words that decide the scores after the switch back
+   * - ``an_reset_write``
+     - Eight resets under traffic, each while a write to weight bank 0 (not in use) waits, with
+       the reset 1, 3, 6, 9, 12, 15, 17 and 19 cycles after the write's setup phase and the
+       score on bank 1. After release the whole row of the cut word is read back, the cut word
+       must read its old value or the bytes written and every other word its own value, a bank 1
+       write or a read of the cut word has its setup phase in the first cycle, bank 1 scores
+       again from the next orbit, and the cut word is rewritten and read back. A switch to bank
+       0 at the end lets the rewritten bank decide the scores
    * - ``an_short_lock``
      - Weight writes and reads across resyncs whose new lock starts 2 to 9 cycles after the
        last crossing start, every score checked and every word read back
