@@ -33,7 +33,6 @@ module ery_anomaly_chk
 );
 
   localparam int BANKS = 2;
-  localparam int ACK_LIMIT = 24;
   localparam int REGIONS = ANOMALY_REGIONS_PER_GROUP;
   localparam int SIDE = ANOMALY_REGION_SIDE;
   localparam int HISTORY = ANOMALY_DEPTH + 1;
@@ -81,7 +80,6 @@ module ery_anomaly_chk
   logic [HISTORY-1:0] marker_delay;
   logic [HISTORY-1:0] last_delay;
   logic [HISTORY-1:0] last_marked_delay;
-  int unsigned wait_cycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -198,15 +196,6 @@ module ery_anomaly_chk
     end
   end
 
-  // Cycles a request has waited
-  always_ff @(posedge clk) begin
-    if (!rst_n || !req || ack) begin
-      wait_cycles <= 0;
-    end else begin
-      wait_cycles <= wait_cycles + 1;
-    end
-  end
-
   // One score per crossing, ANOMALY_DEPTH cycles after its last group, with its tag
   a_timing :
   assert property (@(posedge clk) disable iff (!rst_n) score_sb.valid == last_delay[ANOMALY_DEPTH-1]);
@@ -239,22 +228,16 @@ module ery_anomaly_chk
   a_written :
   assert property (@(posedge clk) disable iff (!rst_n) !unwritten_weight);
 
-  // The network owns the RAM in its read cycles, and writes never reach the bank it reads
-  a_no_write_on_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !(network_read && ram_write));
-
+  // Writes never reach the bank the network reads
   a_no_active_write :
   assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_bank != active_bank);
 
   a_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == read_bank);
 
-  // Register-file access
-  a_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= ACK_LIMIT);
-
-  a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req);
+  // The address of a request stays until its ack
+  a_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> $stable({bank, row}));
 
   // Skip the first cycle after a reset, whose copies changed by the reset itself. $changed
   // compares with the value sampled before a one-cycle reset, which disable iff does not cover.

@@ -26,7 +26,6 @@ module ery_olr_chk
 );
 
   localparam int BANKS = 2;
-  localparam int ACK_LIMIT = 24;
 
   typedef struct packed {
     sideband_t sb;
@@ -42,7 +41,6 @@ module ery_olr_chk
   result_t expected;
   logic expected_valid;
   logic unwritten_entry;
-  int unsigned wait_cycles;
 
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
   sideband_t [EG_LIST_WAIT:0] eg_sb_past;
@@ -159,15 +157,6 @@ module ery_olr_chk
     end
   end
 
-  // Cycles a request has waited
-  always_ff @(posedge clk) begin
-    if (!rst_n || !req || ack) begin
-      wait_cycles <= 0;
-    end else begin
-      wait_cycles <= wait_cycles + 1;
-    end
-  end
-
   // The e/gamma list of a crossing arrives EG_LIST_WAIT cycles before its jet list
   a_lists_together :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,12 +197,9 @@ module ery_olr_chk
   a_written :
   assert property (@(posedge clk) disable iff (!rst_n) !unwritten_entry);
 
-  // Register-file access
-  a_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= ACK_LIMIT);
-
-  a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req);
+  // The address of a request stays until its ack
+  a_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> $stable({bank, row}));
 
   a_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == active.olr_bank);

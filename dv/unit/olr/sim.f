@@ -11,5 +11,6 @@ rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv
 rtl/chk/ery_olr_chk.sv
+rtl/chk/ery_ram_rmw_chk.sv
 dv/tb/tb_watchdog.sv
 dv/unit/olr/tb_olr.sv
