@@ -33,10 +33,17 @@ module ery_anomaly_chk
 );
 
   localparam int BANKS = 2;
+  localparam int BYTE_W = 8;
+  localparam int ROW_BYTES = ANOMALY_RAM_W / BYTE_W;
   localparam int REGIONS = ANOMALY_REGIONS_PER_GROUP;
   localparam int SIDE = ANOMALY_REGION_SIDE;
+  localparam int UNIT_WEIGHTS_W = ANOMALY_HIDDEN * ANOMALY_WEIGHT_W;
   localparam int HISTORY = ANOMALY_DEPTH + 1;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
+  localparam longint REGION_HALF = longint'(1) <<< (ANOMALY_REGION_SHIFT - 1);
+  localparam longint REGION_MAX = longint'(ANOMALY_REGION_MAX);
+  localparam longint HIDDEN_MAX = (longint'(1) <<< ANOMALY_HIDDEN_W) - 1;
+  localparam longint SCORE_MAX = (longint'(1) <<< ANOMALY_SCORE_W) - 1;
 
   // Cycles from the marker on cal until each copy holds the new menu: the read copies and the
   // bias count from group 0, the others from the last group of the marked crossing
@@ -49,7 +56,6 @@ module ery_anomaly_chk
   localparam int THRESHOLD_COPY_LAG = 12;
 
   typedef struct packed {
-    logic      enabled;
     sideband_t sb;
     anomaly_t  result;
   } expected_t;
@@ -70,6 +76,7 @@ module ery_anomaly_chk
   // Weight rows as written through the register file
   logic [ANOMALY_RAM_W-1:0] row_copy[BANKS][NUM_GROUPS];
   menu_t active;
+  logic read_stage_bank;
   logic crossing_switch;
   longint accumulator[ANOMALY_HIDDEN];
   logic crossing_sat;
@@ -81,9 +88,29 @@ module ery_anomaly_chk
   logic [HISTORY-1:0] last_delay;
   logic [HISTORY-1:0] last_marked_delay;
 
+  // Track the bytes written since the start of the run
+  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
+  // initial block and update it in a plain always block, because always_ff allows no other writer.
+  logic [ROW_BYTES-1:0] written[BANKS][NUM_GROUPS];
+
+  initial begin
+    written = '{default: '0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && req && ack && write) begin
+      for (int lane = 0; lane < APB_STRB_W; lane++) begin
+        if (wstrb[lane]) begin
+          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= MENU_RESET;
+      read_stage_bank <= MENU_RESET.anomaly_bank;
       crossing_switch <= 1'b0;
       crossing_sat <= 1'b0;
       unwritten_weight <= 1'b0;
@@ -98,16 +125,19 @@ module ery_anomaly_chk
       automatic logic  last_now = cal_sb.valid && cal_sb.group == LAST_GROUP;
       unwritten_weight <= 1'b0;
 
-      // Register-file writes land in the copy when acknowledged
+      // Land register-file writes in the copy when acknowledged
       if (req && ack && write) begin
         for (int lane = 0; lane < APB_STRB_W; lane++) begin
           if (wstrb[lane]) begin
-            row_copy[bank][row][APB_DATA_W*word+8*lane+:8] <= wdata[8*lane+:8];
+            row_copy[bank][row][APB_DATA_W*word+BYTE_W*lane+:BYTE_W] <= wdata[BYTE_W*lane+:BYTE_W];
           end
         end
       end
 
-      // Crossing on cal, one menu from its group 0
+      // Load the bank as the read-stage copy loads, a cycle after the active menu
+      read_stage_bank <= active.anomaly_bank;
+
+      // Model each crossing under the menu of its group 0
       if (cal_sb.valid) begin
         longint values[REGIONS];
         logic [ANOMALY_RAM_W-1:0] weights;
@@ -124,6 +154,7 @@ module ery_anomaly_chk
         sat_now = cal_sb.group != '0 && crossing_sat;
         for (int region = 0; region < REGIONS; region++) begin
           longint total;
+          longint value;
           logic   saturated;
           total = 0;
           saturated = 1'b0;
@@ -135,25 +166,28 @@ module ery_anomaly_chk
               saturated |= tower.sat;
             end
           end
-          values[region] = saturated ? 1023 : ((total + 8) >>> 4 > 1023 ? 1023 : (total + 8) >>> 4);
+          value = (total + REGION_HALF) >>> ANOMALY_REGION_SHIFT;
+          values[region] = saturated || value > REGION_MAX ? REGION_MAX : value;
           sat_now |= saturated;
         end
         crossing_sat <= sat_now;
         weights = row_copy[menu_now.anomaly_bank][cal_sb.group];
-        if (menu_now.anomaly_enable && $isunknown(weights)) begin
+        if (menu_now.anomaly_enable && !(&written[menu_now.anomaly_bank][cal_sb.group])) begin
           unwritten_weight <= 1'b1;
         end
         for (int unit = 0; unit < ANOMALY_HIDDEN; unit++) begin
           totals[unit] = cal_sb.group == '0 ?
               signed_field(32'(menu_now.anomaly_bias[unit]), ANOMALY_BIAS_W) : accumulator[unit];
           for (int region = 0; region < REGIONS; region++) begin
-            totals[unit] += values[region] *
-                signed_field(32'(weights[128*region+8*unit+:8]), ANOMALY_WEIGHT_W);
+            totals[unit] += values[region] * signed_field(
+                32'(weights[UNIT_WEIGHTS_W*region+ANOMALY_WEIGHT_W*unit+:ANOMALY_WEIGHT_W]),
+                ANOMALY_WEIGHT_W
+            );
           end
           accumulator[unit] <= totals[unit];
         end
 
-        // Both layers after the last group
+        // Compute both layers after the last group
         if (cal_sb.group == LAST_GROUP) begin
           expected_t entry;
           longint z;
@@ -162,15 +196,14 @@ module ery_anomaly_chk
           for (int unit = 0; unit < ANOMALY_HIDDEN; unit++) begin
             longint hidden;
             hidden = round_shift(totals[unit], int'(menu_now.anomaly_shift1));
-            hidden = hidden > 255 ? 255 : hidden;
+            hidden = hidden > HIDDEN_MAX ? HIDDEN_MAX : hidden;
             z += hidden * signed_field(32'(menu_now.anomaly_out_weight[unit]), ANOMALY_WEIGHT_W);
           end
           score_ref = round_shift(z, int'(menu_now.anomaly_shift2));
-          score_ref = score_ref > 65535 ? 65535 : score_ref;
+          score_ref = score_ref > SCORE_MAX ? SCORE_MAX : score_ref;
           entry = '0;
           entry.sb = cal_sb;
           entry.sb.menu_switch = switch_now;
-          entry.enabled = menu_now.anomaly_enable;
           if (menu_now.anomaly_enable) begin
             entry.result.score = ANOMALY_SCORE_W'(score_ref);
             entry.result.flag  = score_ref >= longint'(menu_now.anomaly_thr);
@@ -180,14 +213,14 @@ module ery_anomaly_chk
         end
       end
 
-      // Markers at the stages of the copies
+      // Delay the markers to the copy stages
       marker_delay <= {
         marker_delay[HISTORY-2:0], cal_sb.valid && cal_sb.group == '0 && cal_sb.menu_switch
       };
       last_delay <= {last_delay[HISTORY-2:0], last_now};
       last_marked_delay <= {last_marked_delay[HISTORY-2:0], last_now && switch_now};
 
-      // Reference of the crossing that leaves in the next cycle
+      // Pop the reference of the next score
       expected_valid <= 1'b0;
       if (last_delay[ANOMALY_DEPTH-2] && expected_queue.size() > 0) begin
         expected <= expected_queue.pop_front();
@@ -206,6 +239,7 @@ module ery_anomaly_chk
   a_sideband :
   assert property (@(posedge clk) disable iff (!rst_n) expected_valid |-> score_sb == expected.sb);
 
+  // Score, flag and saturated bit from the reference, all zero for a disabled crossing
   a_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       expected_valid |-> score_result == expected.result)
@@ -215,37 +249,20 @@ module ery_anomaly_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !score_sb.valid |-> score_sb == '0 && score_result == '0);
 
-  // The flag follows the threshold copy, and a disabled crossing is all zero
-  a_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      expected_valid && expected.enabled |-> score_result.flag == (score_result.score >= threshold));
-
-  a_disabled_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      expected_valid && !expected.enabled |-> score_result == '0);
-
   // Every weight that an enabled crossing reads was written first
   a_written :
   assert property (@(posedge clk) disable iff (!rst_n) !unwritten_weight);
 
   // Writes never reach the bank the network reads
   a_no_active_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_bank != active_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_bank != read_stage_bank);
 
   a_active_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) active_bank == read_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) active_bank == read_stage_bank);
 
   // The address of a request stays until its ack
   a_address_held :
   assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> $stable({bank, row}));
-
-  // Skip the first cycle after a reset, whose copies changed by the reset itself. $changed
-  // compares with the value sampled before a one-cycle reset, which disable iff does not cover.
-  logic reset_last;
-
-  always_ff @(posedge clk) begin
-    reset_last <= !rst_n;
-  end
 
   // Menu copies take the shadow fields as the marker passes, and hold them until the next
   a_read_copy_loaded :
@@ -253,63 +270,68 @@ module ery_anomaly_chk
       |-> read_enable == shadow.anomaly_enable && read_bank == shadow.anomaly_bank);
 
   a_read_copy_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) !marker_delay[READ_COPY_LAG-2] |=> $stable(
       {read_enable, read_bank}
-  ) |-> marker_delay[READ_COPY_LAG-1]);
+  ));
 
   a_bias_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       marker_delay[BIAS_COPY_LAG-1] |-> bias == shadow.anomaly_bias);
 
   a_bias_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) !marker_delay[BIAS_COPY_LAG-2] |=> $stable(
       bias
-  ) |-> marker_delay[BIAS_COPY_LAG-1]);
+  ));
 
   a_shift1_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[SHIFT1_COPY_LAG-1] |-> shift1 == shadow.anomaly_shift1);
 
   a_shift1_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_marked_delay[SHIFT1_COPY_LAG-2] |=> $stable(
       shift1
-  ) |-> last_marked_delay[SHIFT1_COPY_LAG-1]);
+  ));
 
   a_out_weight_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[OUT_WEIGHT_COPY_LAG-1] |-> out_weight == shadow.anomaly_out_weight);
 
   a_out_weight_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_marked_delay[OUT_WEIGHT_COPY_LAG-2] |=> $stable(
       out_weight
-  ) |-> last_marked_delay[OUT_WEIGHT_COPY_LAG-1]);
+  ));
 
   a_offset_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[OFFSET_COPY_LAG-1] |-> offset == shadow.anomaly_offset);
 
   a_offset_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_marked_delay[OFFSET_COPY_LAG-2] |=> $stable(
       offset
-  ) |-> last_marked_delay[OFFSET_COPY_LAG-1]);
+  ));
 
   a_shift2_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[SHIFT2_COPY_LAG-1] |-> shift2 == shadow.anomaly_shift2);
 
   a_shift2_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_marked_delay[SHIFT2_COPY_LAG-2] |=> $stable(
       shift2
-  ) |-> last_marked_delay[SHIFT2_COPY_LAG-1]);
+  ));
 
   a_threshold_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_marked_delay[THRESHOLD_COPY_LAG-1] |-> threshold == shadow.anomaly_thr);
 
   a_threshold_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !reset_last && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_marked_delay[THRESHOLD_COPY_LAG-2] |=> $stable(
       threshold
-  ) |-> last_marked_delay[THRESHOLD_COPY_LAG-1]);
+  ));
 
 endmodule
 
