@@ -134,12 +134,14 @@ module tb_port_chk
   a_apb_table_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && !penable && !register_window && !spy_window |=> ##[0:TABLE_WAIT_MAX] pready)
-  else report("delta-eta table or weight RAM access took more than 24 wait states");
+  else
+    report($sformatf(
+           "delta-eta table or weight RAM access took more than %0d wait states", TABLE_WAIT_MAX));
 
   a_apb_spy_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && !penable && spy_window |=> ##[0:SPY_WAIT_MAX] pready)
-  else report("spy RAM access took more than 4 wait states");
+  else report($sformatf("spy RAM access took more than %0d wait states", SPY_WAIT_MAX));
 
   // AXI4-Stream
   a_axis_hold :

@@ -144,13 +144,14 @@ module ery_readout_chk
   localparam int COUNTS = 9;
   localparam int OWED_W = 4;
   localparam int REGISTER_WAITS = 0;
-  localparam int TABLE_WAITS = 24;
   localparam int SPY_WAITS = 4;
   localparam logic [APB_ADDR_W-1:0] DETA_END = APB_ADDR_W'(REG_DETA_BASE + 2 * REG_DETA_BANK_STRIDE);
   localparam logic [APB_ADDR_W-1:0] SPY_END = APB_ADDR_W'(REG_SPY_BASE + 4 * SPY_WORDS);
   localparam logic [APB_ADDR_W-1:0] WEIGHT_END = APB_ADDR_W'(REG_ANOMALY_W_BASE
                                                              + 2 * REG_ANOMALY_W_BANK_STRIDE);
-  localparam int WEIGHT_WAITS = 24;
+
+  // Delta-eta table and weight RAM transfers share one limit of wait states
+  localparam int RAM_ACCESS_WAITS = 24;
 
   logic started;
   int waits;
@@ -268,11 +269,11 @@ module ery_readout_chk
 
   always_comb begin
     if (paddr >= REG_DETA_BASE && paddr < DETA_END) begin
-      wait_limit = TABLE_WAITS;
+      wait_limit = RAM_ACCESS_WAITS;
     end else if (paddr >= REG_SPY_BASE && paddr < SPY_END) begin
       wait_limit = SPY_WAITS;
     end else if (paddr >= REG_ANOMALY_W_BASE && paddr < WEIGHT_END) begin
-      wait_limit = WEIGHT_WAITS;
+      wait_limit = RAM_ACCESS_WAITS;
     end else begin
       wait_limit = REGISTER_WAITS;
     end
