@@ -42,6 +42,25 @@ module ery_olr_chk
   logic expected_valid;
   logic unwritten_entry;
 
+  // Track the entries written since the start of the run
+  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
+  // initial block and update it in a plain always block, because always_ff allows no other writer.
+  logic [NUM_ROWS-1:0] written[BANKS][NUM_ROWS];
+
+  initial begin
+    written = '{default: '0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && req && ack && write) begin
+      for (int lane = 0; lane < APB_STRB_W; lane++) begin
+        if (wstrb[lane]) begin
+          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
   sideband_t [EG_LIST_WAIT:0] eg_sb_past;
   logic [EG_LIST_WAIT:0][EG_SORT_K-1:0][EG_W-1:0] eg_item_past;
@@ -78,7 +97,7 @@ module ery_olr_chk
       list_delay <= {list_delay[OLR_DEPTH-2:0], jet_sb.valid};
       unwritten_entry <= 1'b0;
 
-      // Register-file writes land in the copy when acknowledged
+      // Land register-file writes in the copy when acknowledged
       if (req && ack && write) begin
         for (int lane = 0; lane < APB_STRB_W; lane++) begin
           if (wstrb[lane]) begin
@@ -116,7 +135,7 @@ module ery_olr_chk
               deta2 = table_copy[menu_now.olr_bank][egs[e].eta][jets[j].eta];
               dphi  = int'(egs[e].phi) - int'(jets[j].phi);
               dphi  = dphi < 0 ? -dphi : dphi;
-              if ($isunknown(deta2)) begin
+              if (!written[menu_now.olr_bank][egs[e].eta][jets[j].eta]) begin
                 unwritten_entry <= 1'b1;
               end else if (int'(deta2) + int'(menu_now.dphi2[dphi]) <= int'(menu_now.olr_cut)) begin
                 jet_hit[j] = 1'b1;
