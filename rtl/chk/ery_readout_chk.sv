@@ -257,9 +257,19 @@ module ery_readout_chk
   logic [SEQ_W-1:0] last_sums_seq;
   logic [SEQ_W-1:0] frame_sums_seq;
 
-  // Track reset and the wait states of the transfer
-  always_ff @(posedge clk) begin
+  // Mark the cycles after the first, which have a past to compare
+  // Clear the flag in an initial block, not by reset, so that a two-state run also skips the
+  // first cycle. It is set in a plain always block, because always_ff allows no other writer.
+  initial begin
+    started = 1'b0;
+  end
+
+  always @(posedge clk) begin
     started <= 1'b1;
+  end
+
+  // Count the wait states of the transfer
+  always_ff @(posedge clk) begin
     if (!rst_n || !(psel && penable) || pready) begin
       waits <= 0;
     end else begin
