@@ -532,10 +532,11 @@ Checks and cover points
 ``rtl/chk/ery_anomaly_chk.sv`` is bound to the unit. It keeps its own copy of the weight rows
 as the register file writes them, computes the score of every crossing from ``cal`` with the
 menu of its marker, and asserts the result, the sideband and the exact timing of each score.
-It also asserts that every weight an enabled crossing reads was written since the start of
-the run, that ``active_bank`` follows the checker's own model of the read copy's bank, that no
-write goes to that bank, and that each menu copy takes the shadow field as the marker passes
-and holds it until the next marker.
+It also asserts that the network reads a row for exactly the groups of enabled crossings, that
+every weight such a crossing reads was written since the start of the run, that
+``active_bank`` follows the checker's own model of the read copy's bank, that no write goes to
+that bank, and that each menu copy takes the shadow field as the marker passes and holds it
+until the next marker.
 
 ``rtl/chk/ery_ram_rmw_chk.sv`` is bound to every instance of the access module, so it checks
 the delta-eta table and the weight RAM alike. It asserts that the access neither reads nor

@@ -39,6 +39,7 @@ module ery_anomaly_chk
   localparam int SIDE = ANOMALY_REGION_SIDE;
   localparam int UNIT_WEIGHTS_W = ANOMALY_HIDDEN * ANOMALY_WEIGHT_W;
   localparam int HISTORY = ANOMALY_DEPTH + 1;
+  localparam int READ_LAG = 2;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
   localparam longint REGION_HALF = longint'(1) <<< (ANOMALY_REGION_SHIFT - 1);
   localparam longint REGION_MAX = longint'(ANOMALY_REGION_MAX);
@@ -87,6 +88,7 @@ module ery_anomaly_chk
   logic [HISTORY-1:0] marker_delay;
   logic [HISTORY-1:0] last_delay;
   logic [HISTORY-1:0] last_marked_delay;
+  logic [READ_LAG-1:0] read_delay;
 
   // Track the bytes written since the start of the run
   // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
@@ -118,6 +120,7 @@ module ery_anomaly_chk
       marker_delay <= '0;
       last_delay <= '0;
       last_marked_delay <= '0;
+      read_delay <= '0;
       expected_queue.delete();
     end else begin
       automatic menu_t menu_now = active;
@@ -219,6 +222,7 @@ module ery_anomaly_chk
       };
       last_delay <= {last_delay[HISTORY-2:0], last_now};
       last_marked_delay <= {last_marked_delay[HISTORY-2:0], last_now && switch_now};
+      read_delay <= {read_delay[READ_LAG-2:0], cal_sb.valid && menu_now.anomaly_enable};
 
       // Pop the reference of the next score
       expected_valid <= 1'b0;
@@ -252,6 +256,10 @@ module ery_anomaly_chk
   // Every weight that an enabled crossing reads was written first
   a_written :
   assert property (@(posedge clk) disable iff (!rst_n) !unwritten_weight);
+
+  // The network reads one row for each group of an enabled crossing, READ_LAG cycles after cal
+  a_network_read :
+  assert property (@(posedge clk) disable iff (!rst_n) network_read == read_delay[READ_LAG-1]);
 
   // Writes never reach the bank the network reads
   a_no_active_write :
