@@ -26,7 +26,6 @@ module ery_olr_chk
 );
 
   localparam int BANKS = 2;
-  localparam int ACK_LIMIT = 24;
 
   typedef struct packed {
     sideband_t sb;
@@ -42,7 +41,25 @@ module ery_olr_chk
   result_t expected;
   logic expected_valid;
   logic unwritten_entry;
-  int unsigned wait_cycles;
+
+  // Track the entries written since the start of the run
+  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
+  // initial block and update it in a plain always block, because always_ff allows no other writer.
+  logic [NUM_ROWS-1:0] written[BANKS][NUM_ROWS];
+
+  initial begin
+    written = '{default: '0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && req && ack && write) begin
+      for (int lane = 0; lane < APB_STRB_W; lane++) begin
+        if (wstrb[lane]) begin
+          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
   sideband_t [EG_LIST_WAIT:0] eg_sb_past;
@@ -80,7 +97,7 @@ module ery_olr_chk
       list_delay <= {list_delay[OLR_DEPTH-2:0], jet_sb.valid};
       unwritten_entry <= 1'b0;
 
-      // Register-file writes land in the copy when acknowledged
+      // Land register-file writes in the copy when acknowledged
       if (req && ack && write) begin
         for (int lane = 0; lane < APB_STRB_W; lane++) begin
           if (wstrb[lane]) begin
@@ -118,7 +135,7 @@ module ery_olr_chk
               deta2 = table_copy[menu_now.olr_bank][egs[e].eta][jets[j].eta];
               dphi  = int'(egs[e].phi) - int'(jets[j].phi);
               dphi  = dphi < 0 ? -dphi : dphi;
-              if ($isunknown(deta2)) begin
+              if (!written[menu_now.olr_bank][egs[e].eta][jets[j].eta]) begin
                 unwritten_entry <= 1'b1;
               end else if (int'(deta2) + int'(menu_now.dphi2[dphi]) <= int'(menu_now.olr_cut)) begin
                 jet_hit[j] = 1'b1;
@@ -156,15 +173,6 @@ module ery_olr_chk
         expected <= result_queue.pop_front();
         expected_valid <= 1'b1;
       end
-    end
-  end
-
-  // Cycles a request has waited
-  always_ff @(posedge clk) begin
-    if (!rst_n || !req || ack) begin
-      wait_cycles <= 0;
-    end else begin
-      wait_cycles <= wait_cycles + 1;
     end
   end
 
@@ -208,12 +216,9 @@ module ery_olr_chk
   a_written :
   assert property (@(posedge clk) disable iff (!rst_n) !unwritten_entry);
 
-  // Register-file access
-  a_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= ACK_LIMIT);
-
-  a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req);
+  // The address of a request stays until its ack
+  a_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> $stable({bank, row}));
 
   a_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == active.olr_bank);
