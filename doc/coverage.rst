@@ -129,7 +129,7 @@ testbench both count them.
      - ``ery_olr``
      - A saturated jet among the objects sent
    * - ``table_write_acked_under_traffic``
-     - ``ery_olr_table``
+     - ``ery_olr``
      - A delta-eta table write that waited for the match matrix, then was acknowledged
    * - ``menu_switch_framed``
      - ``ery_ro_frame``

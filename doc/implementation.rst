@@ -515,8 +515,10 @@ cycles are taken. A resync that starts a crossing less than 10 cycles after the 
 still puts no access on a network read.
 
 The register file follows the protocol of the delta-eta table of ``ery_olr``, and both RAMs
-are served by the same access module, ``rtl/ery_ram_rmw.sv``, whose ``owner_read`` input is
-the network's read strobe here and the matrix's row read in ``ery_olr_table``. A request holds
+are built by the same module, ``rtl/ery_ram_shared.sv``. It holds the RAM, the select between
+the owner's address and the request's, and the read-modify-write access of
+``rtl/ery_ram_rmw.sv``. Its ``owner_read`` input is the network's read strobe here and the
+matrix's row read in ``ery_olr``. A request holds
 ``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
 without a network read. A read returns word ``word`` of the row in ``rdata`` with ``ack``. A
 write merges ``wdata`` into the row under the byte strobes ``wstrb`` and writes the whole row
@@ -991,12 +993,15 @@ wrapper arm for a memory shape that they do not use, so their rows stand. The th
 ``IMPL_CORES=6 PNR_JOBS=3``). The read-modify-write access of the delta-eta table then moved
 into ``rtl/ery_ram_rmw.sv``, which the weight RAM shares, and the fourth run
 (``PNR_UNITS="ery_olr ery_anomaly"``, ``IMPL_CORES=6 PNR_JOBS=3``) gave the rows of ``ery_olr``
-and ``ery_anomaly``, the block synthesis and the netlist tests on the present RTL.
+and ``ery_anomaly``, the block synthesis and the netlist tests.
 ``syn/pnr_summary.py`` was then run over the folders of all 18 tops and passed. WNS and TNS are
 in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC) corners. The
 cells, area and registers are those of the synthesis of each top, and the routed cells those of
 the routed netlist without fill, decap and tap cells. The flow time is that of the stock flow
-on 2 or 3 cores, with other layouts and tests running beside it.
+on 2 or 3 cores, with other layouts and tests running beside it. After the fourth run, each of
+the two RAMs moved with its address select into ``rtl/ery_ram_shared.sv``, with the same logic.
+The rows of ``ery_olr`` and ``ery_anomaly`` and the block synthesis have not been run again
+since.
 
 .. list-table::
    :header-rows: 1

@@ -208,44 +208,24 @@ module ery_anomaly
 
   // Weight RAM and register-file access
   logic [ANOMALY_RAM_W-1:0] row_data;
-  logic [ANOMALY_RAM_W-1:0] merged_row;
-  logic access_read;
-  logic access_write;
-  logic [ANOMALY_RAM_ADDR_W-1:0] access_address;
-  logic [ANOMALY_RAM_ADDR_W-1:0] network_address;
 
-  assign access_address  = {weight_access.bank, weight_access.row};
-  assign network_address = {read_bank, sum_step.group};
-
-  ery_ram_1p #(
+  ery_ram_shared #(
       .DEPTH(ANOMALY_RAM_WORDS),
-      .WIDTH(ANOMALY_RAM_W)
-  ) u_ram (
-      .clk(clk),
-      .en(weight_read || access_read || access_write),
-      .we(access_write),
-      .addr(weight_read ? network_address : access_address),
-      .wdata(merged_row),
-      .rdata(row_data)
-  );
-
-  ery_ram_rmw #(
       .ROW_W(ANOMALY_RAM_W)
-  ) u_access (
+  ) u_weights (
       .clk(clk),
       .rst_n(rst_n),
       .owner_read(weight_read),
+      .owner_address({read_bank, sum_step.group}),
+      .row_data(row_data),
       .req(weight_access.req),
       .write(weight_access.write),
+      .address({weight_access.bank, weight_access.row}),
       .word(weight_access.word),
       .wdata(weight_access.wdata),
       .wstrb(weight_access.wstrb),
       .ack(weight_access.ack),
-      .rdata(weight_access.rdata),
-      .ram_read(access_read),
-      .ram_write(access_write),
-      .ram_wdata(merged_row),
-      .ram_rdata(row_data)
+      .rdata(weight_access.rdata)
   );
 
   assign weight_access.active_bank = read_bank;

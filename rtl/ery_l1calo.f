@@ -40,7 +40,7 @@ rtl/ery_sort.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
 rtl/ery_ram_rmw.sv
-rtl/ery_olr_table.sv
+rtl/ery_ram_shared.sv
 rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv

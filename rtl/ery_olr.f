@@ -6,7 +6,7 @@ rtl/ery_olr_if.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
 rtl/ery_ram_rmw.sv
-rtl/ery_olr_table.sv
+rtl/ery_ram_shared.sv
 rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv

@@ -138,15 +138,27 @@ module ery_olr
 
   logic [DETA_RAM_W-1:0] row_data;
 
-  ery_olr_table u_table (
+  // The matrix owns the RAM in its cycles; register-file requests take the others
+  ery_ram_shared #(
+      .DEPTH(DETA_RAM_WORDS),
+      .ROW_W(DETA_RAM_W)
+  ) u_table (
       .clk(clk),
       .rst_n(rst_n),
-      .active_bank(active.bank),
-      .matrix_read(row_busy),
-      .matrix_address({active.bank, eg_list[row].eta}),
+      .owner_read(row_busy),
+      .owner_address({active.bank, eg_list[row].eta}),
       .row_data(row_data),
-      .table_access(table_access)
+      .req(table_access.req),
+      .write(table_access.write),
+      .address({table_access.bank, table_access.row}),
+      .word(table_access.word),
+      .wdata(table_access.wdata),
+      .wstrb(table_access.wstrb),
+      .ack(table_access.ack),
+      .rdata(table_access.rdata)
   );
+
+  assign table_access.active_bank = active.bank;
 
   // Row stage 1: phi distance while the RAM reads
   logic read_valid;

@@ -27,7 +27,7 @@ UNIT_FILES = {
     "lrjet": ("ery_lrjet.sv",),
     "lrmerge": ("ery_lrmerge.sv", "ery_lrmerge_side.sv"),
     "sort": ("ery_sort.sv", "ery_sort_core.sv", "ery_sort_merge.sv", "ery_sort_rank.sv"),
-    "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_olr_table.sv",
+    "olr": ("ery_olr.sv", "ery_olr_compact.sv", "ery_olr_match.sv", "ery_ram_shared.sv",
             "ery_ram_rmw.sv"),
     "sums": ("ery_sums.sv", "ery_sums_ht.sv", "ery_sums_xy.sv", "ery_trig_rom.sv"),
     "anomaly": ("ery_anomaly.sv",),

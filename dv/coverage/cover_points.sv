@@ -429,10 +429,10 @@ module ery_olr_table_cov (
 
 endmodule
 
-bind ery_olr_table ery_olr_table_cov u_olr_table_cov (
+bind ery_olr ery_olr_table_cov u_olr_table_cov (
     .clk       (clk),
     .rst_n     (rst_n),
-    .write_held(u_access.state == RAM_ACCESS_WRITE && matrix_read),
+    .write_held(u_table.u_access.state == RAM_ACCESS_WRITE && u_table.owner_read),
     .write     (table_access.write),
     .ack       (table_access.ack)
 );
