@@ -999,9 +999,9 @@ in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC)
 cells, area and registers are those of the synthesis of each top, and the routed cells those of
 the routed netlist without fill, decap and tap cells. The flow time is that of the stock flow
 on 2 or 3 cores, with other layouts and tests running beside it. After the fourth run, each of
-the two RAMs moved with its address select into ``rtl/ery_ram_shared.sv``, with the same logic.
-The rows of ``ery_olr`` and ``ery_anomaly`` and the block synthesis have not been run again
-since.
+the two RAMs moved with its address select into ``rtl/ery_ram_shared.sv``, and the two shallow
+arms of the RAM wrapper became one, with the same logic and macros. The rows of ``ery_olr`` and
+``ery_anomaly`` and the block synthesis have not been run again since.
 
 .. list-table::
    :header-rows: 1

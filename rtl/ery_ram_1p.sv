@@ -18,28 +18,21 @@ module ery_ram_1p #(
   localparam int BANK_ADDR_W = 8;
   localparam int BANKS = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
 
-  if (DEPTH == 64 && WIDTH == 256) begin : g_ram_64x256
-    fakeram7_64x256 u_macro (
-        .clk(clk),
-        .rd_out(rdata),
-        .we_in(we),
-        .ce_in(en),
-        .addr_in(addr),
-        .wd_in(wdata)
-    );
-  end else if (DEPTH <= 64 && WIDTH == 512) begin : g_ram_64x512
-    localparam int HALF_W = 256;
+  if (DEPTH <= 64 && WIDTH % 256 == 0) begin : g_ram_shallow
+    localparam int SLICE_W = 256;
+    localparam int SLICES = WIDTH / SLICE_W;
     localparam int MACRO_ADDR_W = 6;
 
-    // Two macros side by side, each holding one half of the word
-    for (genvar half = 0; half < 2; half++) begin : g_half
+    // Place the macros side by side, one slice of the word each
+    // A RAM of fewer than 64 words leaves the upper address bits of the macros at zero.
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
       fakeram7_64x256 u_macro (
           .clk(clk),
-          .rd_out(rdata[HALF_W*half+:HALF_W]),
+          .rd_out(rdata[SLICE_W*slice+:SLICE_W]),
           .we_in(we),
           .ce_in(en),
           .addr_in(MACRO_ADDR_W'(addr)),
-          .wd_in(wdata[HALF_W*half+:HALF_W])
+          .wd_in(wdata[SLICE_W*slice+:SLICE_W])
       );
     end
   end else if (DEPTH > BANK_DEPTH && WIDTH == 256) begin : g_ram_banked
