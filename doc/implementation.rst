@@ -246,11 +246,13 @@ only overwritten.
    * - ``a_anomaly_count``
      - ``ANOMALY_COUNT`` matches the checker's own count of beat 9 bit 80.
 
-The register file reaches the weight RAM through ``ery_weight_if`` in the same way as the
-delta-eta table. The decode raises ``req`` in the cycle after the setup phase and answers the
-transfer in the cycle after ``ack``. A write whose bank is the active bank, or the bank of the
-shadow ``ANOMALY_CFG`` while a switch is armed or in flight, is refused in the setup phase and
-never reaches the unit. The ``ANOMALY_BIAS`` window starts at 0x0A60, which is not a multiple
+The register file reaches the weight RAM in the same way as the delta-eta table, through
+``ery_ram_access_if`` with the row and word widths of the weight RAM. Because APB carries one
+transfer at a time, both RAMs are driven from one set of request registers, with a ``req`` for
+each. The decode raises ``req`` in the cycle after the setup phase and answers the transfer in
+the cycle after ``ack``. A write whose bank is the active bank, or the bank of the shadow
+``ANOMALY_CFG`` while a switch is armed or in flight, is refused in the setup phase and never
+reaches the unit. The ``ANOMALY_BIAS`` window starts at 0x0A60, which is not a multiple
 of its 64-byte span, so it is decoded from the offset ``paddr - 0x0A60`` and indexed by bits
 5:2 of that offset. Every other window is decoded from the high address bits.
 

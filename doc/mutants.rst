@@ -43,8 +43,11 @@ gives 3.7 rows at the first draw's density, so this draw took 4 rows, 2 of each 
 read-modify-write access of the delta-eta table then moved into ``rtl/ery_ram_rmw.sv``, which
 serves the weight RAM too, and M22 (the word select of the merge, ``==`` made ``!=``) follows
 its line there, where the same compare reads ``word == WORD_INDEX_W'(index)``. It was killed
-again by ``olr_seed1``. The weight RAM and its address select then moved into
+again by ``olr_seed1``. Both RAMs and their address selects then moved into
 ``rtl/ery_ram_shared.sv``, and M53 and M54 follow their lines up ``rtl/ery_anomaly.sv``.
+When the register file came to drive both RAMs from one set of request registers, M29, M30,
+M35, M36, M40, M44 and M56 followed their lines down ``rtl/ery_ro_regfile.sv``. These seven,
+M22, M53 and M54 were killed again by the tests named in the table.
 
 .. list-table::
    :header-rows: 1

@@ -1,7 +1,7 @@
 rtl/ery_pkg.sv
 rtl/ery_menu_if.sv
 rtl/ery_cal_if.sv
-rtl/ery_weight_if.sv
+rtl/ery_ram_access_if.sv
 rtl/ery_score_if.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv

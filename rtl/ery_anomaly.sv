@@ -7,7 +7,7 @@ module ery_anomaly
     input logic rst_n,
     ery_menu_if.unit menu,
     ery_cal_if.dst cal,
-    ery_weight_if.anomaly weight_access,
+    ery_ram_access_if.owner weight_access,
     ery_score_if.src score
 );
 
@@ -217,18 +217,10 @@ module ery_anomaly
       .rst_n(rst_n),
       .owner_read(weight_read),
       .owner_address({read_bank, sum_step.group}),
+      .active_bank(read_bank),
       .row_data(row_data),
-      .req(weight_access.req),
-      .write(weight_access.write),
-      .address({weight_access.bank, weight_access.row}),
-      .word(weight_access.word),
-      .wdata(weight_access.wdata),
-      .wstrb(weight_access.wstrb),
-      .ack(weight_access.ack),
-      .rdata(weight_access.rdata)
+      .access(weight_access)
   );
-
-  assign weight_access.active_bank = read_bank;
 
   // Stage 4: layer 1 products, one per region and hidden unit
   step_t product_step;

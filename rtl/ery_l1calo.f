@@ -12,8 +12,7 @@ rtl/ery_lrjet_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
-rtl/ery_table_if.sv
-rtl/ery_weight_if.sv
+rtl/ery_ram_access_if.sv
 rtl/ery_score_if.sv
 rtl/ery_win_if.sv
 rtl/ery_rho_if.sv

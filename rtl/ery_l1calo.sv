@@ -53,8 +53,14 @@ module ery_l1calo
   // Unit connections
   ery_ctrl_if ctrl ();
   ery_menu_if menu ();
-  ery_table_if table_access ();
-  ery_weight_if weight_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (ETA_W),
+      .WORD_INDEX_W(DETA_WORD_W)
+  ) table_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (GROUP_W),
+      .WORD_INDEX_W(ANOMALY_WORD_W)
+  ) weight_access ();
   ery_raw_if raw ();
   ery_cal_if cal ();
   ery_oot_if oot_counts ();
@@ -210,7 +216,7 @@ module ery_l1calo
       .menu(menu.unit),
       .jets(jet_sorted.dst),
       .egs(eg_sorted.dst),
-      .table_access(table_access.olr),
+      .table_access(table_access.owner),
       .objects(objects.src)
   );
 
@@ -255,7 +261,7 @@ module ery_l1calo
       .rst_n(rst_n),
       .menu(menu.unit),
       .cal(cal.dst),
-      .weight_access(weight_access.anomaly),
+      .weight_access(weight_access.owner),
       .score(anomaly_score.src)
   );
 

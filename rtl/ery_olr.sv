@@ -8,7 +8,7 @@ module ery_olr
     ery_menu_if.unit menu,
     ery_sorted_if.dst jets,
     ery_sorted_if.dst egs,
-    ery_table_if.olr table_access,
+    ery_ram_access_if.owner table_access,
     ery_olr_if.src objects
 );
 
@@ -147,18 +147,10 @@ module ery_olr
       .rst_n(rst_n),
       .owner_read(row_busy),
       .owner_address({active.bank, eg_list[row].eta}),
+      .active_bank(active.bank),
       .row_data(row_data),
-      .req(table_access.req),
-      .write(table_access.write),
-      .address({table_access.bank, table_access.row}),
-      .word(table_access.word),
-      .wdata(table_access.wdata),
-      .wstrb(table_access.wstrb),
-      .ack(table_access.ack),
-      .rdata(table_access.rdata)
+      .access(table_access)
   );
-
-  assign table_access.active_bank = active.bank;
 
   // Row stage 1: phi distance while the RAM reads
   logic read_valid;

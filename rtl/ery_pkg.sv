@@ -215,6 +215,7 @@ package ery_pkg;
   localparam int DETA_RAM_WORDS = 2 * NUM_ROWS;
   localparam int DETA_RAM_W = NUM_ROWS * DETA2_W;
   localparam int DETA_RAM_ADDR_W = 6;
+  localparam int DETA_WORD_W = $clog2(DETA_RAM_W / 32);
 
   typedef logic [LRJ_DETA_ENTRIES-1:0][DETA2_W-1:0] lrj_deta2_t;
   localparam int OUT_JETS = 12;

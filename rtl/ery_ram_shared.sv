@@ -1,13 +1,9 @@
 // One-port RAM shared by its owner and the register file
 
-module ery_ram_shared
-  import ery_pkg::*;
-#(
-    parameter  int DEPTH        = 64,
-    parameter  int ROW_W        = 256,
-    localparam int ADDR_W       = $clog2(DEPTH),
-    localparam int ROW_WORDS    = ROW_W / APB_DATA_W,
-    localparam int WORD_INDEX_W = $clog2(ROW_WORDS)
+module ery_ram_shared #(
+    parameter  int DEPTH  = 64,
+    parameter  int ROW_W  = 256,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,17 +11,11 @@ module ery_ram_shared
     // Owner reads, which take the RAM in their cycle
     input  logic              owner_read,
     input  logic [ADDR_W-1:0] owner_address,
+    input  logic              active_bank,
     output logic [ ROW_W-1:0] row_data,
 
-    // Register-file request, held until ack
-    input  logic                    req,
-    input  logic                    write,
-    input  logic [      ADDR_W-1:0] address,
-    input  logic [WORD_INDEX_W-1:0] word,
-    input  logic [  APB_DATA_W-1:0] wdata,
-    input  logic [  APB_STRB_W-1:0] wstrb,
-    output logic                    ack,
-    output logic [  APB_DATA_W-1:0] rdata
+    // Register-file access
+    ery_ram_access_if.owner access
 );
 
   logic access_read;
@@ -39,7 +29,7 @@ module ery_ram_shared
       .clk(clk),
       .en(owner_read || access_read || access_write),
       .we(access_write),
-      .addr(owner_read ? owner_address : address),
+      .addr(owner_read ? owner_address : {access.bank, access.row}),
       .wdata(merged_row),
       .rdata(row_data)
   );
@@ -50,17 +40,19 @@ module ery_ram_shared
       .clk(clk),
       .rst_n(rst_n),
       .owner_read(owner_read),
-      .req(req),
-      .write(write),
-      .word(word),
-      .wdata(wdata),
-      .wstrb(wstrb),
-      .ack(ack),
-      .rdata(rdata),
+      .req(access.req),
+      .write(access.write),
+      .word(access.word),
+      .wdata(access.wdata),
+      .wstrb(access.wstrb),
+      .ack(access.ack),
+      .rdata(access.rdata),
       .ram_read(access_read),
       .ram_write(access_write),
       .ram_wdata(merged_row),
       .ram_rdata(row_data)
   );
+
+  assign access.active_bank = active_bank;
 
 endmodule

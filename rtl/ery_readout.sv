@@ -8,16 +8,16 @@ module ery_readout
     input logic [INSTANCE_W-1:0] instance_id,
 
     // Unit connections
-    ery_ctrl_if.regs   ctrl,
-    ery_menu_if.regs   menu,
-    ery_table_if.regs  table_access,
-    ery_weight_if.regs weight_access,
-    ery_raw_if.dst     raw,
-    ery_olr_if.dst     objects,
-    ery_sorted_if.dst  taus,
-    ery_lrjet_if.dst   lrjets,
-    ery_sums_if.dst    sums,
-    ery_score_if.dst   score,
+    ery_ctrl_if.regs       ctrl,
+    ery_menu_if.regs       menu,
+    ery_ram_access_if.regs table_access,
+    ery_ram_access_if.regs weight_access,
+    ery_raw_if.dst         raw,
+    ery_olr_if.dst         objects,
+    ery_sorted_if.dst      taus,
+    ery_lrjet_if.dst       lrjets,
+    ery_sums_if.dst        sums,
+    ery_score_if.dst       score,
 
     // Trigger output
     output logic              trig_valid,
@@ -58,7 +58,6 @@ module ery_readout
   localparam int EVENT_W = $clog2(DERAND_EVENTS);
   localparam int BUSY_THR_W = $clog2(DERAND_EVENTS + 1);
   localparam int SPY_INDEX_W = $clog2(ery_regs_pkg::SPY_WORDS);
-  localparam int DETA_WORD_W = 3;
 
   // Settings and commands
   logic [BCID_W-1:0] orbit_length;
@@ -133,15 +132,6 @@ module ery_readout
   logic spy_rd_valid;
   logic [APB_DATA_W-1:0] spy_rd_data;
 
-  // Delta-eta table
-  logic table_req;
-  logic table_write;
-  logic table_bank;
-  logic [ETA_W-1:0] table_row;
-  logic [DETA_WORD_W-1:0] table_word;
-  logic [APB_DATA_W-1:0] table_wdata;
-  logic [APB_STRB_W-1:0] table_wstrb;
-
   // Drive the unit connections
   assign ctrl.orbit_length = orbit_length;
   assign ctrl.align_delay = align_delay;
@@ -150,13 +140,6 @@ module ery_readout
   assign ctrl.realign = realign;
   assign ctrl.menu_armed = menu_armed;
   assign menu.shadow = shadow;
-  assign table_access.req = table_req;
-  assign table_access.write = table_write;
-  assign table_access.bank = table_bank;
-  assign table_access.row = table_row;
-  assign table_access.word = table_word;
-  assign table_access.wdata = table_wdata;
-  assign table_access.wstrb = table_wstrb;
 
   ery_ro_regfile u_regfile (
       .clk(clk),
@@ -207,26 +190,8 @@ module ery_readout
       .spy_rd_index(spy_rd_index),
       .spy_rd_valid(spy_rd_valid),
       .spy_rd_data(spy_rd_data),
-      .table_req(table_req),
-      .table_write(table_write),
-      .table_bank(table_bank),
-      .table_row(table_row),
-      .table_word(table_word),
-      .table_wdata(table_wdata),
-      .table_wstrb(table_wstrb),
-      .table_ack(table_access.ack),
-      .table_rdata(table_access.rdata),
-      .table_active_bank(table_access.active_bank),
-      .weight_req(weight_access.req),
-      .weight_write(weight_access.write),
-      .weight_bank(weight_access.bank),
-      .weight_row(weight_access.row),
-      .weight_word(weight_access.word),
-      .weight_wdata(weight_access.wdata),
-      .weight_wstrb(weight_access.wstrb),
-      .weight_ack(weight_access.ack),
-      .weight_rdata(weight_access.rdata),
-      .weight_active_bank(weight_access.active_bank)
+      .table_access(table_access),
+      .weight_access(weight_access)
   );
 
   ery_ro_counters u_counters (

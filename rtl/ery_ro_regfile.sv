@@ -5,8 +5,7 @@ module ery_ro_regfile
   import ery_regs_pkg::*;
 #(
     localparam int BUSY_THR_W  = $clog2(DERAND_EVENTS + 1),
-    localparam int SPY_INDEX_W = $clog2(SPY_WORDS),
-    localparam int DETA_WORD_W = 3
+    localparam int SPY_INDEX_W = $clog2(SPY_WORDS)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -72,29 +71,9 @@ module ery_ro_regfile
     input  logic                   spy_rd_valid,
     input  logic [ APB_DATA_W-1:0] spy_rd_data,
 
-    // Delta-eta table
-    output logic                   table_req,
-    output logic                   table_write,
-    output logic                   table_bank,
-    output logic [      ETA_W-1:0] table_row,
-    output logic [DETA_WORD_W-1:0] table_word,
-    output logic [ APB_DATA_W-1:0] table_wdata,
-    output logic [ APB_STRB_W-1:0] table_wstrb,
-    input  logic                   table_ack,
-    input  logic [ APB_DATA_W-1:0] table_rdata,
-    input  logic                   table_active_bank,
-
-    // Anomaly weight RAM
-    output logic                      weight_req,
-    output logic                      weight_write,
-    output logic                      weight_bank,
-    output logic [       GROUP_W-1:0] weight_row,
-    output logic [ANOMALY_WORD_W-1:0] weight_word,
-    output logic [    APB_DATA_W-1:0] weight_wdata,
-    output logic [    APB_STRB_W-1:0] weight_wstrb,
-    input  logic                      weight_ack,
-    input  logic [    APB_DATA_W-1:0] weight_rdata,
-    input  logic                      weight_active_bank
+    // Delta-eta table and anomaly weight RAM
+    ery_ram_access_if.regs table_access,
+    ery_ram_access_if.regs weight_access
 );
 
   localparam int WORD_LSB = 2;
@@ -123,6 +102,8 @@ module ery_ro_regfile
   localparam int WEIGHT_ROW_LSB = $clog2(REG_ANOMALY_W_ROW_STRIDE);
   localparam int WEIGHT_BANK_BIT = $clog2(REG_ANOMALY_W_BANK_STRIDE);
   localparam int WEIGHT_SPAN_LSB = WEIGHT_BANK_BIT + 1;
+  localparam int REQUEST_ROW_W = ETA_W > GROUP_W ? ETA_W : GROUP_W;
+  localparam int REQUEST_WORD_W = DETA_WORD_W > ANOMALY_WORD_W ? DETA_WORD_W : ANOMALY_WORD_W;
 
   logic [APB_ADDR_W-1:0] addr;
   logic setup;
@@ -167,6 +148,11 @@ module ery_ro_regfile
   logic [APB_ADDR_W-1:0] bias_offset;
   logic [BIAS_INDEX_W-1:0] bias_index;
   logic [OUT_SPAN_LSB-WORD_LSB-1:0] out_word;
+  logic ram_hit;
+  logic ram_bank_in_use;
+  logic window_bank;
+  logic [REQUEST_ROW_W-1:0] window_row;
+  logic [REQUEST_WORD_W-1:0] window_word;
 
   // Transfer state
   logic commit;
@@ -174,6 +160,18 @@ module ery_ro_regfile
   logic spy_wait;
   logic [CTRL_BITS-1:0] command;
   logic [CTRL_BITS-1:0] command_now;
+
+  // RAM request, one at a time for both RAMs
+  logic table_req;
+  logic weight_req;
+  logic request_write;
+  logic request_bank;
+  logic [REQUEST_ROW_W-1:0] request_row;
+  logic [REQUEST_WORD_W-1:0] request_word;
+  logic [APB_DATA_W-1:0] request_wdata;
+  logic [APB_STRB_W-1:0] request_wstrb;
+  logic ram_ack;
+  logic [APB_DATA_W-1:0] ram_rdata;
 
   assign addr = {paddr[APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
   assign setup = psel && !penable;
@@ -222,6 +220,31 @@ module ery_ro_regfile
   assign out_word = addr[OUT_SPAN_LSB-1:WORD_LSB];
   assign weight_hit = addr[APB_ADDR_W-1:WEIGHT_SPAN_LSB]
                    == REG_ANOMALY_W_BASE[APB_ADDR_W-1:WEIGHT_SPAN_LSB];
+
+  // Decode the RAM windows, which take byte strobes and refuse writes to a bank in use
+  always_comb begin
+    ram_hit = 1'b0;
+    ram_bank_in_use = 1'b0;
+    window_bank = 1'b0;
+    window_row = '0;
+    window_word = '0;
+    if (table_hit) begin
+      ram_hit = 1'b1;
+      window_bank = addr[DETA_BANK_BIT];
+      window_row = REQUEST_ROW_W'(addr[DETA_BANK_BIT-1:DETA_ROW_LSB]);
+      window_word = REQUEST_WORD_W'(addr[DETA_ROW_LSB-1:WORD_LSB]);
+      ram_bank_in_use = window_bank == table_access.active_bank
+                     || (switch_busy && window_bank == shadow.olr_bank);
+    end
+    if (weight_hit) begin
+      ram_hit = 1'b1;
+      window_bank = addr[WEIGHT_BANK_BIT];
+      window_row = REQUEST_ROW_W'(addr[WEIGHT_BANK_BIT-1:WEIGHT_ROW_LSB]);
+      window_word = REQUEST_WORD_W'(addr[WEIGHT_ROW_LSB-1:WORD_LSB]);
+      ram_bank_in_use = window_bank == weight_access.active_bank
+                     || (switch_busy && window_bank == shadow.anomaly_bank);
+    end
+  end
 
   // Assemble the status word
   always_comb begin
@@ -497,7 +520,7 @@ module ery_ro_regfile
       if (!writable || !legal) begin
         refused = 1'b1;
       end
-      if (!table_hit && !weight_hit && pstrb != FULL_STRB) begin
+      if (!ram_hit && pstrb != FULL_STRB) begin
         refused = 1'b1;
       end
       if (menu_hit && switch_busy) begin
@@ -506,12 +529,7 @@ module ery_ro_regfile
       if (addr == REG_CTRL && pwdata[CTRL_MENU_ARM] && switch_busy) begin
         refused = 1'b1;
       end
-      if (table_hit && (addr[DETA_BANK_BIT] == table_active_bank
-                        || (switch_busy && addr[DETA_BANK_BIT] == shadow.olr_bank))) begin
-        refused = 1'b1;
-      end
-      if (weight_hit && (addr[WEIGHT_BANK_BIT] == weight_active_bank
-                         || (switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank))) begin
+      if (ram_bank_in_use) begin
         refused = 1'b1;
       end
     end else if (spy_hit && spy_armed) begin
@@ -520,29 +538,26 @@ module ery_ro_regfile
   end
 
   // Answer the transfer
+  assign ram_ack   = (table_req && table_access.ack) || (weight_req && weight_access.ack);
+  assign ram_rdata = table_req ? table_access.rdata : weight_access.rdata;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pready       <= 1'b0;
-      pslverr      <= 1'b0;
-      prdata       <= '0;
-      commit       <= 1'b0;
-      table_req    <= 1'b0;
-      table_write  <= 1'b0;
-      table_bank   <= 1'b0;
-      table_row    <= '0;
-      table_word   <= '0;
-      table_wdata  <= '0;
-      table_wstrb  <= '0;
-      weight_req   <= 1'b0;
-      weight_write <= 1'b0;
-      weight_bank  <= 1'b0;
-      weight_row   <= '0;
-      weight_word  <= '0;
-      weight_wdata <= '0;
-      weight_wstrb <= '0;
-      spy_rd_req   <= 1'b0;
-      spy_rd_index <= '0;
-      spy_wait     <= 1'b0;
+      pready        <= 1'b0;
+      pslverr       <= 1'b0;
+      prdata        <= '0;
+      commit        <= 1'b0;
+      table_req     <= 1'b0;
+      weight_req    <= 1'b0;
+      request_write <= 1'b0;
+      request_bank  <= 1'b0;
+      request_row   <= '0;
+      request_word  <= '0;
+      request_wdata <= '0;
+      request_wstrb <= '0;
+      spy_rd_req    <= 1'b0;
+      spy_rd_index  <= '0;
+      spy_wait      <= 1'b0;
     end else begin
       pready     <= 1'b0;
       pslverr    <= 1'b0;
@@ -555,22 +570,15 @@ module ery_ro_regfile
         if (refused) begin
           pready  <= 1'b1;
           pslverr <= 1'b1;
-        end else if (table_hit) begin
-          table_req   <= 1'b1;
-          table_write <= pwrite;
-          table_bank  <= addr[DETA_BANK_BIT];
-          table_row   <= addr[DETA_BANK_BIT-1:DETA_ROW_LSB];
-          table_word  <= addr[DETA_ROW_LSB-1:WORD_LSB];
-          table_wdata <= pwdata;
-          table_wstrb <= pwrite ? pstrb : '0;
-        end else if (weight_hit) begin
-          weight_req   <= 1'b1;
-          weight_write <= pwrite;
-          weight_bank  <= addr[WEIGHT_BANK_BIT];
-          weight_row   <= addr[WEIGHT_BANK_BIT-1:WEIGHT_ROW_LSB];
-          weight_word  <= addr[WEIGHT_ROW_LSB-1:WORD_LSB];
-          weight_wdata <= pwdata;
-          weight_wstrb <= pwrite ? pstrb : '0;
+        end else if (ram_hit) begin
+          table_req     <= table_hit;
+          weight_req    <= weight_hit;
+          request_write <= pwrite;
+          request_bank  <= window_bank;
+          request_row   <= window_row;
+          request_word  <= window_word;
+          request_wdata <= pwdata;
+          request_wstrb <= pwrite ? pstrb : '0;
         end else if (spy_hit && spy_done) begin
           spy_rd_req   <= 1'b1;
           spy_rd_index <= spy_index;
@@ -582,18 +590,12 @@ module ery_ro_regfile
         end
       end
 
-      // Finish a table access
-      if (table_req && table_ack) begin
-        table_req <= 1'b0;
-        pready    <= 1'b1;
-        prdata    <= table_write ? '0 : table_rdata;
-      end
-
-      // Finish a weight access
-      if (weight_req && weight_ack) begin
+      // Finish a RAM access
+      if (ram_ack) begin
+        table_req  <= 1'b0;
         weight_req <= 1'b0;
         pready     <= 1'b1;
-        prdata     <= weight_write ? '0 : weight_rdata;
+        prdata     <= request_write ? '0 : ram_rdata;
       end
 
       // Finish a spy read
@@ -604,6 +606,22 @@ module ery_ro_regfile
       end
     end
   end
+
+  // Drive both RAMs from the one request
+  assign table_access.req = table_req;
+  assign table_access.write = request_write;
+  assign table_access.bank = request_bank;
+  assign table_access.row = request_row[ETA_W-1:0];
+  assign table_access.word = request_word[DETA_WORD_W-1:0];
+  assign table_access.wdata = request_wdata;
+  assign table_access.wstrb = request_wstrb;
+  assign weight_access.req = weight_req;
+  assign weight_access.write = request_write;
+  assign weight_access.bank = request_bank;
+  assign weight_access.row = request_row[GROUP_W-1:0];
+  assign weight_access.word = request_word[ANOMALY_WORD_W-1:0];
+  assign weight_access.wdata = request_wdata;
+  assign weight_access.wstrb = request_wstrb;
 
   // Write in the access phase
   assign write_now = commit && access && pwrite;

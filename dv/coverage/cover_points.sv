@@ -594,10 +594,10 @@ bind ery_ro_regfile ery_ro_weight_cov u_ro_weight_cov (
     .clk            (clk),
     .rst_n          (rst_n),
     .refused_write  (setup && pwrite && weight_hit && refused),
-    .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_active_bank),
+    .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_access.active_bank),
     .shadow_bank_hit(switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank),
     .req            (weight_req),
-    .ack            (weight_ack)
+    .ack            (weight_access.ack)
 );
 
 // Large-radius jet shapes

@@ -4,7 +4,7 @@
 # The latency buffer RAM is read as a black box and everted: its inputs become outputs to
 # prove, and its read data an input shared by both designs.
 [gold]
-read_slang --top ery_readout_ports --blackboxed-module ery_ram_1p rtl/ery_pkg.sv rtl/ery_regs_pkg.sv rtl/ery_ctrl_if.sv rtl/ery_menu_if.sv rtl/ery_table_if.sv rtl/ery_weight_if.sv rtl/ery_score_if.sv rtl/ery_raw_if.sv rtl/ery_olr_if.sv rtl/ery_lrjet_if.sv rtl/ery_sorted_if.sv rtl/ery_sums_if.sv rtl/ery_ram_1p_model.sv rtl/ery_ram_1p.sv rtl/ery_ram_1r1w_model.sv rtl/ery_ram_1r1w.sv rtl/ery_ro_counter.sv rtl/ery_ro_counters.sv rtl/ery_ro_regfile.sv rtl/ery_ro_frame.sv rtl/ery_ro_latbuf.sv rtl/ery_ro_derand.sv rtl/ery_ro_spy.sv rtl/ery_ro_wait.sv rtl/ery_ro_hold.sv rtl/ery_readout.sv dv/mutants/proofs/ery_readout_ports.sv
+read_slang --top ery_readout_ports --blackboxed-module ery_ram_1p rtl/ery_pkg.sv rtl/ery_regs_pkg.sv rtl/ery_ctrl_if.sv rtl/ery_menu_if.sv rtl/ery_ram_access_if.sv rtl/ery_score_if.sv rtl/ery_raw_if.sv rtl/ery_olr_if.sv rtl/ery_lrjet_if.sv rtl/ery_sorted_if.sv rtl/ery_sums_if.sv rtl/ery_ram_1p_model.sv rtl/ery_ram_1p.sv rtl/ery_ram_1r1w_model.sv rtl/ery_ram_1r1w.sv rtl/ery_ro_counter.sv rtl/ery_ro_counters.sv rtl/ery_ro_regfile.sv rtl/ery_ro_frame.sv rtl/ery_ro_latbuf.sv rtl/ery_ro_derand.sv rtl/ery_ro_spy.sv rtl/ery_ro_wait.sv rtl/ery_ro_hold.sv rtl/ery_readout.sv dv/mutants/proofs/ery_readout_ports.sv
 prep -flatten -top ery_readout_ports
 expose -evert ery_readout_ports/t:ery_ram_1p
 memory_map
@@ -12,7 +12,7 @@ opt_clean
 setundef -init -zero
 
 [gate]
-read_slang --top ery_readout_ports --blackboxed-module ery_ram_1p rtl/ery_pkg.sv rtl/ery_regs_pkg.sv rtl/ery_ctrl_if.sv rtl/ery_menu_if.sv rtl/ery_table_if.sv rtl/ery_weight_if.sv rtl/ery_score_if.sv rtl/ery_raw_if.sv rtl/ery_olr_if.sv rtl/ery_lrjet_if.sv rtl/ery_sorted_if.sv rtl/ery_sums_if.sv rtl/ery_ram_1p_model.sv rtl/ery_ram_1p.sv rtl/ery_ram_1r1w_model.sv rtl/ery_ram_1r1w.sv rtl/ery_ro_counter.sv rtl/ery_ro_counters.sv rtl/ery_ro_regfile.sv rtl/ery_ro_frame.sv rtl/ery_ro_latbuf.sv rtl/ery_ro_derand.sv rtl/ery_ro_spy.sv build/mutants/M52/rtl/ery_ro_wait.sv rtl/ery_ro_hold.sv rtl/ery_readout.sv dv/mutants/proofs/ery_readout_ports.sv
+read_slang --top ery_readout_ports --blackboxed-module ery_ram_1p rtl/ery_pkg.sv rtl/ery_regs_pkg.sv rtl/ery_ctrl_if.sv rtl/ery_menu_if.sv rtl/ery_ram_access_if.sv rtl/ery_score_if.sv rtl/ery_raw_if.sv rtl/ery_olr_if.sv rtl/ery_lrjet_if.sv rtl/ery_sorted_if.sv rtl/ery_sums_if.sv rtl/ery_ram_1p_model.sv rtl/ery_ram_1p.sv rtl/ery_ram_1r1w_model.sv rtl/ery_ram_1r1w.sv rtl/ery_ro_counter.sv rtl/ery_ro_counters.sv rtl/ery_ro_regfile.sv rtl/ery_ro_frame.sv rtl/ery_ro_latbuf.sv rtl/ery_ro_derand.sv rtl/ery_ro_spy.sv build/mutants/M52/rtl/ery_ro_wait.sv rtl/ery_ro_hold.sv rtl/ery_readout.sv dv/mutants/proofs/ery_readout_ports.sv
 prep -flatten -top ery_readout_ports
 expose -evert ery_readout_ports/t:ery_ram_1p
 memory_map

@@ -48,7 +48,10 @@ module tb_anomaly;
 
   ery_menu_if menu ();
   ery_cal_if cal ();
-  ery_weight_if weight_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (GROUP_W),
+      .WORD_INDEX_W(ANOMALY_WORD_W)
+  ) weight_access ();
   ery_score_if score ();
 
   ery_anomaly u_dut (
@@ -56,7 +59,7 @@ module tb_anomaly;
       .rst_n(rst_n),
       .menu(menu.unit),
       .cal(cal.dst),
-      .weight_access(weight_access.anomaly),
+      .weight_access(weight_access.owner),
       .score(score.src)
   );
 

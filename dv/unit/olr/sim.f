@@ -1,7 +1,7 @@
 rtl/ery_pkg.sv
 rtl/ery_menu_if.sv
 rtl/ery_sorted_if.sv
-rtl/ery_table_if.sv
+rtl/ery_ram_access_if.sv
 rtl/ery_olr_if.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv

@@ -37,7 +37,10 @@ module tb_olr;
       .K(EG_SORT_K),
       .ITEM_W(EG_W)
   ) eg_sorted ();
-  ery_table_if table_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (ETA_W),
+      .WORD_INDEX_W(DETA_WORD_W)
+  ) table_access ();
   ery_olr_if objects ();
 
   ery_olr u_dut (
@@ -46,7 +49,7 @@ module tb_olr;
       .menu(menu.unit),
       .jets(jet_sorted.dst),
       .egs(eg_sorted.dst),
-      .table_access(table_access.olr),
+      .table_access(table_access.owner),
       .objects(objects.src)
   );
 

@@ -2,8 +2,7 @@ rtl/ery_pkg.sv
 rtl/ery_regs_pkg.sv
 rtl/ery_ctrl_if.sv
 rtl/ery_menu_if.sv
-rtl/ery_table_if.sv
-rtl/ery_weight_if.sv
+rtl/ery_ram_access_if.sv
 rtl/ery_score_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv

@@ -22,8 +22,14 @@ module tb_readout;
 
   ery_ctrl_if ctrl ();
   ery_menu_if menu ();
-  ery_table_if table_access ();
-  ery_weight_if weight_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (ETA_W),
+      .WORD_INDEX_W(DETA_WORD_W)
+  ) table_access ();
+  ery_ram_access_if #(
+      .ROW_INDEX_W (GROUP_W),
+      .WORD_INDEX_W(ANOMALY_WORD_W)
+  ) weight_access ();
   ery_score_if score ();
   ery_raw_if raw ();
   ery_olr_if objects ();

@@ -1,14 +1,17 @@
-// Register-file access to the delta-eta table
+// Register-file access to a shared RAM
 
-interface ery_table_if;
+interface ery_ram_access_if #(
+    parameter int ROW_INDEX_W  = 1,
+    parameter int WORD_INDEX_W = 1
+);
   import ery_pkg::*;
 
   // One request at a time; req holds until ack
   logic req;
   logic write;
   logic bank;
-  logic [ETA_W-1:0] row;
-  logic [2:0] word;
+  logic [ROW_INDEX_W-1:0] row;
+  logic [WORD_INDEX_W-1:0] word;
   logic [APB_DATA_W-1:0] wdata;
   logic [APB_STRB_W-1:0] wstrb;
   logic ack;
@@ -28,7 +31,7 @@ interface ery_table_if;
       input active_bank
   );
 
-  modport olr(
+  modport owner(
       input req,
       input write,
       input bank,
