@@ -12,8 +12,7 @@ rtl/ery_lrjet_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
-rtl/ery_table_if.sv
-rtl/ery_weight_if.sv
+rtl/ery_ram_access_if.sv
 rtl/ery_score_if.sv
 rtl/ery_win_if.sv
 rtl/ery_rho_if.sv
@@ -40,7 +39,7 @@ rtl/ery_sort.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
 rtl/ery_ram_rmw.sv
-rtl/ery_olr_table.sv
+rtl/ery_ram_shared.sv
 rtl/ery_olr_match.sv
 rtl/ery_olr_compact.sv
 rtl/ery_olr.sv

@@ -8,7 +8,7 @@ module ery_olr
     ery_menu_if.unit menu,
     ery_sorted_if.dst jets,
     ery_sorted_if.dst egs,
-    ery_table_if.olr table_access,
+    ery_ram_access_if.owner table_access,
     ery_olr_if.src objects
 );
 
@@ -138,14 +138,18 @@ module ery_olr
 
   logic [DETA_RAM_W-1:0] row_data;
 
-  ery_olr_table u_table (
+  // The matrix owns the RAM in its cycles; register-file requests take the others
+  ery_ram_shared #(
+      .DEPTH(DETA_RAM_WORDS),
+      .ROW_W(DETA_RAM_W)
+  ) u_table (
       .clk(clk),
       .rst_n(rst_n),
+      .owner_read(row_busy),
+      .owner_address({active.bank, eg_list[row].eta}),
       .active_bank(active.bank),
-      .matrix_read(row_busy),
-      .matrix_address({active.bank, eg_list[row].eta}),
       .row_data(row_data),
-      .table_access(table_access)
+      .access(table_access)
   );
 
   // Row stage 1: phi distance while the RAM reads

@@ -429,10 +429,10 @@ module ery_olr_table_cov (
 
 endmodule
 
-bind ery_olr_table ery_olr_table_cov u_olr_table_cov (
+bind ery_olr ery_olr_table_cov u_olr_table_cov (
     .clk       (clk),
     .rst_n     (rst_n),
-    .write_held(u_access.state == RAM_ACCESS_WRITE && matrix_read),
+    .write_held(u_table.u_access.state == RAM_ACCESS_WRITE && u_table.owner_read),
     .write     (table_access.write),
     .ack       (table_access.ack)
 );
@@ -594,10 +594,10 @@ bind ery_ro_regfile ery_ro_weight_cov u_ro_weight_cov (
     .clk            (clk),
     .rst_n          (rst_n),
     .refused_write  (setup && pwrite && weight_hit && refused),
-    .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_active_bank),
+    .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_access.active_bank),
     .shadow_bank_hit(switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank),
     .req            (weight_req),
-    .ack            (weight_ack)
+    .ack            (weight_access.ack)
 );
 
 // Large-radius jet shapes
