@@ -149,7 +149,10 @@ Verification limits
        already hold the new word. Every write cut in the two cases read its old word after
        release, and every write that completed before the reset read as written. A reset
        between the RAM write and ``pready``, and one between the read and the write of the
-       row, are not tested.
+       row, are not tested. The copies of the weight rows and the delta-eta table in the bound
+       checkers take a word when its access is acknowledged, so after a reset that cuts a write
+       behind its RAM write a checker could judge the next crossing on that bank against the
+       old word. The cases rewrite every cut word before a menu selects its bank.
    * - Score of an incomplete crossing
      - ``ery_anomaly`` sends a score for every group 7 that it sees, also for a crossing whose
        earlier groups never came, which only a write to ``ALIGN_DELAY`` under traffic can cause.
