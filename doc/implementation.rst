@@ -642,7 +642,7 @@ which runs ``make synth``).
      - 748,031
      - 790,157
      - 933,456
-     - 964,647
+     - 966,669
    * - Registers
      - 163,680
      - 85,107
@@ -650,7 +650,7 @@ which runs ``make synth``).
      - 108,536
      - 119,406
      - 147,222
-     - 151,810
+     - 151,766
    * - Area
      - 132,389 um2
      - 103,962 um2
@@ -658,7 +658,7 @@ which runs ``make synth``).
      - 127,937 um2
      - 134,325 um2
      - 156,329 um2
-     - 163,857 um2
+     - 163,917 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
      - The same
@@ -674,7 +674,7 @@ which runs ``make synth``).
      - 6 ps
      - 4 ps
      - 5 ps
-     - 7 ps
+     - 19 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
@@ -682,16 +682,16 @@ which runs ``make synth``).
      - -245 ps (total -5,097 ps)
      - -190 ps (total -4,386 ps)
      - -159 ps (total -5,044 ps)
-     - -146 ps (total -3,406 ps)
+     - -216 ps (total -4,039 ps)
 
-The anomaly score adds 4,588 registers to the block. ``u_anomaly`` has 3,797, and
-``u_readout`` 810 more for the score hold of 8 entries, the anomaly menu fields and
+The anomaly score adds 4,544 registers to the block. ``u_anomaly`` has 3,797, and
+``u_readout`` 766 more for the score hold of 8 entries, the anomaly menu fields and
 ``ANOMALY_COUNT``. Alone, ``ery_anomaly`` has 4,919 registers (``make pnr-ery_anomaly``). In
 the block, synthesis finds 9,315 register bits that hold constants (the rounding halves of the
 anomaly shifts among them) and merges registers across units, so the unit counts less there.
 The weight RAM of 16 x 512 bits maps to two ``fakeram7_64x256`` macros side by side, of which
 16 rows are used. The latest path of the layout estimate is still the one-stage compare of
-``ery_seed``.
+``ery_seed``, now from the tower ET registers that it shares with ``ery_tau``.
 
 Jet merging adds 27,816 registers to the block. ``u_lrmerge`` has 25,987, most of them the
 pair bits of the two boundaries and the other side's pieces, held until the seeds are
@@ -799,7 +799,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 9,178
      - 10,115
      - 12,316
-     - 13,126
+     - 13,082
    * - ``u_line_buf``
      - 7,748
      - 7,748
@@ -895,7 +895,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 108,536
      - 119,406
      - 147,222
-     - 151,810
+     - 151,766
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
@@ -943,13 +943,13 @@ clock at the slow corner (see Layout), with the rejection compare in its last st
 
 The second figure times the netlist with ideal clocks and the wire load of each net taken
 from its fan-out alone, before any buffering. With the anomaly score its worst path is the
-one-stage compare of ``ery_seed`` (``u_seed.tower_et`` to ``u_seed.seed``), at -146 ps, the
-same path as the layout estimate's. With jet merging it was the ring pileup of
-``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -159 ps, whose row weights
-fan out to the carry-save trees of the four centre rows. It was -190 ps with out-of-time
-rejection, -245 ps with large-radius jets and -149 ps before them, on the same RTL of
-``ery_tau``. The routed ``ery_tau`` meets the
-clock with the margin given in the Layout table. Without taus it was the density multiply of
+ring pileup of ``rtl/ery_tau.sv`` (``u_tau.weight`` to ``u_tau.ring_pileup``), at -216 ps,
+whose row weights fan out to the carry-save trees of the four centre rows. In a synthesis of
+the block before the register file shared its RAM request registers it was the one-stage
+compare of ``ery_seed`` (``u_seed.tower_et`` to ``u_seed.seed``), at -146 ps. The ring pileup
+was the worst path at -159 ps with jet merging, -190 ps with out-of-time rejection, -245 ps
+with large-radius jets and -149 ps before them, on the same RTL of ``ery_tau``. The routed
+``ery_tau`` meets the clock with the margin given in the Layout table. Without taus it was the density multiply of
 ``rtl/ery_pileup.sv`` (``u_pileup.below_sum`` to ``u_pileup.product``), at -148 ps. It was
 the lane multiply of ``rtl/ery_sums_xy.sv`` at -310 ps, a 20 x 16-bit signed multiply per
 lane in one stage. The multiply now takes two stages. The first reduces the partial products
@@ -965,27 +965,22 @@ latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows were measured by ``make pnr`` in four runs. The first laid out the 13 tops whose RTL
+The rows were measured by ``make pnr`` in three runs. The first laid out the 13 tops whose RTL
 neither jet merging nor the anomaly score changed (``PNR_UNITS`` without ``ery_lrmerge``,
 ``ery_lrjet``, ``ery_readout``, ``ery_olr`` and ``ery_anomaly``, ``IMPL_CORES=4 PNR_JOBS=2``), on
 the RTL before jet merging, in 128 minutes of wall time beside other work on the machine. The
 second laid out ``ery_lrmerge`` and ``ery_lrjet`` on the RTL with jet merging
 (``IMPL_CORES=6 PNR_JOBS=3``). Later changes touched only the package and the RAM wrapper in
 the file lists of these 15 tops, with new types, menu fields that they do not read and a
-wrapper arm for a memory shape that they do not use, so their rows stand. The third laid out
-``ery_readout`` with the anomaly score (``PNR_UNITS="ery_anomaly ery_readout"``,
-``IMPL_CORES=6 PNR_JOBS=3``). The read-modify-write access of the delta-eta table then moved
-into ``rtl/ery_ram_rmw.sv``, which the weight RAM shares, and the fourth run
-(``PNR_UNITS="ery_olr ery_anomaly"``, ``IMPL_CORES=6 PNR_JOBS=3``) gave the rows of ``ery_olr``
-and ``ery_anomaly``, the block synthesis and the netlist tests.
-``syn/pnr_summary.py`` was then run over the folders of all 18 tops and passed. WNS and TNS are
-in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC) corners. The
-cells, area and registers are those of the synthesis of each top, and the routed cells those of
-the routed netlist without fill, decap and tap cells. The flow time is that of the stock flow
-on 2 or 3 cores, with other layouts and tests running beside it. After the fourth run, each of
-the two RAMs moved with its address select into ``rtl/ery_ram_shared.sv``, and the two shallow
-arms of the RAM wrapper became one, with the same logic and macros. The rows of ``ery_olr`` and
-``ery_anomaly`` and the block synthesis have not been run again since.
+wrapper arm for memory shapes that they do not use, so their rows stand. The third laid out
+``ery_olr``, ``ery_anomaly`` and ``ery_readout`` on the present RTL, with the block synthesis
+and the netlist tests (``PNR_UNITS="ery_olr ery_anomaly ery_readout"``, ``IMPL_CORES=4
+PNR_JOBS=2``), and its summary passed for these three tops. ``syn/pnr_summary.py`` had passed
+over the folders of all 18 tops before the third run, with earlier layouts of these three. WNS
+and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC)
+corners. The cells, area and registers are those of the synthesis of each top, and the routed
+cells those of the routed netlist without fill, decap and tap cells. The flow time is that of
+the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1103,17 +1098,17 @@ arms of the RAM wrapper became one, with the same logic and macros. The rows of 
      - pass
      - equivalent
    * - ery_readout
-     - 53400
-     - 22255
-     - 13144
-     - 67284
-     - 441.6 / 0.0
-     - 34.5 / 0.0
-     - 1199.5 / 0.0
-     - 9.0 / 0.0
+     - 52973
+     - 22212
+     - 13093
+     - 66113
+     - 513.3 / 0.0
+     - 44.7 / 0.0
+     - 1185.3 / 0.0
+     - 14.2 / 0.0
      - 0
      - 0
-     - 807
+     - 339
      - pass
      - equivalent
    * - ery_link_rx
@@ -1187,17 +1182,17 @@ arms of the RAM wrapper became one, with the same logic and macros. The rows of 
      - pass
      - equivalent
    * - ery_olr
-     - 17274
-     - 4091
+     - 17151
+     - 4066
      - 3755
-     - 20589
-     - 1528.2 / 0.0
-     - 45.5 / 0.0
-     - 1742.2 / 0.0
-     - 13.3 / 0.0
+     - 20600
+     - 1479.9 / 0.0
+     - 41.8 / 0.0
+     - 1709.6 / 0.0
+     - 14.1 / 0.0
      - 0
      - 0
-     - 166
+     - 156
      - pass
      - equivalent
    * - ery_lrjet
@@ -1243,17 +1238,17 @@ arms of the RAM wrapper became one, with the same logic and macros. The rows of 
      - pass
      - equivalent
    * - ery_anomaly
-     - 30255
-     - 7465
+     - 29821
+     - 7401
      - 4919
-     - 35376
-     - 607.4 / 0.0
-     - 28.8 / 0.0
-     - 1531.4 / 0.0
-     - 13.3 / 0.0
+     - 34592
+     - 600.2 / 0.0
+     - 28.9 / 0.0
+     - 1538.3 / 0.0
+     - 13.2 / 0.0
      - 0
      - 0
-     - 198
+     - 222
      - pass
      - equivalent
 
@@ -1288,7 +1283,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 964,647 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 966,669 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 7 ps.
+       estimate by 19 ps.

@@ -29,7 +29,7 @@ Implementation
        of the one constraint file.
    * - Margin of the seed compare
      - ``ery_seed`` takes every compare of its window in one stage. The routed unit meets the
-       clock by 318 ps at the slow corner, and the block synthesis by 7 ps by the layout
+       clock by 318 ps at the slow corner, and the block synthesis by 19 ps by the layout
        estimate, where this stage holds the latest path. Registering the side maxima would
        give more margin for about 5,400 registers.
 
