@@ -298,8 +298,8 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-185 tests of the lists named above, every one of them passing, in the run of ``.ci/run`` on a
-clean clone with jet merging.
+205 tests of the lists named above, every one of them passing, in the run of ``.ci/run`` on a
+clean clone with the anomaly score.
 
 .. list-table::
    :header-rows: 1
@@ -349,8 +349,12 @@ clean clone with jet merging.
      - 40 / 40 (100.0%)
      - 2 / 2
    * - Overlap removal
-     - 209 / 209 (100.0%)
-     - 58 / 58 (100.0%)
+     - 179 / 179 (100.0%)
+     - 46 / 46 (100.0%)
+     - 0 / 0
+   * - Table and weight RAM access (``ery_ram_rmw.sv``)
+     - 31 / 31 (100.0%)
+     - 12 / 12 (100.0%)
      - 2 / 0
    * - Energy sums
      - 572 / 575 (99.5%)
@@ -365,19 +369,23 @@ clean clone with jet merging.
      - 30 / 30 (100.0%)
      - 14 / 0
    * - Readout
-     - 779 / 779 (100.0%)
-     - 228 / 228 (100.0%)
+     - 848 / 848 (100.0%)
+     - 246 / 246 (100.0%)
+     - 0 / 0
+   * - Anomaly score
+     - 168 / 168 (100.0%)
+     - 54 / 54 (100.0%)
      - 0 / 0
    * - RAM models
      - 12 / 12 (100.0%)
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 2995 / 2998 (99.9%)
-     - 722 / 722 (100.0%)
+     - 3233 / 3236 (99.9%)
+     - 794 / 794 (100.0%)
      - 48 / 2
 
-All 78 cover points were hit.
+All 95 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
