@@ -19,7 +19,8 @@ TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) 
 LONG_LISTS := dv/tb/tests_ring_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants anomaly-scores clean
+.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants mutant-proofs \
+	anomaly-scores clean
 
 all: lint elab formal coverage mutants test
 
@@ -82,6 +83,10 @@ coverage:
 # Run each deliberate test bug of the mutation table against its test
 mutants:
 	$(PYTHON) scripts/run_mutants.py --sim '$(SIM_CMD)' --jobs $(JOBS)
+
+# Prove the survivors recorded as equivalent, which CI leaves out (PROOFS names a few)
+mutant-proofs:
+	dv/mutants/proofs/run.sh $(PROOFS)
 
 # Regenerate the example anomaly weights, compare them with the committed set and print the score distributions
 anomaly-scores:

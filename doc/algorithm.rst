@@ -406,7 +406,7 @@ Anomaly score
 -------------
 
 The anomaly score is a small integer network over the tower image of the crossing. Its inputs
-are 32 regions of 4 x 4 core towers: region ``i = 4k + m`` covers eta rows ``4k`` to ``4k + 3``
+are 32 regions of 4 x 4 core towers. Region ``i = 4k + m`` covers eta rows ``4k`` to ``4k + 3``
 and core phi ``4m`` to ``4m + 3`` (columns ``4m + 4`` to ``4m + 7``), for ``k`` = 0 to 7
 and ``m`` = 0 to 3. The towers are those of every later step, after calibration, the hot mask,
 bad links and out-of-time rejection, so a masked, bad-link or rejected tower adds nothing and

@@ -541,7 +541,7 @@ and slots without an object, are zero.
      - Anomaly score.
    * -
      - 80
-     - Anomaly flag: the score is at or above ``ANOMALY_THR``.
+     - Anomaly flag, set when the score is at or above ``ANOMALY_THR``.
    * -
      - 81
      - An input region of the anomaly score was saturated.
@@ -558,8 +558,8 @@ and slots without an object, are zero.
 Beat 0 carries no count of large-radius jets, because it leaves before their list is formed.
 The valid bits of beat 8 give the number sent. The anomaly score is ready long before its frame,
 so its flag is also placed in beat 0. The score waits in the block tagged with the crossing's
-sequence number, and the frame takes the score whose tag is its own. A frame that finds none has
-beat 9 bits 81:64 and beat 0 bit 58 zero and beat 0 bit 59 set. Normal operation never leaves a
+sequence number, and the frame takes the score whose tag is its own. A frame that finds none
+carries zeros in beat 9 bits 81:64 and in beat 0 bit 58, and sets beat 0 bit 59. Normal operation never leaves a
 frame without its score, so bit 59 marks a fault, or a frame after a write to ``ALIGN_DELAY``
 under traffic. *Algorithm specification*, "Anomaly score", defines the score, the flag and the
 saturated bit. The counts of beat 9 cover the 16 core columns

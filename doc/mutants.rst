@@ -193,10 +193,13 @@ not run the proof, and needs ``dv/mutants/proofs/<id>.eqy`` to exist. It still r
 mutant, prints ``EQUIVALENT`` when it survives, and counts it neither as failed nor as a
 waiver. A row is set to ``equivalent`` only after every partition of its proof is proved.
 
-Run the proofs from the repository root with::
+Run the proofs from the repository root with ``make mutant-proofs``, which calls
+``dv/mutants/proofs/run.sh``::
 
-    dv/mutants/proofs/run.sh            # M03, M17, M28, M33, M43 and M52
-    dv/mutants/proofs/run.sh M03 M25    # named proofs only
+    make mutant-proofs                  # M03, M17, M28, M33, M43 and M52
+    make mutant-proofs PROOFS="M03 M25" # named proofs only
+
+The figures below name the script's own command line, which is what the target runs.
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
 proof into ``build/mutants/proofs/<id>/`` with at most ``ERY_PROOF_JOBS`` (default 4)
