@@ -54,9 +54,10 @@ Mutants
    * - Proofs of M28 and M43 on the present readout
      - Both were proved on the readout before jet merging. Jet merging added the frame wait and
        beat 9 bits to the readout, and the anomaly score the score hold, and the proofs were not
-       decided again. On the readout with the anomaly score, ``M28.eqy`` proved 395 of its 396
-       partitions, and the partition of the tau list hold had no verdict when the run was stopped
-       (``doc/mutants.rst``). M43 and M52 were not started again in that run.
+       decided again. In two runs on the readout with the anomaly score, the second with the
+       shared RAM module, ``M28.eqy`` proved 395 of its 396 partitions, and the partition of the
+       tau list hold had no verdict after 50 minutes and after an hour (``doc/mutants.rst``).
+       M43 and M52 were not started in either run.
 
 Verification limits
 -------------------

@@ -433,7 +433,11 @@ keep the status of their proofs on the readout with out-of-time rejection. Their
 the readout with the frame wait were started again and had not finished when these results
 were recorded, so they are not counted as proved again. On the readout with the anomaly score,
 ``run.sh M28 M43 M52`` with 3 parallel jobs proved 395 of the 396 partitions of M28 and was
-stopped after 50 minutes, with the partition of the tau list hold still open.
+stopped after 50 minutes, with the partition of the tau list hold still open. On the present
+readout, whose RAMs sit in the shared RAM module, ``run.sh M28 M43 M52`` with 2 parallel jobs
+again proved 395 of the 396 partitions of M28 in about 13 minutes; the
+partition of the tau list hold had no verdict after a further hour, when the run ended. M43
+and M52 had not started.
 
 M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
 The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until
