@@ -1204,7 +1204,7 @@ The active weight bank is the bank field of the menu in use, whether or not ``EN
 After reset that is bank 0, so writes to bank 0 are refused until a menu selects bank 1. Load
 bank 1 first, as for the delta-eta table. A switch to the other bank frees the bank it leaves
 once the first crossing of the new menu has read its weights. A write to the bank that a switch
-leaves is refused up to cycle ``R`` of that crossing (its read start, ``S(n) + ALIGN_DELAY``)
+leaves is refused before cycle ``R`` of that crossing (its read start, ``S(n) + ALIGN_DELAY``)
 and accepted from cycle ``R + 21`` on. In cycles ``R`` to ``R + 20`` either outcome can occur,
 so software that needs a definite answer writes that bank once ``STATUS.MENU_IN_FLIGHT`` is
 clear.
@@ -1249,15 +1249,14 @@ Defined outcomes where requests meet
    * - APB write to the delta-eta table against the matrix reads
      - A write to the active bank, or to the bank selected by the shadow ``OLR_CFG`` while a
        switch is armed or in flight, is refused. Any other write, and every read, takes a cycle
-       that the matrix does not use, and completes within 24 wait states. No crossing ever sees
-       a partly written row.
+       that the matrix does not use. No crossing ever sees a partly written row.
    * - APB write to the weight RAM against the network's reads
      - A write to the active weight bank, or to the bank selected by the shadow ``ANOMALY_CFG``
        while a switch is armed or in flight, is refused. Any other write, and every read, takes
-       cycles in which the network does not read the RAM, and completes within 24 wait states.
-       The network reads a row for every row group that the read side delivers, also across a
-       resync that locks less than 10 cycles after the last crossing start, and no crossing ever
-       sees a partly written row.
+       cycles in which the network does not read the RAM. The network reads a row for every row
+       group of a crossing with ``ENABLE`` set that the read side delivers, also across a resync
+       that locks less than 10 cycles after the last crossing start, and no crossing ever sees a
+       partly written row.
    * - A reset against a write to the delta-eta table or the weight RAM
      - The transfer does not complete. The addressed word then holds either its old value or
        the bytes written, and every other word of both RAMs keeps its value. A transfer whose
@@ -1347,9 +1346,14 @@ cycle includes it.
      - The cycle in which beat 9 of that frame is on ``trig_data``
 
 A frame cut short before its beat 9 adds nothing to ``OOT_REJECTED``, the merge counters or
-``ANOMALY_COUNT``. After a frame whose
-content is undefined (a write to ``ALIGN_DELAY`` under traffic), ``OOT_REJECTED`` and
-``ANOMALY_COUNT`` are undefined until the next ``COUNTER_CLEAR``.
+``ANOMALY_COUNT``. After a frame whose content is undefined (a write to ``ALIGN_DELAY`` under
+traffic), these counters are undefined until the next ``COUNTER_CLEAR``:
+
+* ``OOT_REJECTED`` when any link has sent a timing bit before that crossing, because a tower is
+  rejected only by its timing bits.
+* The merge counters when the menu of that crossing has ``LRJ_MERGE`` set.
+* ``ANOMALY_COUNT`` when the menu of that crossing has ``ANOMALY_CFG.ENABLE`` set, because a
+  crossing with ``ENABLE`` clear has a zero flag.
 
 The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
 so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of

@@ -159,10 +159,10 @@ Verification limits
        earlier groups never came, which only a write to ``ALIGN_DELAY`` under traffic can cause.
        The frames of such crossings are undefined, and no test checks that score.
    * - ``ANOMALY_COUNT`` in the top-level cases
-     - A read of the counter under traffic races the beat 9 that adds to it, so the cases read
-       it only where no flagged frame is due (``an_example_weights`` and the ``an_`` cases that
-       read it at their end). Every other frame's flag is counted by the readout checker's own
-       copy, which follows beat 9.
+     - The cases read the counter only where no flagged frame is due (``an_example_weights``
+       and the ``an_`` cases that read it at their end), so no read is timed against the beat 9
+       that adds to it. Every other frame's flag is counted by the readout checker's own copy,
+       which follows beat 9.
    * - Example anomaly weights
      - ``scripts/anomaly_weights.py`` fits its network to eigenvectors of a nearly flat
        covariance. Another NumPy or linear algebra library can turn directions of near-equal

@@ -227,14 +227,6 @@
 #define ERY_REG_DETA_BANK_STRIDE        0x0400u
 #define ERY_REG_DETA2(bank, row, w)     (ERY_REG_DETA_BASE + ERY_REG_DETA_BANK_STRIDE * (bank) + 0x20u * (row) + 4u * (w))
 
-/* Anomaly weight RAM, not reset, byte strobes apply. Byte k of word w of region row g is the
-   weight of hidden unit 4 (w % 4) + k and region 4 g + w / 4. */
-#define ERY_REG_ANOMALY_W_BASE          0x3000u
-#define ERY_REG_ANOMALY_W_BANK_STRIDE   0x0200u
-#define ERY_ANOMALY_W_ROWS              8u
-#define ERY_ANOMALY_W_WORDS             16u
-#define ERY_REG_ANOMALY_W(bank, row, w) (ERY_REG_ANOMALY_W_BASE + ERY_REG_ANOMALY_W_BANK_STRIDE * (bank) + 0x40u * (row) + 4u * (w))
-
 /* Tower spy, read only */
 #define ERY_REG_SPY_BASE                0x2000u
 #define ERY_SPY_TOWER_WORDS             384u
@@ -245,5 +237,13 @@
 #define ERY_SPY_HIGH_SHIFT              16u
 #define ERY_REG_SPY_TIMING_BASE         0x2600u
 #define ERY_REG_SPY_TIMING(col)         (ERY_REG_SPY_TIMING_BASE + 4u * (col))
+
+/* Anomaly weight RAM, not reset, byte strobes apply. Byte k of word w of region row g is the
+   weight of hidden unit 4 (w % 4) + k and region 4 g + w / 4. */
+#define ERY_REG_ANOMALY_W_BASE          0x3000u
+#define ERY_REG_ANOMALY_W_BANK_STRIDE   0x0200u
+#define ERY_ANOMALY_W_ROWS              8u
+#define ERY_ANOMALY_W_WORDS             16u
+#define ERY_REG_ANOMALY_W(bank, row, w) (ERY_REG_ANOMALY_W_BASE + ERY_REG_ANOMALY_W_BANK_STRIDE * (bank) + 0x40u * (row) + 4u * (w))
 
 #endif
