@@ -548,6 +548,11 @@ writes the RAM in a cycle the owner reads, that it never reads and writes in one
 writes only for a write request, that the request holds until ``ack``, and that ``ack`` comes
 within 24 wait states, only with a request and for one cycle.
 
+``rtl/chk/ery_ram_written_chk.sv`` marks every byte that an acknowledged write sets since the
+start of the run, per bank and row. The anomaly checker and the overlap-removal checker each
+instantiate it for their RAM and assert against it that a crossing reads only written bytes.
+It is not reset, because the RAM keeps its words across a reset.
+
 ``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
 lists.
 

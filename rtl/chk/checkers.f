@@ -3,6 +3,7 @@ rtl/chk/ery_egamma_chk.sv
 rtl/chk/ery_line_buf_chk.sv
 rtl/chk/ery_link_rx_chk.sv
 rtl/chk/ery_ram_rmw_chk.sv
+rtl/chk/ery_ram_written_chk.sv
 rtl/chk/ery_olr_chk.sv
 rtl/chk/ery_pileup_chk.sv
 rtl/chk/ery_readout_chk.sv

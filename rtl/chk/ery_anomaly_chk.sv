@@ -91,23 +91,24 @@ module ery_anomaly_chk
   logic [READ_LAG-1:0] read_delay;
 
   // Track the bytes written since the start of the run
-  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
-  // initial block and update it in a plain always block, because always_ff allows no other writer.
-  logic [ROW_BYTES-1:0] written[BANKS][NUM_GROUPS];
+  logic [BANKS-1:0][NUM_GROUPS-1:0][ROW_BYTES-1:0] written;
 
-  initial begin
-    written = '{default: '0};
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && req && ack && write) begin
-      for (int lane = 0; lane < APB_STRB_W; lane++) begin
-        if (wstrb[lane]) begin
-          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
-        end
-      end
-    end
-  end
+  ery_ram_written_chk #(
+      .BANKS(BANKS),
+      .ROWS(NUM_GROUPS),
+      .ROW_BYTES(ROW_BYTES)
+  ) u_written (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req),
+      .write(write),
+      .bank(bank),
+      .row(row),
+      .word(word),
+      .wstrb(wstrb),
+      .ack(ack),
+      .written(written)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

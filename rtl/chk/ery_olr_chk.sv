@@ -43,23 +43,24 @@ module ery_olr_chk
   logic unwritten_entry;
 
   // Track the entries written since the start of the run
-  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
-  // initial block and update it in a plain always block, because always_ff allows no other writer.
-  logic [NUM_ROWS-1:0] written[BANKS][NUM_ROWS];
+  logic [BANKS-1:0][NUM_ROWS-1:0][NUM_ROWS-1:0] written;
 
-  initial begin
-    written = '{default: '0};
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && req && ack && write) begin
-      for (int lane = 0; lane < APB_STRB_W; lane++) begin
-        if (wstrb[lane]) begin
-          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
-        end
-      end
-    end
-  end
+  ery_ram_written_chk #(
+      .BANKS(BANKS),
+      .ROWS(NUM_ROWS),
+      .ROW_BYTES(NUM_ROWS)
+  ) u_written (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req),
+      .write(write),
+      .bank(bank),
+      .row(row),
+      .word(word),
+      .wstrb(wstrb),
+      .ack(ack),
+      .written(written)
+  );
 
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
   sideband_t [EG_LIST_WAIT:0] eg_sb_past;

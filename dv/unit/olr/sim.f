@@ -12,5 +12,6 @@ rtl/ery_olr_compact.sv
 rtl/ery_olr.sv
 rtl/chk/ery_olr_chk.sv
 rtl/chk/ery_ram_rmw_chk.sv
+rtl/chk/ery_ram_written_chk.sv
 dv/tb/tb_watchdog.sv
 dv/unit/olr/tb_olr.sv
