@@ -551,7 +551,9 @@ within 24 wait states, only with a request and for one cycle.
 ``rtl/chk/ery_ram_written_chk.sv`` marks every byte that an acknowledged write sets since the
 start of the run, per bank and row. The anomaly checker and the overlap-removal checker each
 instantiate it for their RAM and assert against it that a crossing reads only written bytes.
-It is not reset, because the RAM keeps its words across a reset.
+It is not reset, because the RAM keeps its words across a reset. The overlap-removal checker
+also asserts that no write reaches the bank of its active menu, so the unit testbench fills
+bank 1 and selects it before it fills bank 0.
 
 ``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
 lists.

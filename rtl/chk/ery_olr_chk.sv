@@ -20,6 +20,8 @@ module ery_olr_chk
     input logic [APB_STRB_W-1:0] wstrb,
     input logic ack,
     input logic active_bank,
+    input logic ram_write,
+    input logic ram_bank,
     input sideband_t out_sb,
     input jet_t [OUT_JETS-1:0] out_jets,
     input eg_t [OUT_EGS-1:0] out_egs
@@ -224,6 +226,10 @@ module ery_olr_chk
   a_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == active.olr_bank);
 
+  // Writes never reach the bank of the active menu, whether or not the matrix reads
+  a_no_active_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_bank != active.olr_bank);
+
 endmodule
 
 bind ery_olr ery_olr_chk u_olr_chk (
@@ -244,6 +250,8 @@ bind ery_olr ery_olr_chk u_olr_chk (
     .wstrb(table_access.wstrb),
     .ack(table_access.ack),
     .active_bank(table_access.active_bank),
+    .ram_write(u_table.u_ram.en && u_table.u_ram.we),
+    .ram_bank(u_table.u_ram.addr[ery_pkg::DETA_RAM_ADDR_W-1]),
     .out_sb(objects.sb),
     .out_jets(objects.jets),
     .out_egs(objects.egs)

@@ -321,6 +321,18 @@ module tb_olr;
     end
   endtask
 
+  // Switch to bank 1 and let its first crossing leave the matrix
+  task automatic select_first_bank();
+    jet_list_t jets;
+    eg_list_t egs;
+    menu_t m;
+    m = base_menu();
+    m.olr_bank = 1'b1;
+    random_lists(jets, egs, JET_SORT_K, EG_SORT_K);
+    send_crossing(jets, egs, 1'b1, m);
+    repeat (OLR_DEPTH + 8) @(negedge clk);
+  endtask
+
   // Background traffic to the bank that no crossing uses
   bit traffic_on = 1'b0;
   bit traffic_bank = 1'b1;
@@ -604,9 +616,11 @@ module tb_olr;
       $error("active bank after reset is %b", table_access.active_bank);
     end
 
+    // Fill bank 1 and select it before filling bank 0, because the active bank takes no writes
     $display("filling both delta-eta banks");
-    fill_bank(1'b0, 1);
-    fill_bank(1'b1, 0);
+    fill_bank(1'b1, 1);
+    select_first_bank();
+    fill_bank(1'b0, 0);
     for (int n = 0; n < 32; n++) begin
       table_op(1'b0, $urandom_range(0, 1), $urandom_range(0, 31), $urandom_range(0, 7), '0, '0);
     end
