@@ -20,6 +20,8 @@ module ery_olr_chk
     input logic [APB_STRB_W-1:0] wstrb,
     input logic ack,
     input logic active_bank,
+    input logic ram_write,
+    input logic ram_bank,
     input sideband_t out_sb,
     input jet_t [OUT_JETS-1:0] out_jets,
     input eg_t [OUT_EGS-1:0] out_egs
@@ -43,23 +45,24 @@ module ery_olr_chk
   logic unwritten_entry;
 
   // Track the entries written since the start of the run
-  // Keep the tracker out of reset, because the RAM keeps its words across a reset. Clear it in an
-  // initial block and update it in a plain always block, because always_ff allows no other writer.
-  logic [NUM_ROWS-1:0] written[BANKS][NUM_ROWS];
+  logic [BANKS-1:0][NUM_ROWS-1:0][NUM_ROWS-1:0] written;
 
-  initial begin
-    written = '{default: '0};
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && req && ack && write) begin
-      for (int lane = 0; lane < APB_STRB_W; lane++) begin
-        if (wstrb[lane]) begin
-          written[bank][row][APB_STRB_W*word+lane] <= 1'b1;
-        end
-      end
-    end
-  end
+  ery_ram_written_chk #(
+      .BANKS(BANKS),
+      .ROWS(NUM_ROWS),
+      .ROW_BYTES(NUM_ROWS)
+  ) u_written (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req),
+      .write(write),
+      .bank(bank),
+      .row(row),
+      .word(word),
+      .wstrb(wstrb),
+      .ack(ack),
+      .written(written)
+  );
 
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
   sideband_t [EG_LIST_WAIT:0] eg_sb_past;
@@ -223,6 +226,10 @@ module ery_olr_chk
   a_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == active.olr_bank);
 
+  // Writes never reach the bank of the active menu, whether or not the matrix reads
+  a_no_active_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_bank != active.olr_bank);
+
 endmodule
 
 bind ery_olr ery_olr_chk u_olr_chk (
@@ -243,6 +250,8 @@ bind ery_olr ery_olr_chk u_olr_chk (
     .wstrb(table_access.wstrb),
     .ack(table_access.ack),
     .active_bank(table_access.active_bank),
+    .ram_write(u_table.u_ram.en && u_table.u_ram.we),
+    .ram_bank(u_table.u_ram.addr[ery_pkg::DETA_RAM_ADDR_W-1]),
     .out_sb(objects.sb),
     .out_jets(objects.jets),
     .out_egs(objects.egs)
