@@ -869,8 +869,9 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010500
-     - Register map version.
+     - 0x00020000
+     - Release of the block and its register map, major in bits 31:16 and minor in bits 15:8.
+       Release 2.0 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO
