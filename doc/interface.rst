@@ -775,6 +775,14 @@ An accept of a crossing whose frame was never written since reset (within ``L1_L
 crossings of the phase lock) sends an event whose frame words are zero, and so is the crossing
 ID in its word 0.
 
+A resync restarts the sequence numbers but keeps the latency buffer, so an accept within
+``L1_LATENCY`` crossings of a phase lock that follows a resync points before the first crossing
+of the new lock. Its event carries the frame that the buffer holds for that sequence number
+modulo 128, which was written before the resync, and that frame's own crossing ID in word 0
+(zero frame words where the slot was never written since reset). The readout system can
+discard such events by their crossing ID, or send no accept for ``L1_LATENCY`` crossings after
+a resync.
+
 Each accept is numbered: the event number is the value of ``L1A_COUNT`` before the accept
 counted itself. It is written into the derandomizer of ``DERAND_EVENTS`` = 8 events when the
 derandomizer has a free event and no other accept was taken in the same crossing. Otherwise it

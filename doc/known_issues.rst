@@ -101,9 +101,10 @@ Verification limits
        its vectors without the comparison.
    * - Accept after a resync
      - An accept within ``L1_LATENCY`` crossings of a phase lock that follows a resync, not a
-       reset, points before the first crossing of the new lock, while the latency buffer still
-       holds frames from before the resync. The specification does not define that event, and
-       the model refuses such scripts.
+       reset, points before the first crossing of the new lock. The *Interface specification*
+       defines its event (under "Level-1 accept and readout") as the frame held for that slot
+       before the resync, with that frame's crossing ID. The model refuses such scripts, so no
+       test checks that event.
    * - Limits of jet merging
      - With merging on, the large-radius reach is 8 columns in phi, inside an instance as across
        a boundary, so pairs 9 to 15 columns apart are never joined. Across a boundary whole
