@@ -202,9 +202,9 @@ module ery_readout_chk
   logic last_marker;
 
   // Large-radius lists owed to crossings and the list of the frame in progress
-  logic [OWED_W-1:0] lists_owed;
-  logic [OWED_W-1:0] lists_ahead;
+  logic [2**SEQ_W-1:0] list_owed;
   logic [OWED_W-1:0] lists_for_frame;
+  logic [OWED_W-1:0] strays_for_frame;
   logic [SEQ_W-1:0] lrj_frame_seq;
   logic [OBJ_COUNT_W-1:0] lrj_active_count;
   logic [OBJ_COUNT_W-1:0] lrj_frame_count;
@@ -227,6 +227,7 @@ module ery_readout_chk
   logic [LRM_SIDES-1:0] absent_delivered[2**SEQ_W];
   logic [2**SEQ_W-1:0] absent_waiting;
   logic [LRM_SIDES-1:0] monitor_absent;
+  logic [LRM_SIDES-1:0] monitor_absent_expected;
   logic [LRM_SIDES-1:0][COUNTER_W-1:0] absent_model;
 
   // Scores stored and not yet taken, the score each crossing took, and the checker's own
@@ -563,35 +564,49 @@ module ery_readout_chk
     end
   end
 
-  // Follow the large-radius lists in order, each one owed to the oldest crossing without one
+  // Mark each crossing whose objects came and whose list has not
+  // A crossing whose list never comes keeps its mark until its sequence number comes round
+  // again, so a list is matched by its tag and not by its place in the stream.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lists_owed       <= '0;
-      lists_ahead      <= '0;
+      list_owed <= '0;
+    end else begin
+      if (lrj_valid) begin
+        list_owed[lrj_seq] <= 1'b0;
+      end
+      if (objects_valid) begin
+        list_owed[objects_seq] <= 1'b1;
+      end
+    end
+  end
+
+  // Take the list of the frame's own crossing and count any other list that comes
+  // A list in the cycle of new objects belongs to an earlier crossing, and the frame builder
+  // does not hold it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       lists_for_frame  <= '0;
+      strays_for_frame <= '0;
       lrj_active_count <= MENU_RESET.lrj_count;
       lrj_frame_count  <= MENU_RESET.lrj_count;
       lrj_frame_seq    <= '0;
       lrj_frame_list   <= '0;
-    end else begin
-      lists_owed <= lists_owed + OWED_W'(objects_valid) - OWED_W'(lrj_valid);
-      if (objects_valid) begin
-        lists_ahead     <= lists_owed - OWED_W'(lrj_valid);
-        lists_for_frame <= '0;
-        lrj_frame_seq   <= objects_seq;
-        lrj_frame_list  <= '0;
-        if (objects_switch) begin
-          lrj_active_count <= shadow_lrj_count;
-          lrj_frame_count  <= shadow_lrj_count;
-        end else begin
-          lrj_frame_count <= lrj_active_count;
-        end
-      end else if (lrj_valid && lists_ahead != '0) begin
-        lists_ahead <= lists_ahead - 1'b1;
-      end else if (lrj_valid) begin
-        lists_for_frame <= lists_for_frame + 1'b1;
-        lrj_frame_list  <= lrj_items;
+    end else if (objects_valid) begin
+      lists_for_frame  <= '0;
+      strays_for_frame <= '0;
+      lrj_frame_seq    <= objects_seq;
+      lrj_frame_list   <= '0;
+      if (objects_switch) begin
+        lrj_active_count <= shadow_lrj_count;
+        lrj_frame_count  <= shadow_lrj_count;
+      end else begin
+        lrj_frame_count <= lrj_active_count;
       end
+    end else if (lrj_valid && lrj_seq == lrj_frame_seq) begin
+      lists_for_frame <= lists_for_frame + 1'b1;
+      lrj_frame_list  <= lrj_items;
+    end else if (lrj_valid) begin
+      strays_for_frame <= strays_for_frame + 1'b1;
     end
   end
 
@@ -645,7 +660,10 @@ module ery_readout_chk
   end
 
   // Keep the absent sides of each crossing's list until beat 9 of its frame
+  // A frame whose list never came has no absent side.
   assign monitor_absent = trig_data[FRAME_ABSENT_LSB+:LRM_SIDES];
+  assign monitor_absent_expected = absent_waiting[monitor_seq] ? absent_delivered[monitor_seq]
+                                                               : '0;
 
   always_ff @(posedge clk) begin
     if (lrj_valid) begin
@@ -944,18 +962,20 @@ module ery_readout_chk
 
   // Large-radius lists and beat 8
   a_lrj_list_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> lists_owed != '0)
-  else $error("large-radius list of crossing %0d with no objects before it", lrj_seq);
+  assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> list_owed[lrj_seq])
+  else
+    $error("large-radius list of crossing %0d with no objects before it, or a second one",
+           lrj_seq);
 
   a_lrj_list_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lrj_beat_selected |-> lists_ahead == '0 && lists_for_frame == OWED_W'(1))
+                   lrj_beat_selected |-> lists_for_frame <= OWED_W'(1) && strays_for_frame == '0)
   else
     $error(
-        "beat 8 of crossing %0d after %0d lists of its own and %0d of earlier crossings still owed",
+        "beat 8 of crossing %0d after %0d lists of its own and %0d of other crossings",
         lrj_frame_seq,
         lists_for_frame,
-        lists_ahead
+        strays_for_frame
     );
 
   a_lrj_list_crossing :
@@ -1006,15 +1026,14 @@ module ery_readout_chk
 
   a_absent_sides :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   monitor_beat && absent_waiting[monitor_seq]
-                   |-> monitor_absent == absent_delivered[monitor_seq])
+                   monitor_beat |-> monitor_absent == monitor_absent_expected)
   else
     $error(
-        "beat %0d of crossing %0d has absent sides %b, its list %b",
+        "beat %0d of crossing %0d has absent sides %b, expected %b",
         BEAT_MONITOR,
         $sampled(monitor_seq),
         $sampled(monitor_absent),
-        $sampled(absent_delivered[monitor_seq])
+        $sampled(monitor_absent_expected)
     );
 
   a_merge_low_absent_count :

@@ -1601,12 +1601,6 @@ module tb_readout;
     int start_frames;
     $display("[%0t] crossings without a large-radius list", $time);
 
-    // Stop the checker's list following, which expects one list for every crossing and loses
-    // its place after a crossing without one. The frame check below still covers beat 8.
-    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_owed);
-    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_once);
-    $assertoff(0, u_dut.u_readout_chk.a_lrj_list_crossing);
-    $assertoff(0, u_dut.u_readout_chk.g_lrj_lane);
     switch_lrj_count(OUT_LRJETS, 2);
     start_frames = frames_checked;
     lrj_skip_percent = 35;
