@@ -197,9 +197,19 @@ module ery_lrmerge
     end
   end
 
-  // Send each word in its own cycle and zero otherwise
+  // Withhold the jet word of a crossing whose predecessor has not yet sent its piece word
   // Crossings closer than the two words happen only after a resync. The older crossing's
   // piece word is then sent, and the neighbours see the newer crossing's side as absent.
+  logic jets_withheld;
+
+  always_comb begin
+    jets_withheld = 1'b0;
+    for (int stage = NB_JETS_STAGE; stage < NB_PIECES_STAGE; stage++) begin
+      jets_withheld |= sideband[stage].valid;
+    end
+  end
+
+  // Send each word in its own cycle and zero otherwise
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nb_low_out  <= '0;
@@ -207,7 +217,7 @@ module ery_lrmerge
     end else if (sideband[NB_PIECES_STAGE-1].valid) begin
       nb_low_out  <= pieces_word[SIDE_LOW];
       nb_high_out <= pieces_word[SIDE_HIGH];
-    end else if (sideband[NB_JETS_STAGE-1].valid) begin
+    end else if (sideband[NB_JETS_STAGE-1].valid && !jets_withheld) begin
       nb_low_out  <= jets_word[SIDE_LOW];
       nb_high_out <= jets_word[SIDE_HIGH];
     end else begin
