@@ -194,6 +194,16 @@ module ery_lrmerge_chk
   assert property (@(posedge clk) disable iff (!rst_n) lrj_thr == menu_at[AT_ORDER-1].thr)
   else $error("large-radius threshold is not the menu of its crossing");
 
+  // Mark a jet word due while an earlier crossing's piece word is still to come
+  logic jets_withheld;
+
+  always_comb begin
+    jets_withheld = 1'b0;
+    for (int gap = 1; gap <= NB_PIECES_STAGE - NB_JETS_STAGE; gap++) begin
+      jets_withheld |= sb_at[NB_JETS_STAGE+gap].valid;
+    end
+  end
+
   // Words on the outputs only in their cycles, with the crossing's header and halves
   for (genvar side = 0; side < LRM_SIDES; side++) begin : g_side
     nb_word_t out_word;
@@ -238,9 +248,17 @@ module ery_lrmerge_chk
 
     a_jets_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sb_at[NB_JETS_STAGE].valid && !sb_at[NB_PIECES_STAGE].valid |-> out_word == jets_word)
+      sb_at[NB_JETS_STAGE].valid && !jets_withheld |-> out_word == jets_word)
     else $error("side %0d jet word of seq %0d is not the crossing's jets", side,
                 sb_at[NB_JETS_STAGE].seq);
+
+    // A withheld jet word leaves the cycle to the earlier crossing's piece word, or to zero
+    a_jets_withheld :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sb_at[NB_JETS_STAGE].valid && jets_withheld
+      |-> out_word == (sb_at[NB_PIECES_STAGE].valid ? pieces_word : '0))
+    else $error("side %0d sends a word in the jet word cycle of seq %0d, which must be withheld",
+                side, sb_at[NB_JETS_STAGE].seq);
 
     a_pieces_word :
     assert property (@(posedge clk) disable iff (!rst_n)

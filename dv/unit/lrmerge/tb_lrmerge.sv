@@ -108,6 +108,7 @@ module tb_lrmerge;
   int          marker_cycle[RING];
   pieces_due_t pieces_queue[RING][$];
   expected_t   expected_queue[RING][$];
+  int          sent_cycle[RING];
   logic [SEQ_W-1:0] next_seq = '0;
 
   // Shapes the model met, to show that the random crossings reach the cases of the rule
@@ -123,6 +124,7 @@ module tb_lrmerge;
   int faults_laid = 0;
   int entries_listed = 0;
   int resets = 0;
+  int jets_withheld = 0;
   int reset_left[RING];
   int reset_cycle[RING];
 
@@ -514,26 +516,35 @@ module tb_lrmerge;
   end
 
   // Send one crossing to the ring: who sends, its menus and faults, and the lists due
-  task automatic send_crossing(input int gap, input bit [RING-1:0] marked, input int chain = -1);
+  // A clean crossing has random jets but is sent by every unit, without faults.
+  task automatic send_crossing(input int gap, input bit [RING-1:0] marked, input int chain = -1,
+                               input bit clean = 0);
     jets_t     jets[RING];
     entries_t  entries[RING];
     sideband_t sb[RING];
     bit        sends[RING];
+    bit        withheld[RING];
     fault_e    fault[RING][LRM_SIDES];
     logic [BCID_W-1:0] bcid = BCID_W'($urandom);
     int regime = $urandom_range(0, 9);
     int eta_base = $urandom_range(0, NUM_ROWS - 1);
-    bit directed = chain >= 0;
+    bit directed = chain >= 0 || clean;
     regime = regime < 5 ? 0 : regime - 4;
 
     for (int unit = 0; unit < RING; unit++) begin
       sends[unit] = rst_n[unit] && (directed || $urandom_range(0, 29) != 0);
+
+      // Withhold the jet word of a crossing that comes before the last one's piece word is out
+      withheld[unit] = sends[unit] && cycle - sent_cycle[unit] <= NB_PIECES_STAGE - NB_JETS_STAGE;
+      if (withheld[unit]) jets_withheld++;
+      if (sends[unit]) sent_cycle[unit] = cycle;
+
       if (marked[unit] && sends[unit]) begin
         active[unit] = shadow[unit];
         marker_cycle[unit] = cycle;
       end
-      jets[unit] = directed ? chain_jets(unit, chain)
-                            : random_jets(regime == 5 ? (unit % 2 == 0 ? 1 : 2) : regime, eta_base);
+      jets[unit] = chain >= 0 ? chain_jets(unit, chain)
+                              : random_jets(regime == 5 ? (unit % 2 == 0 ? 1 : 2) : regime, eta_base);
       entries[unit] = local_rule(jets[unit], active[unit]);
       sb[unit] = '0;
       sb[unit].valid = sends[unit];
@@ -573,7 +584,8 @@ module tb_lrmerge;
       if (!sends[unit]) continue;
       for (int side = 0; side < LRM_SIDES; side++) begin
         int other = side == SIDE_HIGH ? (unit + 1) % RING : (unit + RING - 1) % RING;
-        taken[side] = active[unit].lrj_merge && sends[other] && sb[other].bcid == sb[unit].bcid
+        taken[side] = active[unit].lrj_merge && sends[other] && !withheld[other]
+                   && sb[other].bcid == sb[unit].bcid
                    && menu_check(active[other]) == menu_check(active[unit])
                    && fault[unit][side] == FAULT_NONE;
         if (active[unit].lrj_merge && !taken[side]) sides_absent++;
@@ -627,6 +639,7 @@ module tb_lrmerge;
       shadow[unit] = MENU_RESET;
       active[unit] = MENU_RESET;
       marker_cycle[unit] = -100;
+      sent_cycle[unit] = -100;
       reset_left[unit] = 0;
       reset_cycle[unit] = 0;
       objects_sb[unit] = '0;
@@ -655,6 +668,12 @@ module tb_lrmerge;
     shadow[0].lrj_merge = 1'b1;
     for (int unit = 1; unit < RING; unit++) shadow[unit] = shadow[0];
     send_crossing(XING_CYCLES, '1);
+
+    // Pairs of crossings 1 to 6 cycles apart, as a resync can give
+    for (int gap = 1; gap <= NB_PIECES_STAGE - NB_JETS_STAGE; gap++) begin
+      send_crossing(gap, '0, -1, 1);
+      send_crossing(XING_CYCLES, '0, -1, 1);
+    end
 
     while (crossings < crossings_wanted) begin
       // Now and then hold one unit in reset for a few crossings, once the ring is idle
@@ -686,8 +705,10 @@ module tb_lrmerge;
              merged_low, merged_high, seeds_dropped, subjets_across, ties_by_phi);
     $display("tb_lrmerge: counts clipped %0d, ETs clipped %0d, sides absent %0d, faults %0d, closing merges %0d, resets %0d",
              counts_clipped, ets_clipped, sides_absent, faults_laid, merges_closing, resets);
+    $display("tb_lrmerge: jet words withheld %0d", jets_withheld);
     if (merged_low == 0 || merged_high == 0 || seeds_dropped == 0 || subjets_across == 0
-        || sides_absent == 0 || merges_closing == 0 || resets == 0) begin
+        || sides_absent == 0 || merges_closing == 0 || resets == 0
+        || jets_withheld < RING * (NB_PIECES_STAGE - NB_JETS_STAGE)) begin
       errors++;
       $error("the crossings missed a case of the rule");
     end
