@@ -220,6 +220,9 @@ testbench both count them.
      - ``ery_ro_frame``
      - A list with valid entries and a large-radius count of 0, four valid entries and a count
        of 4, and more valid entries than a count of 1 or 2
+   * - ``lrj_list_missing_framed``
+     - ``ery_ro_frame``
+     - Beat 8 of a frame whose large-radius list never came
    * - ``lrm_straddle_low``, ``lrm_straddle_high``
      - ``ery_lrmerge``
      - A piece of the neighbour merged into a kept seed at the low and at the high boundary
@@ -236,6 +239,9 @@ testbench both count them.
    * - ``lrm_low_absent``, ``lrm_high_absent``
      - ``ery_lrmerge``
      - A side absent with merging on, at each boundary
+   * - ``lrm_jets_withheld``
+     - ``ery_lrmerge``
+     - A jet word withheld because the crossing started 1 to 6 cycles after the last one
    * - ``lrm_id_mismatch``, ``lrm_check_mismatch``
      - ``ery_lrmerge``
      - A neighbour word with another crossing ID, and one with another check word
@@ -386,6 +392,12 @@ clean clone with the anomaly score.
      - 48 / 2
 
 All 95 cover points were hit.
+
+The cover points ``lrj_list_missing_framed`` and ``lrm_jets_withheld``, and the withheld jet
+word of ``ery_lrmerge``, were added after this run, and the whole run has not been repeated
+since. A run of ``scripts/coverage.py`` on ``readout_lrj_missing`` and ``lrmerge_seed1`` alone
+hit them 48 and 36 times, and measured ``rtl/ery_lrmerge.sv`` at 137 of 137 lines and 22 of 22
+branches.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.

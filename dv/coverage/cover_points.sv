@@ -807,10 +807,22 @@ module ery_ro_frame_lrj_cov
     input logic                     rst_n,
     input logic                     take,
     input lrjet_t [ OUT_LRJETS-1:0] lrjets,
-    input logic   [OBJ_COUNT_W-1:0] lrj_count
+    input logic   [OBJ_COUNT_W-1:0] lrj_count,
+    input logic                     new_crossing,
+    input logic                     beat_lrjets
 );
 
   logic [OBJ_COUNT_W-1:0] listed;
+  logic list_held;
+
+  // Note whether the crossing's list came before its beat 8
+  always_ff @(posedge clk) begin
+    if (!rst_n || new_crossing) begin
+      list_held <= 1'b0;
+    end else if (take) begin
+      list_held <= 1'b1;
+    end
+  end
 
   // Count the valid entries of the list
   always_comb begin
@@ -829,15 +841,19 @@ module ery_ro_frame_lrj_cov
   cover property (@(posedge clk) disable iff (!rst_n)
                   take && (lrj_count == OBJ_COUNT_W'(1) || lrj_count == OBJ_COUNT_W'(2))
                   && listed > lrj_count);
+  lrj_list_missing_framed :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_lrjets && !list_held);
 
 endmodule
 
 bind ery_ro_frame ery_ro_frame_lrj_cov u_ro_frame_lrj_cov (
     .clk      (clk),
     .rst_n    (rst_n),
-    .take     (lrjets.sb.valid && !objects.sb.valid),
-    .lrjets   (lrjets.jets),
-    .lrj_count(hold_lrj_count)
+    .take        (lrjets.sb.valid && !objects.sb.valid),
+    .lrjets      (lrjets.jets),
+    .lrj_count   (hold_lrj_count),
+    .new_crossing(objects.sb.valid),
+    .beat_lrjets (building && beat_index == BEAT_W'(BEAT_LRJETS))
 );
 
 // Out-of-time counts on beat 9, their counter and the spy's timing words
@@ -899,7 +915,8 @@ module ery_lrmerge_cov
     input logic      [    OUT_JETS-1:0][$clog2((OUT_JETS + 1) * LRM_SUBJETS_MAX + 1)-1:0] count_carry,
     input logic                                                  sum_valid,
     input logic      [    OUT_JETS-1:0]                          kept_sum,
-    input logic      [    OUT_JETS-1:0][LRM_SUM_W-1:0]           sum
+    input logic      [    OUT_JETS-1:0][LRM_SUM_W-1:0]           sum,
+    input logic                                                  jets_withheld
 );
 
   localparam int JETS = OUT_JETS;
@@ -1004,6 +1021,8 @@ module ery_lrmerge_cov
   cover property (@(posedge clk) disable iff (!rst_n) |id_mismatch);
   lrm_check_mismatch :
   cover property (@(posedge clk) disable iff (!rst_n) |check_mismatch);
+  lrm_jets_withheld :
+  cover property (@(posedge clk) disable iff (!rst_n) jets_withheld);
   lrm_ring_closing :
   cover property (@(posedge clk) disable iff (!rst_n)
                   kept_valid && (instance_id == INSTANCE_W'(NUM_INSTANCES - 1) && straddle[SIDE_HIGH]
@@ -1046,5 +1065,6 @@ bind ery_lrmerge ery_lrmerge_cov u_lrmerge_cov (
     .count_carry (partial_count_carry),
     .sum_valid   (sideband[STAGE_SUM].valid),
     .kept_sum    (kept_sum),
-    .sum         (sum)
+    .sum         (sum),
+    .jets_withheld(sideband[NB_JETS_STAGE-1].valid && jets_withheld)
 );
