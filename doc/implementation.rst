@@ -343,9 +343,10 @@ menu cannot change while a switch is in flight, so it is the copy of the same me
 word is linear in the 338 menu bits, so each of its 16 bits is one balanced XOR tree over the
 bits that enter it. Written as the bit-serial CRC it missed the clock by 1.3 ns in synthesis.
 
-A word that arrives while two crossings are fewer than 6 cycles apart, which can only happen
-after a resync, meets the other crossing's word on the same port. The older crossing's piece
-word is sent, and both neighbours see the newer crossing's side as absent.
+A crossing that starts 1 to 6 cycles after the last one, which can only happen after a
+resync, would send its jet word before or in the cycle of the older crossing's piece word. Its
+jet word is withheld, the older crossing's piece word is sent, and both neighbours see the
+newer crossing's side as absent.
 
 Alone, ``ery_lrmerge`` has 26,710 registers and 150,585 cells after synthesis, and the routed
 unit meets the clock by 802 ps at the slow corner (``make pnr-ery_lrmerge``). Most of the

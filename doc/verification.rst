@@ -522,7 +522,9 @@ the testbench from the specification.
      - Registers and refusals, the menu switch, every frame beat, the readout stream with
        random ready, the full derandomizer, counters and the spy. The tau list hold against a
        record of the crossings sent, over resyncs, short locks and sequence wrap. Beat 8
-       with large-radius counts of 0 to 4 and a count switch. Beat 9 from random counts, the
+       with large-radius counts of 0 to 4 and a count switch, and with about one crossing in
+       three left without its list, whose frame must show an empty beat 8 and no absent side
+       (``readout_lrj_missing``). Beat 9 from random counts, the
        out-of-time registers and their refusals, ``OOT_REJECTED`` with a ``COUNTER_CLEAR``
        one cycle before, in and after an addition, and the ``SPY_TIMING`` words. Scores in
        beats 0 and 9, with frames whose score is missing or carries another crossing's tag,
@@ -544,9 +546,10 @@ the testbench from the specification.
        jets, ties across a boundary, clipped counts and ETs, menu switches of the whole ring or
        of some units, units that miss a crossing or are held in reset for a few crossings,
        crossing-ID mismatches, and faults on single words (check word, crossing ID, kind and
-       valid bit). Every list, the absent sides and the
-       check word of every word are compared with a loop model of the boundary rule in the
-       testbench.
+       valid bit). Pairs of crossings 1 to 6 cycles apart, as a resync can give, in which the
+       newer crossing's jet word is withheld and both its sides must be absent. Every list,
+       the absent sides and the check word of every word are compared with a loop model of
+       the boundary rule in the testbench.
    * - ``ery_anomaly``
      - ``dv/unit/anomaly``
      - Random crossings with random towers (saturated ones included), weights written through
@@ -563,8 +566,20 @@ Assertions and proofs
 ---------------------
 
 Every unit has a bound checker module in ``rtl/chk`` with concurrent assertions on its
-handshakes, stream sideband and invariants. ``make formal`` proves properties at small sizes
-with SymbiYosys, and each property is also an assertion that runs in simulation.
+handshakes, stream sideband and invariants. No testbench switches a checker off.
+``make formal`` proves properties at small sizes with SymbiYosys, and each property is also an
+assertion that runs in simulation.
+
+Two checkers follow cases that only a resync or a fault upstream can give:
+
+* The readout checker matches each large-radius list to its crossing by the list's sequence
+  number. A frame whose list never came must show an empty beat 8 and clear bits 96 and 97
+  in beat 9. A list of another crossing that arrives between a frame's objects and its beat
+  8, and a second list of one crossing, are errors.
+* The merging checker checks every word on the neighbour outputs. When a crossing's objects
+  come 1 to 6 cycles after an earlier crossing's, its jet word is withheld, and in that cycle
+  the output must carry the earlier crossing's piece word when it is due and be zero
+  otherwise.
 
 .. list-table::
    :header-rows: 1
