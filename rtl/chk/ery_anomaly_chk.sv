@@ -20,6 +20,8 @@ module ery_anomaly_chk
     input logic network_read,
     input logic ram_write,
     input logic ram_bank,
+    input logic [ANOMALY_RAM_ADDR_W-1:0] ram_address,
+    input logic [ANOMALY_RAM_W-1:0] ram_row,
     input logic read_enable,
     input logic read_bank,
     input logic [ANOMALY_HIDDEN-1:0][ANOMALY_BIAS_W-1:0] bias,
@@ -74,8 +76,6 @@ module ery_anomaly_chk
     return wide >= (longint'(1) << (width - 1)) ? wide - (longint'(1) << width) : wide;
   endfunction
 
-  // Weight rows as written through the register file
-  logic [ANOMALY_RAM_W-1:0] row_copy[BANKS][NUM_GROUPS];
   menu_t active;
   logic read_stage_bank;
   logic crossing_switch;
@@ -90,8 +90,9 @@ module ery_anomaly_chk
   logic [HISTORY-1:0] last_marked_delay;
   logic [READ_LAG-1:0] read_delay;
 
-  // Track the bytes written since the start of the run
+  // Weight rows as the RAM was written, and the bytes written since the start of the run
   logic [BANKS-1:0][NUM_GROUPS-1:0][ROW_BYTES-1:0] written;
+  logic [BANKS-1:0][NUM_GROUPS-1:0][ANOMALY_RAM_W-1:0] row_copy;
 
   ery_ram_written_chk #(
       .BANKS(BANKS),
@@ -105,9 +106,13 @@ module ery_anomaly_chk
       .bank(bank),
       .row(row),
       .word(word),
+      .wdata(wdata),
       .wstrb(wstrb),
-      .ack(ack),
-      .written(written)
+      .ram_write(ram_write),
+      .ram_address(ram_address),
+      .ram_row(ram_row),
+      .written(written),
+      .rows(row_copy)
   );
 
   always_ff @(posedge clk) begin
@@ -128,15 +133,6 @@ module ery_anomaly_chk
       automatic logic  switch_now = crossing_switch;
       automatic logic  last_now = cal_sb.valid && cal_sb.group == LAST_GROUP;
       unwritten_weight <= 1'b0;
-
-      // Land register-file writes in the copy when acknowledged
-      if (req && ack && write) begin
-        for (int lane = 0; lane < APB_STRB_W; lane++) begin
-          if (wstrb[lane]) begin
-            row_copy[bank][row][APB_DATA_W*word+BYTE_W*lane+:BYTE_W] <= wdata[BYTE_W*lane+:BYTE_W];
-          end
-        end
-      end
 
       // Load the bank as the read-stage copy loads, a cycle after the active menu
       read_stage_bank <= active.anomaly_bank;
@@ -362,6 +358,8 @@ bind ery_anomaly ery_anomaly_chk u_anomaly_chk (
     .network_read(weight_read),
     .ram_write(u_weights.u_ram.en && u_weights.u_ram.we),
     .ram_bank(u_weights.u_ram.addr[ery_pkg::ANOMALY_RAM_ADDR_W-1]),
+    .ram_address(u_weights.u_ram.addr),
+    .ram_row(u_weights.u_ram.wdata),
     .read_enable(read_enable),
     .read_bank(read_bank),
     .bias(bias),

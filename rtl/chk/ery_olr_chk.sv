@@ -22,6 +22,8 @@ module ery_olr_chk
     input logic active_bank,
     input logic ram_write,
     input logic ram_bank,
+    input logic [DETA_RAM_ADDR_W-1:0] ram_address,
+    input logic [DETA_RAM_W-1:0] ram_row,
     input sideband_t out_sb,
     input jet_t [OUT_JETS-1:0] out_jets,
     input eg_t [OUT_EGS-1:0] out_egs
@@ -35,8 +37,6 @@ module ery_olr_chk
     eg_t [OUT_EGS-1:0] egs;
   } result_t;
 
-  // Table contents as written through the register file
-  logic [DETA2_W-1:0] table_copy[BANKS][NUM_ROWS][NUM_ROWS];
   menu_t active;
   result_t result_queue[$];
   logic [OLR_DEPTH-1:0] list_delay;
@@ -44,8 +44,9 @@ module ery_olr_chk
   logic expected_valid;
   logic unwritten_entry;
 
-  // Track the entries written since the start of the run
+  // Table rows as the RAM was written, and the entries written since the start of the run
   logic [BANKS-1:0][NUM_ROWS-1:0][NUM_ROWS-1:0] written;
+  logic [BANKS-1:0][NUM_ROWS-1:0][DETA_RAM_W-1:0] table_rows;
 
   ery_ram_written_chk #(
       .BANKS(BANKS),
@@ -59,9 +60,13 @@ module ery_olr_chk
       .bank(bank),
       .row(row),
       .word(word),
+      .wdata(wdata),
       .wstrb(wstrb),
-      .ack(ack),
-      .written(written)
+      .ram_write(ram_write),
+      .ram_address(ram_address),
+      .ram_row(ram_row),
+      .written(written),
+      .rows(table_rows)
   );
 
   // E/gamma lists as presented, EG_LIST_WAIT cycles back
@@ -100,15 +105,6 @@ module ery_olr_chk
       list_delay <= {list_delay[OLR_DEPTH-2:0], jet_sb.valid};
       unwritten_entry <= 1'b0;
 
-      // Land register-file writes in the copy when acknowledged
-      if (req && ack && write) begin
-        for (int lane = 0; lane < APB_STRB_W; lane++) begin
-          if (wstrb[lane]) begin
-            table_copy[bank][row][APB_STRB_W*word+lane] <= wdata[8*lane+:8];
-          end
-        end
-      end
-
       // Removal of one crossing
       if (jet_sb.valid) begin
         jet_t jets[JET_SORT_K];
@@ -135,7 +131,7 @@ module ery_olr_chk
             if (menu_now.olr_enable && qualifies(egs[e], menu_now) && jets[j].valid) begin
               logic [DETA2_W-1:0] deta2;
               int dphi;
-              deta2 = table_copy[menu_now.olr_bank][egs[e].eta][jets[j].eta];
+              deta2 = table_rows[menu_now.olr_bank][egs[e].eta][DETA2_W*jets[j].eta+:DETA2_W];
               dphi  = int'(egs[e].phi) - int'(jets[j].phi);
               dphi  = dphi < 0 ? -dphi : dphi;
               if (!written[menu_now.olr_bank][egs[e].eta][jets[j].eta]) begin
@@ -252,6 +248,8 @@ bind ery_olr ery_olr_chk u_olr_chk (
     .active_bank(table_access.active_bank),
     .ram_write(u_table.u_ram.en && u_table.u_ram.we),
     .ram_bank(u_table.u_ram.addr[ery_pkg::DETA_RAM_ADDR_W-1]),
+    .ram_address(u_table.u_ram.addr),
+    .ram_row(u_table.u_ram.wdata),
     .out_sb(objects.sb),
     .out_jets(objects.jets),
     .out_egs(objects.egs)

@@ -82,6 +82,31 @@ module tb_ram_shared #(
   // Count cycles for the schedule
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The checkers' copy of the rows and of the bytes written, compared with the model
+  logic [1:0][ROWS-1:0][ROW_BYTES-1:0] copy_written;
+  logic [1:0][ROWS-1:0][ROW_W-1:0] copy_rows;
+
+  ery_ram_written_chk #(
+      .BANKS(2),
+      .ROWS(ROWS),
+      .ROW_BYTES(ROW_BYTES)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(access.req),
+      .write(access.write),
+      .bank(access.bank),
+      .row(access.row),
+      .word(access.word),
+      .wdata(access.wdata),
+      .wstrb(access.wstrb),
+      .ram_write(u_dut.u_ram.en && u_dut.u_ram.we),
+      .ram_address(u_dut.u_ram.addr),
+      .ram_row(u_dut.u_ram.wdata),
+      .written(copy_written),
+      .rows(copy_rows)
+  );
+
   // Reference model of the RAM, with the bytes written since the start
   row_t model_rows[DEPTH];
   byte_mask_t model_known[DEPTH];
@@ -101,6 +126,7 @@ module tb_ram_shared #(
   int owner_reads_checked = 0;
   int owner_held_ops = 0;
   int first_cycle_ops = 0;
+  int first_writes = 0;
   int held_through_reset = 0;
   int worst_ack = 0;
 
@@ -246,15 +272,25 @@ module tb_ram_shared #(
     owner_check_address <= owner_address;
   end
 
-  // Compare every row with the model
+  // Compare every row of the RAM and of the checkers' copy with the model
   task automatic check_all_rows(input string where);
     for (int address = 0; address < DEPTH; address++) begin
       row_t actual;
+      row_t copy;
+      byte_mask_t copy_known;
       actual = ram_row(ADDR_W'(address));
+      copy = copy_rows[address/ROWS][address%ROWS];
+      copy_known = copy_written[address/ROWS][address%ROWS];
       if (!same_bytes(actual, model_rows[address], model_known[address])) begin
         errors++;
         $error("%s: row %0d holds %h, expected %h", where, address, actual,
                model_rows[address]);
+      end
+      if (copy_known !== model_known[address]
+          || !same_bytes(copy, model_rows[address], model_known[address])) begin
+        errors++;
+        $error("%s: checker copy of row %0d is %h with bytes %h written, expected %h and %h",
+               where, address, copy, copy_known, model_rows[address], model_known[address]);
       end
     end
   endtask
@@ -365,6 +401,9 @@ module tb_ram_shared #(
     new_known = model_known[address] | (write ? word_bytes(word, wstrb) : '0);
     is_old = same_bytes(actual, pending_old, model_known[address]);
     is_new = same_bytes(actual, pending_new, new_known);
+
+    // A word never written before matches its old value whatever it holds
+    if (write && (word_bytes(word, wstrb) & ~model_known[address]) != '0 && is_new) is_old = 1'b0;
     place_trials[write][place]++;
     if (completed && !is_new) begin
       errors++;
@@ -393,15 +432,30 @@ module tb_ram_shared #(
   function automatic logic [APB_DATA_W-1:0] fresh_word(logic [ADDR_W-1:0] address, int word);
     logic [APB_DATA_W-1:0] value;
     for (int lane = 0; lane < APB_STRB_W; lane++) begin
-      value[8*lane+:8] = model_rows[address][APB_DATA_W*word+8*lane+:8] ^ 8'($urandom_range(1, 255));
+      value[8*lane+:8] = 8'($urandom_range(1, 255));
+      if (model_known[address][APB_STRB_W*word+lane]) begin
+        value[8*lane+:8] ^= model_rows[address][APB_DATA_W*word+8*lane+:8];
+      end
     end
     return value;
   endfunction
 
-  // Fill both banks, so that every byte is known
+  // The last row of each bank is left unwritten until the reset sweep
+  function automatic bit spare_row(logic [ADDR_W-1:0] address);
+    return int'(address) % ROWS == ROWS - 1;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] filled_address();
+    logic [ADDR_W-1:0] address;
+    address = ADDR_W'($urandom);
+    return spare_row(address) ? address - 1'b1 : address;
+  endfunction
+
+  // Fill both banks but the spare rows
   task automatic case_fill();
     $display("case: fill %0d rows of %0d bits with the owner reading at random", DEPTH, ROW_W);
     for (int address = 0; address < DEPTH; address++) begin
+      if (spare_row(ADDR_W'(address))) continue;
       for (int word = 0; word < ROW_WORDS; word++) begin
         plain_access(1'b1, ADDR_W'(address), word, $urandom, '1, $urandom_range(0, 2),
                      $urandom_range(0, 2));
@@ -416,7 +470,7 @@ module tb_ram_shared #(
     for (int n = 0; n < count; n++) begin
       logic [ADDR_W-1:0] address;
       int word;
-      address = ADDR_W'($urandom);
+      address = filled_address();
       word = $urandom_range(0, ROW_WORDS - 1);
       plain_access($urandom_range(0, 1), address, word, fresh_word(address, word),
                    random_strobes(), $urandom_range(0, 6), $urandom_range(0, 6));
@@ -442,10 +496,12 @@ module tb_ram_shared #(
           bit completed;
           logic [APB_DATA_W-1:0] rdata;
           int reset_length;
-          address = ADDR_W'($urandom);
+          address = filled_address();
+          if (trials % 4 == 3) address = ADDR_W'(ROWS * $urandom_range(0, 1) + ROWS - 1);
           word = $urandom_range(0, ROW_WORDS - 1);
           wdata = fresh_word(address, word);
           wstrb = random_strobes();
+          if ((word_bytes(word, wstrb) & ~model_known[address]) != '0) first_writes++;
           reset_length = 1 + (reset_offset + trials) % 3;
           pending = 1'b1;
           pending_address = address;
@@ -576,8 +632,10 @@ module tb_ram_shared #(
 
     $display("writes %0d, reads %0d (%0d checked), owner reads checked %0d, cycles held by the owner %0d",
              writes_done, reads_done, reads_checked, owner_reads_checked, owner_held_ops);
-    $display("accesses in the first cycle after a reset %0d, requests held through a reset %0d, slowest pready %0d cycles",
-             first_cycle_ops, held_through_reset, worst_ack);
+    $display("accesses in the first cycle after a reset %0d, cut accesses to bytes never written %0d",
+             first_cycle_ops, first_writes);
+    $display("requests held through a reset %0d, slowest pready %0d cycles", held_through_reset,
+             worst_ack);
     $display("writes cut, of them new, reads cut, by the step in the first cycle of reset:");
     for (int place = 0; place < PLACE_COUNT; place++) begin
       $display("  %5d %5d %5d  %s", place_trials[1][place], place_new[1][place],
@@ -590,7 +648,8 @@ module tb_ram_shared #(
       end
     end
     if (place_trials[0][PLACE_READ] == 0 || place_trials[0][PLACE_MERGE] == 0
-        || place_trials[0][PLACE_ACK] == 0 || held_through_reset == 0 || owner_held_ops == 0) begin
+        || place_trials[0][PLACE_ACK] == 0 || held_through_reset == 0 || owner_held_ops == 0
+        || first_writes == 0) begin
       errors++;
       $error("a case did not exercise what it was built for");
     end
