@@ -1,2 +1,3 @@
 dv/coverage/cover_points.sv
 dv/coverage/cover_anomaly.sv
+dv/coverage/cover_ram.sv
