@@ -14,8 +14,8 @@ Running it
 Run ``make coverage`` from the repository root. It runs ``scripts/coverage.py``, which:
 
 #. Verilates one model for each pair of file list and top module named in the test lists,
-   with the cover points of ``dv/coverage/cover_points.sv`` and
-   ``dv/coverage/cover_anomaly.sv`` bound in through ``dv/coverage/cover.f``.
+   with the cover points of ``dv/coverage/cover_points.sv``, ``dv/coverage/cover_anomaly.sv``
+   and ``dv/coverage/cover_ram.sv`` bound in through ``dv/coverage/cover.f``.
 #. Compiles all models under one make, so that they share the job slots (``--jobs``, all
    cores by default).
 #. Writes the vectors of every top-level case from its description in ``dv/tests/cases``.
@@ -175,6 +175,18 @@ testbench both count them.
    * - ``anomaly_bank_switch``
      - ``ery_anomaly``
      - A switch of the weight bank at the marker
+   * - ``ram_reset_read_held``, ``ram_reset_on_read``, ``ram_reset_after_read``
+     - ``ery_ram_rmw``
+     - A table or weight write whose reset starts while an owner read holds back its row read,
+       in the cycle of the row read, and in the cycle after it
+   * - ``ram_reset_write_held``, ``ram_reset_on_write``
+     - ``ery_ram_rmw``
+     - A write whose reset starts while an owner read holds back its row write, and in the
+       cycle of the row write
+   * - ``ram_reset_on_ack``, ``ram_reset_on_pready``
+     - ``ery_ram_rmw``
+     - A write whose reset starts in the cycle of its acknowledge, and in the cycle after it,
+       in which the register file drives ``pready``
    * - ``tau_cone_n5``, ``tau_cone_n7``, ``tau_cone_n9``
      - ``ery_tau``
      - A tau candidate with each cone size

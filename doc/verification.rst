@@ -558,6 +558,22 @@ the testbench from the specification.
        the last group of the one before, with accesses in flight and every written word read
        back, and resets of 1 to 4 cycles under traffic. Every access must be acknowledged
        within 24 cycles.
+   * - ``ery_ram_shared``
+     - ``dv/unit/ram``
+     - The register-file access to the delta-eta table (64 rows of 256 bits,
+       ``tb_ram_table``) and to the weight RAM (16 rows of 512 bits, ``tb_ram_weight``). The
+       testbench holds the request as the register file does, cleared by reset, with ``pready``
+       in the cycle after the acknowledge. Random reads and writes with byte strobes are held
+       back by 0 to 6 owner reads before the row read and after it. A reset of 1 to 3 cycles
+       then starts in every cycle of a write and of a read, from the request to the cycle after
+       ``pready``, with 0 to 5 owner reads before the row read and 0 to 6 after it. The cut word
+       must hold its old value or the bytes written, the bytes written once ``pready`` was
+       seen, and every other word its own value. A transfer of the cut row has its setup phase
+       in the first cycle after each reset, and a request held through a reset must be neither
+       acknowledged nor written in it and served after it. The last row of each bank is first
+       written by cut writes. The RAM, the owner's reads, the read data and the checkers' row
+       copy with its written bytes are compared with a model in the testbench after every
+       access.
 
 Assertions and proofs
 ---------------------
@@ -565,6 +581,12 @@ Assertions and proofs
 Every unit has a bound checker module in ``rtl/chk`` with concurrent assertions on its
 handshakes, stream sideband and invariants. ``make formal`` proves properties at small sizes
 with SymbiYosys, and each property is also an assertion that runs in simulation.
+
+The overlap removal and anomaly checkers judge each crossing against their own copy of the
+delta-eta table and the weight rows. The copy follows the RAM's own writes (enable, write
+enable, address and row), a write in the first cycle of a reset included, because the RAM keeps
+its words across a reset. Every row written must equal the copy merged with the request's word
+in each byte written since the start of the run.
 
 .. list-table::
    :header-rows: 1
