@@ -534,7 +534,7 @@ Checks and cover points
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 ``rtl/chk/ery_anomaly_chk.sv`` is bound to the unit. It keeps its own copy of the weight rows
-as the register file writes them, computes the score of every crossing from ``cal`` with the
+as the RAM is written, computes the score of every crossing from ``cal`` with the
 menu of its marker, and asserts the result, the sideband and the exact timing of each score.
 It also asserts that the network reads a row for exactly the groups of enabled crossings, that
 every weight such a crossing reads was written since the start of the run, that
@@ -548,10 +548,14 @@ writes the RAM in a cycle the owner reads, that it never reads and writes in one
 writes only for a write request, that the request holds until ``ack``, and that ``ack`` comes
 within 24 wait states, only with a request and for one cycle.
 
-``rtl/chk/ery_ram_written_chk.sv`` marks every byte that an acknowledged write sets since the
-start of the run, per bank and row. The anomaly checker and the overlap-removal checker each
-instantiate it for their RAM and assert against it that a crossing reads only written bytes.
-It is not reset, because the RAM keeps its words across a reset. The overlap-removal checker
+``rtl/chk/ery_ram_written_chk.sv`` copies every row that the RAM writes and marks every byte
+that a write request sets since the start of the run, per bank and row. It takes them from the
+RAM's own enable, write enable, address and row, so a write in the first cycle of a reset
+counts and a write cut before its row write does not. It asserts that each row written holds
+the copy merged with the request's word. The anomaly checker and the overlap-removal checker
+each instantiate it for their RAM, judge crossings against its copy and assert that a
+crossing reads only written bytes. It is not reset, because the RAM keeps its words across a
+reset. The overlap-removal checker
 also asserts that no write reaches the bank of its active menu, so the unit testbench fills
 bank 1 and selects it before it fills bank 0.
 
