@@ -22,6 +22,7 @@ module ery_ram_rmw_chk
   localparam int ACCESS_WAIT_MAX = 24;
 
   int unsigned wait_cycles;
+  logic held_in_reset;
 
   // Count the cycles a request has waited
   always_ff @(posedge clk) begin
@@ -31,6 +32,21 @@ module ery_ram_rmw_chk
       wait_cycles <= wait_cycles + 1;
     end
   end
+
+  // Mark the cycles of a reset after its first
+  // Clear the flag in an initial block, not by reset, so that a two-state run also skips the
+  // first cycle. It is set in a plain always block, because always_ff allows no other writer.
+  initial begin
+    held_in_reset = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    held_in_reset <= !rst_n;
+  end
+
+  // Nothing is acknowledged or written from the second cycle of a reset on
+  a_idle_in_reset :
+  assert property (@(posedge clk) held_in_reset && !rst_n |-> !ack && !ram_write);
 
   // The owner has the RAM in its read cycles
   a_no_write_on_owner_read :
