@@ -546,7 +546,8 @@ until the next marker.
 the delta-eta table and the weight RAM alike. It asserts that the access neither reads nor
 writes the RAM in a cycle the owner reads, that it never reads and writes in one cycle, that it
 writes only for a write request, that the request holds until ``ack``, and that ``ack`` comes
-within 24 wait states, only with a request and for one cycle.
+within 24 wait states, only with a request and for one cycle. From the second cycle of a reset
+on it asserts that the access neither acknowledges nor writes.
 
 ``rtl/chk/ery_ram_written_chk.sv`` copies every row that the RAM writes and marks every byte
 that a write request sets since the start of the run, per bank and row. It takes them from the
