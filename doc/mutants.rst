@@ -47,7 +47,9 @@ again by ``olr_seed1``. Both RAMs and their address selects then moved into
 ``rtl/ery_ram_shared.sv``, and M53 and M54 follow their lines up ``rtl/ery_anomaly.sv``.
 When the register file came to drive both RAMs from one set of request registers, M29, M30,
 M35, M36, M40, M44 and M56 followed their lines down ``rtl/ery_ro_regfile.sv``. These seven,
-M22, M53 and M54 were killed again by the tests named in the table.
+M22, M53 and M54 were killed again by the tests named in the table. When the checkers' copies
+of both RAMs came to follow the RAM's own writes, M21, M22, M32, M53 and M54 were run again and
+killed, M22 now first by the row check of ``rtl/chk/ery_ram_written_chk.sv`` in ``olr_seed1``.
 
 .. list-table::
    :header-rows: 1
