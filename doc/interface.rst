@@ -1267,9 +1267,13 @@ Defined outcomes where requests meet
        that locks less than 10 cycles after the last crossing start, and no crossing ever sees a
        partly written row.
    * - A reset against a write to the delta-eta table or the weight RAM
-     - The transfer does not complete. The addressed word then holds either its old value or
-       the bytes written, and every other word of both RAMs keeps its value. A transfer whose
-       setup phase is in the first cycle after reset is served as at any other time.
+     - The reset acts at the first rising edge at which ``rst_n`` is low, so in the cycle in
+       which ``rst_n`` first falls the outputs still come from before it. A transfer whose
+       ``pready`` is high in that cycle completes, and its word holds the bytes written. Any
+       other transfer in progress does not complete, and the addressed word then holds either
+       its old value or the bytes written. A read cut by a reset changes no word. Every other
+       word of both RAMs keeps its value. A transfer whose setup phase is in the first cycle
+       after reset is served as at any other time.
    * - Spy capture against an APB read of the spy RAM
      - A spy RAM read whose setup phase is in a cycle in which ``SPY_ARMED`` is set is refused.
        This is from cycle ``t + 1`` after a ``SPY_ARM`` write in cycle ``t`` up to cycle

@@ -143,18 +143,14 @@ Verification limits
    * - Table writes across a reset
      - ``an_reset_write`` and ``olr_reset_write`` reset the block while a weight or delta-eta
        write waits, and check that the cut word reads its old value or the bytes written and
-       that the rest of its row and the bank in use keep their words. A reset must start on a
-       frame boundary (phase 9 of the read start with ``ALIGN_DELAY`` at 40), because the
-       scoreboard cannot check a frame cut short. In these runs the writes under traffic gave
-       ``pready`` at phase 7 (weights) and at phase 2 or 3 (delta-eta), never in the cycles just
-       before a reset, so no reset falls in the last cycles of a write, where the RAM row may
-       already hold the new word. Every write cut in the two cases read its old word after
-       release, and every write that completed before the reset read as written. A reset
-       between the RAM write and ``pready``, and one between the read and the write of the
-       row, are not tested. The copies of the weight rows and the delta-eta table in the bound
-       checkers take a word when its access is acknowledged, so after a reset that cuts a write
-       behind its RAM write a checker could judge the next crossing on that bank against the
-       old word. The cases rewrite every cut word before a menu selects its bank.
+       that the rest of its row and the bank in use keep their words. A reset there must start
+       on a frame boundary, because the scoreboard cannot check a frame cut short, so these
+       cases place no reset in the last cycles of a write. The unit testbench ``dv/unit/ram``
+       places a reset in every cycle of a delta-eta write and a weight write, with owner reads
+       that delay the row read or the row write, up to the cycle after ``pready``. It stands in
+       for the register file's request and ``pready`` with its own copy of that logic, so the
+       register file's ``pready`` in these placements is exercised only by the two top-level
+       cases.
    * - Score of an incomplete crossing
      - ``ery_anomaly`` sends a score for every group 7 that it sees, also for a crossing whose
        earlier groups never came, which only a write to ``ALIGN_DELAY`` under traffic can cause.
