@@ -164,13 +164,14 @@ module tb_harness
   );
 
   tb_neighbour u_neighbour (
-      .clk     (clk),
-      .cycle   (cycle),
-      .rst_n   (rst_n),
-      .low_out (nb_low_out),
-      .high_out(nb_high_out),
-      .low_in  (model_low_in),
-      .high_in (model_high_in)
+      .clk       (clk),
+      .cycle     (cycle),
+      .rst_n     (rst_n),
+      .window_end(u_scoreboard.window_end),
+      .low_out   (nb_low_out),
+      .high_out  (nb_high_out),
+      .low_in    (model_low_in),
+      .high_in   (model_high_in)
   );
 
   tb_busy_chk u_busy_chk (
@@ -516,7 +517,6 @@ module tb_harness
     end
     if (parameter_set.exists("busy_check") && parameter_set["busy_check"] != 0) u_busy_chk.enable();
     u_scoreboard.configure(longint'(align), longint'(skew_max), end_cycle);
-    u_neighbour.configure(longint'(align), end_cycle);
     align_delay = align;
     latest_arrival = skew_max;
     note($sformatf("instance %0d, ALIGN_DELAY %0d, latest link arrival %0d, ready %0d%%, seed %0d",
@@ -540,6 +540,16 @@ module tb_harness
       endcase
     end
     return next_start;
+  endfunction
+
+  // Give the neighbour model the frame cycle of every listed crossing whose lock has been played
+  function automatic void place_words();
+    longint frame;
+    for (int index = u_neighbour.next_unplaced(); index >= 0; index = u_neighbour.next_unplaced()) begin
+      frame = u_scoreboard.listed_frame_cycle(index);
+      if (frame < 0) break;
+      u_neighbour.place_next(frame);
+    end
   endfunction
 
   task automatic wait_cycle(input longint at);
@@ -626,7 +636,7 @@ module tb_harness
     // access cycle of a resync, opens no lock, and the restart waits for the next crossing.
     if (!u_timing.in_reset(start) && crossing.arg[0] != NO_SEQUENCE) begin
       u_scoreboard.add_crossing(crossing.arg[0], start, restart);
-      u_neighbour.add_crossing(crossing.arg[0], start, restart);
+      place_words();
       restart = 0;
     end
     if (reset_here) restart = 1;
@@ -665,7 +675,6 @@ module tb_harness
     next_start += shift;
     end_cycle += shift;
     u_scoreboard.delay_window(shift);
-    u_neighbour.delay_window(shift);
     note($sformatf("%0d setup transfers done before traffic at cycle %0d", pending.size(), cycle));
   endtask
 
@@ -679,7 +688,6 @@ module tb_harness
     end_cycle += shift;
     watchdog_limit += shift;
     u_scoreboard.delay_window(shift);
-    u_neighbour.delay_window(shift);
     note($sformatf("traffic of the ring starts at cycle %0d, %0d cycles after this instance's plan",
                    ring_start, shift));
   endtask

@@ -9,6 +9,7 @@ module tb_neighbour
     input  logic              clk,
     input  longint            cycle,
     input  logic              rst_n,
+    input  longint            window_end,
     input  logic   [NB_W-1:0] low_out,
     input  logic   [NB_W-1:0] high_out,
     output logic   [NB_W-1:0] low_in,
@@ -25,9 +26,7 @@ module tb_neighbour
   localparam int IN_HIGH_PIECES = 3;
   localparam int OUT_LOW_JETS = 4;
   localparam int OUT_HIGH_JETS = 6;
-  localparam longint XING = longint'(XING_CYCLES);
-  localparam longint OFFSET = longint'(FRAME_OFFSET);
-  localparam longint JETS_LEAD = XING;
+  localparam longint JETS_LEAD = longint'(XING_CYCLES);
   localparam longint PIECES_LEAD = 4;
   localparam longint UNKNOWN = -1;
 
@@ -35,7 +34,6 @@ module tb_neighbour
 
   typedef struct {
     longint seq;
-    int     epoch;
     int     line;
     word_t  words[WORDS];
     bit     checked[WORDS];
@@ -50,22 +48,14 @@ module tb_neighbour
   } slot_t;
 
   typedef struct {
-    longint base;
-    longint last_seq;
-  } epoch_t;
-
-  typedef struct {
     int     side;
     longint at;
   } doubt_t;
 
   line_t  lines           [$];
-  epoch_t epochs          [$];
   slot_t  slots           [longint];
   doubt_t doubts          [$];
   int     next_line = 0;
-  longint align_delay = UNKNOWN;
-  longint window_end = 0;
   bit     drive = 1;
   bit     armed = 0;
   longint last_reset = UNKNOWN;
@@ -113,8 +103,6 @@ module tb_neighbour
     bit      read_ok;
     line_t   entry;
     longint  number;
-    longint  previous;
-    int      epoch;
 
     ok = 0;
     label = name;
@@ -124,8 +112,6 @@ module tb_neighbour
       fail($sformatf("cannot read %s/neighbour.txt", case_dir));
       return;
     end
-    previous = -1;
-    epoch = 0;
     foreach (lines_read[n]) begin
       if (is_blank(lines_read[n])) continue;
       fields = split(lines_read[n]);
@@ -133,10 +119,7 @@ module tb_neighbour
         fail($sformatf("neighbour.txt line %0d cannot be parsed", n + 1));
         return;
       end
-      if (previous >= 0 && number <= previous) epoch++;
-      previous = number;
       entry.seq = number;
-      entry.epoch = epoch;
       entry.line = n + 1;
       entry.frame_cycle = UNKNOWN;
       for (int word = 0; word < WORDS; word++) begin
@@ -173,38 +156,16 @@ module tb_neighbour
     return lines[index].seq;
   endfunction
 
-  task automatic configure(input longint align, input longint end_cycle);
-    align_delay = align;
-    window_end  = end_cycle;
-  endtask
+  // Index of the next listed crossing without word cycles, or -1 when every one has them
+  function automatic int next_unplaced();
+    return next_line < lines.size() ? next_line : -1;
+  endfunction
 
-  task automatic delay_window(input longint cycles);
-    window_end += cycles;
-  endtask
-
-  // Place the word cycles of the listed crossings of each epoch once its first strobe is seen.
-  // The crossings of an epoch go on without strobes, so the frame cycle follows from the epoch's
-  // base. Epochs follow the scoreboard.
-  task automatic add_crossing(input longint seq, input longint start, input bit restart);
-    int epoch;
-    if (restart || epochs.size() == 0 || seq != epochs[$].last_seq + 1) begin
-      epochs.push_back('{base: start - XING * seq, last_seq: seq});
-    end else begin
-      epochs[$].last_seq = seq;
-    end
-    epoch = epochs.size() - 1;
-
-    while (next_line < lines.size() && lines[next_line].epoch <= epoch) begin
-      if (lines[next_line].epoch < epoch) begin
-        lines_missed++;
-        fail($sformatf("crossing %0d (neighbour.txt line %0d) was never played",
-                       lines[next_line].seq, lines[next_line].line));
-      end else begin
-        place(next_line, epochs[epoch].base + XING * lines[next_line].seq + align_delay + OFFSET);
-      end
-      next_line++;
-    end
-  endtask
+  // Place the word cycles of that crossing from the cycle of its frame
+  function automatic void place_next(input longint frame_cycle);
+    place(next_line, frame_cycle);
+    next_line++;
+  endfunction
 
   function automatic bit defined(input int index, input bit pieces);
     return lines[index].checked[OUT_LOW_JETS+int'(pieces)]

@@ -53,9 +53,15 @@ module tb_scoreboard
     longint last_seq;
   } epoch_t;
 
+  typedef struct {
+    int     epoch;
+    longint seq;
+  } listed_t;
+
   // Expected results
   frame_t expected_frames            [$];
   event_t expected_events            [$];
+  listed_t listed                    [$];
   longint figures                    [string];
   int     frames_listed = 0;
   int     events_listed = 0;
@@ -66,8 +72,6 @@ module tb_scoreboard
   longint align_delay = UNKNOWN;
   longint max_skew = 0;
   longint window_end = 0;
-  int     frame_epoch = 0;
-  longint previous_expected_seq = -1;
 
   // Frame capture
   bit     in_frame = 0;
@@ -123,10 +127,14 @@ module tb_scoreboard
     frame_t          frame;
     event_t          item;
     longint          number;
+    longint          previous;
+    int              epoch;
     logic    [127:0] value;
     logic    [127:0] care;
 
     ok = 0;
+    previous = -1;
+    epoch = 0;
     read_lines({case_dir, "/expect.txt"}, lines, read_ok);
     if (!read_ok) begin
       $error("scoreboard: cannot read %s/expect.txt", case_dir);
@@ -138,9 +146,12 @@ module tb_scoreboard
       if (fields[0] == "F" && fields.size() == FRAME_BEATS + 2 && parse_dec(
               fields[1], number
           )) begin
+        // A sequence number that does not rise starts the frames of the next lock
+        if (previous >= 0 && number <= previous) epoch++;
+        previous    = number;
         frame.seq   = number;
         frame.line  = n + 1;
-        frame.epoch = NONE;
+        frame.epoch = epoch;
         frame.value = '0;
         frame.care  = '0;
         for (int beat = 0; beat < FRAME_BEATS; beat++) begin
@@ -153,6 +164,7 @@ module tb_scoreboard
         end
         frame.dont_care = frame.care[0] == '0;
         expected_frames.push_back(frame);
+        listed.push_back('{epoch: epoch, seq: number});
       end else if (fields[0] == "E" && fields.size() == EVENT_WORDS + 1) begin
         item.line = n + 1;
         for (int word = 0; word < EVENT_WORDS; word++) begin
@@ -209,19 +221,20 @@ module tb_scoreboard
     crossing_start[(longint'(epochs.size())-1<<32)+seq] = start;
   endtask
 
-  // Cycle of beat 0 of the head of the expected frames, UNKNOWN while its epoch is not known
+  // Cycle of beat 0 of a crossing, UNKNOWN while no crossing of its epoch has been played
+  function automatic longint due_cycle(input int epoch, input longint seq);
+    if (epoch >= epochs.size()) return UNKNOWN;
+    return epochs[epoch].base + XING * seq + align_delay + OFFSET;
+  endfunction
+
+  // Frame cycle of the listed frame at index, in the order of expect.txt
+  function automatic longint listed_frame_cycle(input int index);
+    return due_cycle(listed[index].epoch, listed[index].seq);
+  endfunction
+
   function automatic longint head_cycle();
     if (expected_frames.size() == 0) return UNKNOWN;
-    if (expected_frames[0].epoch == NONE) begin
-      if (previous_expected_seq >= 0 && expected_frames[0].seq <= previous_expected_seq) begin
-        frame_epoch++;
-      end
-      expected_frames[0].epoch = frame_epoch;
-      previous_expected_seq = expected_frames[0].seq;
-    end
-    if (expected_frames[0].epoch >= epochs.size()) return UNKNOWN;
-    return epochs[expected_frames[0].epoch].base + XING * expected_frames[0].seq + align_delay
-         + OFFSET;
+    return due_cycle(expected_frames[0].epoch, expected_frames[0].seq);
   endfunction
 
   // Latest epoch in which a frame may start at cycle at
