@@ -2,10 +2,11 @@
 
 import functools
 from pathlib import Path
+from types import SimpleNamespace
 
 import pytest
 
-from model import cases, ring, spec
+from model import cases, ring, spec, system
 from model.menu import Menu
 
 import test_lrmerge_rule as loops
@@ -16,7 +17,7 @@ LRJ_CASES = sorted(path.stem for path in CASES.glob("lrj_*.json"))
 ABSENT_LOW_BIT, ABSENT_HIGH_BIT = 96, 97
 KNOWN = {"lrm_ring_boundaries", "lrm_abc", "lrm_dropped_whole", "lrm_unassigned", "lrm_tie", "lrm_phi_7_8",
          "lrm_reach", "lrm_clips", "lrm_saturated_ring", "lrm_neighbour_reset", "lrm_align_mismatch",
-         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random"}
+         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random", "lrm_short_lock"}
 MIN_CROSSINGS = 8
 REG_LOW_ABSENT, REG_HIGH_ABSENT = 0x005C, 0x0060
 
@@ -360,3 +361,110 @@ def test_random_ring_merges_at_every_boundary():
                     seen[kind][boundary] += 1
     print(f"lrm_random: merges by boundary {seen}, {full} full jet lists")
     assert all(count >= 1 for counts in seen.values() for count in counts) and full >= MIN_CROSSINGS
+
+
+# Short locks with merging on
+SHORT_GAPS = {2, 3, 4, 5}
+MERGE_RESYNC_OFFSETS = {(gap, offset) for gap in SHORT_GAPS for offset in range(1, gap)}
+
+
+@functools.lru_cache(maxsize=None)
+def ring_players(name):
+    """Play the generated scripts again and keep the six players, for their words cycle by cycle."""
+    _, outcome = play_ring(name)
+    players = [system.Player(commands, system.Timing(slow=False), inputs=None) for commands, _, _ in outcome]
+    for instance, player in enumerate(players):
+        player.inputs = ring.inputs_of(players, instance)
+        player.start()
+    t = 0
+    active = list(players)
+    while active:
+        for player in active:
+            player.step(t)
+        t += 1
+        active = [player for player in active if player.running(t)]
+    for player in players:
+        player.finish()
+    return players
+
+
+def header(word):
+    """Valid bit, kind, crossing ID and check word of a neighbour word."""
+    return word & 1, (word >> 1) & 1, (word >> 2) & 0xFFF, (word >> 14) & 0xFFFF
+
+
+def short_pairs(player):
+    """Each crossing lost to a short lock, with the last crossing started before it."""
+    started = sorted(player.crossings, key=lambda c: c.start)
+    return [(older, newer) for older, newer in zip(started, started[1:]) if newer.short]
+
+
+def test_short_lock_sends_the_older_piece_word_and_no_word_of_the_newer_crossing():
+    name = "lrm_short_lock"
+    players = ring_players(name)
+    gaps = {}
+    absent = 0
+    for instance, player in enumerate(players):
+        pairs = short_pairs(player)
+        align = player.regs["align_delay"]
+        resyncs = sorted(t for t, ops in player.apb.items()
+                         for op in ops if op.kind == "W" and op.args[0] == system.REG_CTRL and op.args[1] & 1)
+        for older, newer in pairs:
+            gap = newer.start - older.start
+            offset = max(t for t in resyncs if t < newer.start) - older.start
+            gaps.setdefault((gap, offset), 0)
+            gaps[(gap, offset)] += 1
+            assert gap < 6 and older.epoch != newer.epoch, (instance, older.index, gap)
+
+            # The older crossing merges, and its jet word and piece word go out in their own cycles
+            assert older.menu.lrj_merge and older.beats is not None and not older.lost
+            assert older.frame_time == older.start + align + spec.FRAME_OFFSET
+            jet_cycle, piece_cycle = older.frame_time - spec.NB_JET_LEAD, older.frame_time - spec.NB_PIECE_LEAD
+            for side in (spec.SIDE_LOW, spec.SIDE_HIGH):
+                assert player.outputs(jet_cycle)[side] == older.words[side][0]
+                assert player.outputs(piece_cycle)[side] == older.words[side][1]
+                assert header(older.words[side][0])[:3] == (1, spec.NB_KIND_JET, older.bcid)
+                assert header(older.words[side][1])[:3] == (1, spec.NB_KIND_PIECE, older.bcid)
+
+            # The newer crossing's jet word would fall between the older crossing's two words
+            newer_frame = newer.start + align + spec.FRAME_OFFSET
+            newer_jet_cycle, newer_piece_cycle = newer_frame - spec.NB_JET_LEAD, newer_frame - spec.NB_PIECE_LEAD
+            assert jet_cycle < newer_jet_cycle < piece_cycle
+            assert newer.bcid != older.bcid
+
+            # Nothing goes out for the newer crossing, which has no frame
+            assert newer.lost and newer.beats is None and newer.words is None
+            assert player.outputs(newer_jet_cycle) == (0, 0) and player.outputs(newer_piece_cycle) == (0, 0)
+
+            # The older crossing takes both sides
+            assert older.absent == (False, False) and absent_bits(older) == (0, 0)
+            for side in (spec.SIDE_LOW, spec.SIDE_HIGH):
+                jet_word, piece_word = older.inputs[side]
+                assert header(jet_word) == (1, spec.NB_KIND_JET, older.bcid, older.menu.check_word())
+                assert header(piece_word) == (1, spec.NB_KIND_PIECE, older.bcid, older.menu.check_word())
+
+            # Both neighbours send nothing in the newer crossing's cycles, so its sides are absent
+            sampled = player.inputs(SimpleNamespace(frame_time=newer_frame))
+            assert sampled == ((0, 0), (0, 0)), (instance, newer.index)
+            absent += 2
+
+        # No frame flags an absent side, and both counters read zero at the end
+        flagged = [c.index for c in framed(player) if c.menu.lrj_merge and any(c.absent)]
+        low, high = reads(name, instance, REG_LOW_ABSENT), reads(name, instance, REG_HIGH_ABSENT)
+        print(f"{name}: instance {instance}, {len(pairs)} crossings lost to short locks, absent sides in "
+              f"{len(flagged)} frames, MERGE_LOW_ABSENT {low}, MERGE_HIGH_ABSENT {high}")
+        assert not flagged and low == [0] and high == [0]
+        assert len(pairs) == len(MERGE_RESYNC_OFFSETS)
+    print(f"{name}: short locks by gap and resync offset {dict(sorted(gaps.items()))}, {absent} sides of lost "
+          "crossings absent")
+    assert set(gaps) == MERGE_RESYNC_OFFSETS
+
+
+def test_short_lock_case_merges_around_its_locks():
+    merged = 0
+    for instance in range(6):
+        for crossing in merging_in("lrm_short_lock", instance):
+            assert crossing.absent == (False, False)
+            merged += sum(bool(lrjet.merged) for lrjet in crossing.result.lrjets_all)
+    print(f"lrm_short_lock: {merged} large-radius jets hold a piece of a neighbour")
+    assert merged >= MIN_CROSSINGS
