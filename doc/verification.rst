@@ -61,7 +61,10 @@ top-level case and compares the design's output with them, and its own tests
   of 8 columns across a boundary and inside one instance, an unassigned subjet and the check
   word of the reset menu (0xD8A6). The large-radius accuracy target is measured with merging
   on over whole rings at N = 3, 5, 7 and 9. The intent of every merging case is checked in
-  ``test_lrmerge_cases.py``, and every ``lrj_`` case must give the local rule's beat 8;
+  ``test_lrmerge_cases.py``, and every ``lrj_`` case must give the local rule's beat 8. For
+  ``lrm_short_lock`` the test plays the ring again cycle by cycle and checks, in every
+  instance, the words of the last crossing before each short lock and the empty cycles of the
+  crossing that the lock loses;
 * the intent of every out-of-time case (``test_oot_cases.py``), each run through the model,
   which must show what the case claims, for example a tower on the threshold that one more
   LSB of ``OOT_THR`` would reject, or a rejected tower that gives the same row density as a
@@ -112,16 +115,18 @@ cycle, the first cycle after a reset included. It also checks the number of drop
 against the model. It cannot follow a resync or a strobe phase step
 (``doc/known_issues.rst``).
 
-The neighbour model (``dv/tb/tb_neighbour.sv``) computes ``F(n)`` of every crossing that has
-a frame from the testbench's own strobes, in the way the scoreboard places the frame, because
-crossings go on without a strobe once the phase is locked. It drives ``nb_low_in`` and
+The neighbour model (``dv/tb/tb_neighbour.sv``) takes ``F(n)`` of every crossing that has a
+frame from the scoreboard. The scoreboard places the frames of each lock from the testbench's
+own strobes, because crossings go on without a strobe once the phase is locked, and the harness
+passes the frame cycle of each crossing of ``neighbour.txt`` on as soon as a crossing of its lock
+has been played. The neighbour model drives ``nb_low_in`` and
 ``nb_high_in`` with the input words of ``neighbour.txt`` in cycles ``F(n) - 10`` and
 ``F(n) - 4``, and with zero in every other cycle. In those two cycles it compares both outputs
 with the expected words, reports the first header field or slot that differs, and writes what
 it saw into ``neighbour_actual.txt`` for ``compare.py``. In every other cycle both outputs must
 be zero. A word outside those cycles is accepted only when a reset within the next 10 cycles
 cut the frame of its crossing, and the words of crossings whose frame falls after the end of the
-frame window are not compared. The crossings of ``neighbour.txt`` must be those of the frames
+scoreboard's frame window are not compared. The crossings of ``neighbour.txt`` must be those of the frames
 of ``expect.txt``. A case without a ring drives all-zero words, so an instance with merging on
 sees both sides absent.
 
@@ -394,6 +399,15 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
    * - ``lrm_random``
      - Random events with about 80 jets over the ring, so that most jet lists are full and
        every boundary merges dropped seeds and unassigned subjets
+   * - ``lrm_short_lock``
+     - ``CTRL.RESYNC`` in every instance with merging on, between the start of a crossing and a
+       strobe stepped 2 to 5 cycles late, at every resync offset before that strobe. Each new
+       lock starts 2 to 5 cycles after the last crossing start and loses its first crossing,
+       whose jet word would fall between the two words of the crossing before it. That crossing
+       sends its jet word and its piece word, each with its own crossing ID, and takes both
+       sides. No word is sent and no frame is flagged for the lost crossing, and
+       ``MERGE_LOW_ABSENT`` and ``MERGE_HIGH_ABSENT`` read zero at the end. The resync cuts the
+       links of the crossing before the lock, so its words carry no jets
    * - ``oot_modes``
      - Flagged towers below, on and above ``OOT_THR`` under modes 1, 2 and 0 in turn, each mode
        deciding the objects of the frame as well as beat 9. Then an ``OOT_CFG`` write of mode 3
