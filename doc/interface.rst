@@ -712,9 +712,11 @@ A piece slot of kind none is zero.
 For crossing ``n``, whose frame starts in cycle ``F(n)`` (section *Latency*), the jet word is on
 both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Both are sent for
 every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
-When two crossings start fewer than 6 cycles apart, which only a resync allows, the piece word
-of the earlier crossing is sent and the jet word of the later one is not, so both neighbours
-treat the later crossing's side as absent. A reset between a crossing's word cycles and its
+Crossings that have frames start at least 10 cycles apart, because a lock that starts less
+than 10 cycles after the last crossing start loses its first crossing (section *Defined
+outcomes where requests meet*), and a lost crossing sends no word. Should two crossings reach
+the merging stage 6 cycles apart or fewer, the piece word of the earlier crossing is sent and the jet word of the later
+one is not, so both neighbours treat the later crossing's side as absent. A reset between a crossing's word cycles and its
 frame cuts the frame but not a word already sent.
 
 Check word

@@ -120,12 +120,18 @@ Verification limits
        ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
        unit testbench's loop reference and the model judge the membership itself.
    * - Neighbour words after a resync
-     - Crossings fewer than 6 cycles apart, which only a resync gives, put a jet word and a
-       piece word on one port in the same cycle. ``ery_lrmerge`` sends the older crossing's
-       piece word, so both neighbours see the newer crossing's side as absent, as the interface
-       specification states. No test makes two crossings start fewer than 6 cycles apart: the
-       merging unit testbench keeps crossings 10 to 13 cycles apart, and the merging checker
-       does not check the jet word of such a cycle.
+     - A lock that starts fewer than 6 cycles after the last crossing start loses its first
+       crossing, so at the ports two crossings with frames are never that close.
+       ``lrm_short_lock`` makes such locks in every instance of a ring with merging on, and the
+       words of the crossing before each lock are compared, but the resync cuts every link of
+       that crossing, so its words carry no jets and only their headers are compared. The
+       withheld jet word of two crossings 6 cycles apart or fewer is reached only in the merging
+       unit testbench, which sends such pairs through its ring of six units.
+   * - Frame epochs of the testbench
+     - The scoreboard starts a new lock in the expected frames only where a sequence number
+       does not rise. A lock with a single crossing followed by a short lock whose first frame
+       has sequence number 1 would be read as one lock, and its frames checked at the wrong
+       cycles. No case makes that sequence, which was found by reasoning.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
