@@ -556,7 +556,9 @@ and slots without an object, are zero.
      - Zero.
 
 Beat 0 carries no count of large-radius jets, because it leaves before their list is formed.
-The valid bits of beat 8 give the number sent. The anomaly score is ready long before its frame,
+The valid bits of beat 8 give the number sent. Normal operation never leaves a frame without its
+large-radius list, but a frame whose list has not arrived by beat 8 carries a zero beat 8 and
+zero bits 97:96 in beat 9. The anomaly score is ready long before its frame,
 so its flag is also placed in beat 0. The score waits in the block tagged with the crossing's
 sequence number, and the frame takes the score whose tag is its own. A frame that finds none
 carries zeros in beat 9 bits 81:64 and in beat 0 bit 58, and sets beat 0 bit 59. Normal operation never leaves a
