@@ -127,6 +127,11 @@ Verification limits
        that crossing, so its words carry no jets and only their headers are compared. The
        withheld jet word of two crossings 6 cycles apart or fewer is reached only in the merging
        unit testbench, which sends such pairs through its ring of six units.
+   * - Large-radius lists in the readout checker
+     - The readout checker matches each large-radius list to its crossing by the low 8 bits of
+       its sequence number. A crossing whose list never came stays owed until its number comes
+       round again, so a list that arrives 256 or more crossings late, or after a resync has
+       restarted the numbers, is taken as owed, and only the frame that it lands in is judged.
    * - Frame epochs of the testbench
      - The scoreboard starts a new lock in the expected frames only where a sequence number
        does not rise. A lock with a single crossing followed by a short lock whose first frame
