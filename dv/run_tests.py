@@ -5,8 +5,9 @@ Runs every line of the given test lists, in parallel, and prints one result line
 and a closing 'N passed, N failed' line. A simulation passes only when the simulator exits 0
 and its log holds 'TEST PASSED' and no 'TEST FAILED'. A case simulation (+case=DIR) must also
 pass the model's comparison, and a ring simulation (+ring=DIR) must pass it on each of the six
-instance folders DIR/inst0 to DIR/inst5. Tests named in the known-failures file are reported but do not
-fail the run.
+instance folders DIR/inst0 to DIR/inst5. A pytest line that names a folder runs each test_*.py
+file of it as a test of its own. Tests named in the known-failures file are reported but do
+not fail the run.
 """
 
 import argparse
@@ -23,6 +24,17 @@ ROOT = Path(__file__).resolve().parent.parent
 RING_INSTANCES = 6
 
 
+def pytest_targets(path, number, target):
+    # Split a folder by file, so that its files share out the jobs
+    folder = ROOT / target
+    if not folder.is_dir():
+        return [target]
+    files = sorted(str(file.relative_to(ROOT)) for file in folder.glob("test_*.py"))
+    if not files:
+        raise SystemExit(f"{path}:{number}: {target} holds no test_*.py file")
+    return files
+
+
 def read_list(path):
     tests = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
@@ -31,7 +43,9 @@ def read_list(path):
             continue
         words = line.split()
         if words[0] == "@pytest":
-            tests.append({"name": f"pytest:{words[1]}", "kind": "pytest", "args": words[1:]})
+            for target in pytest_targets(path, number, words[1]):
+                tests.append({"name": f"pytest:{target}", "kind": "pytest",
+                              "args": [target, *words[2:]]})
             continue
         if len(words) < 4:
             raise SystemExit(f"{path}:{number}: expected '<name> <filelist> <top> <seed> [+args]'")
@@ -182,17 +196,17 @@ def main():
             if reasons and name in known:
                 known_failed += max(count_fail, 1)
                 passed += count_pass
-                print(f"KNOWN  {name:40s} {seconds:7.1f} s  {', '.join(reasons)} ({known[name]})",
+                print(f"KNOWN  {name:50s} {seconds:7.1f} s  {', '.join(reasons)} ({known[name]})",
                       flush=True)
             elif reasons:
                 failed += max(count_fail, 1)
                 passed += count_pass
-                print(f"FAIL   {name:40s} {seconds:7.1f} s  {', '.join(reasons)}  log: "
+                print(f"FAIL   {name:50s} {seconds:7.1f} s  {', '.join(reasons)}  log: "
                       f"{log.relative_to(ROOT)}", flush=True)
             else:
                 passed += count_pass
                 note = "  (listed as known failure, now passes)" if name in known else ""
-                print(f"PASS   {name:40s} {seconds:7.1f} s{note}", flush=True)
+                print(f"PASS   {name:50s} {seconds:7.1f} s{note}", flush=True)
 
     if known_failed:
         print(f"{known_failed} known failures, listed in {args.known}")
