@@ -96,5 +96,6 @@ anomaly-scores:
 	  { echo "anomaly-scores: the committed weight set differs from the generator's"; exit 1; }
 	@echo "anomaly-scores: the committed weight set matches the generator's"
 
+# Remove the build folder but keep the Python environment in it
 clean:
-	rm -rf $(BUILD)
+	@if [ -d $(BUILD) ]; then find $(BUILD) -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +; fi
