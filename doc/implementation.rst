@@ -647,7 +647,8 @@ which runs ``make synth``).
      - With large-radius jets
      - With out-of-time rejection
      - With jet merging
-     - Now
+     - With the anomaly score
+     - Release 2.0
    * - Cells
      - 751,762
      - 581,007
@@ -656,6 +657,7 @@ which runs ``make synth``).
      - 790,157
      - 933,456
      - 966,669
+     - 966,092
    * - Registers
      - 163,680
      - 85,107
@@ -664,6 +666,7 @@ which runs ``make synth``).
      - 119,406
      - 147,222
      - 151,766
+     - 151,808
    * - Area
      - 132,389 um2
      - 103,962 um2
@@ -672,6 +675,7 @@ which runs ``make synth``).
      - 134,325 um2
      - 156,329 um2
      - 163,917 um2
+     - 163,894 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
      - The same
@@ -680,6 +684,7 @@ which runs ``make synth``).
      - The same
      - The same
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 3 ``fakeram7_64x256``
+     - The same
    * - Worst setup slack, layout estimate
      - 3 ps
      - 20 ps
@@ -688,6 +693,7 @@ which runs ``make synth``).
      - 4 ps
      - 5 ps
      - 19 ps
+     - 8 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
@@ -696,6 +702,14 @@ which runs ``make synth``).
      - -190 ps (total -4,386 ps)
      - -159 ps (total -5,044 ps)
      - -216 ps (total -4,039 ps)
+     - -276 ps (total -12,643 ps)
+
+The release adds the withheld jet word of ``ery_lrmerge`` to the synthesis with the anomaly
+score. Synthesis now gives 42 more registers in ``u_jet_sort``, whose RTL did not change. The
+latest path of the layout estimate runs in ``ery_tau`` from the isolation cut to its product
+(``u_tau.iso_cut`` to ``u_tau.cut_product``) with 8 ps to spare, and the worst path with ideal
+clocks is the window pileup (``u_win_sum.taps_centre`` to ``u_pileup.pileup``), at -276 ps.
+The routed ``ery_tau`` and ``ery_pileup`` meet the clock with the margins of the Layout table.
 
 The anomaly score adds 4,544 registers to the block. ``u_anomaly`` has 3,797, and
 ``u_readout`` 766 more for the score hold of 8 entries, the anomaly menu fields and
@@ -978,22 +992,16 @@ latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows were measured by ``make pnr`` in three runs. The first laid out the 13 tops whose RTL
-neither jet merging nor the anomaly score changed (``PNR_UNITS`` without ``ery_lrmerge``,
-``ery_lrjet``, ``ery_readout``, ``ery_olr`` and ``ery_anomaly``, ``IMPL_CORES=4 PNR_JOBS=2``), on
-the RTL before jet merging, in 128 minutes of wall time beside other work on the machine. The
-second laid out ``ery_lrmerge`` and ``ery_lrjet`` on the RTL with jet merging
-(``IMPL_CORES=6 PNR_JOBS=3``). Later changes touched only the package and the RAM wrapper in
-the file lists of these 15 tops, with new types, menu fields that they do not read and a
-wrapper arm for memory shapes that they do not use, so their rows stand. The third laid out
-``ery_olr``, ``ery_anomaly`` and ``ery_readout`` on the present RTL, with the block synthesis
-and the netlist tests (``PNR_UNITS="ery_olr ery_anomaly ery_readout"``, ``IMPL_CORES=4
-PNR_JOBS=2``), and its summary passed for these three tops. ``syn/pnr_summary.py`` had passed
-over the folders of all 18 tops before the third run, with earlier layouts of these three. WNS
-and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast (BC)
-corners. The cells, area and registers are those of the synthesis of each top, and the routed
-cells those of the routed netlist without fill, decap and tap cells. The flow time is that of
-the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
+The rows were measured by one ``make pnr`` over every layout top (``IMPL_CORES=6
+PNR_JOBS=3``, 51 minutes of wall time beside other work on the machine), on the release RTL.
+The run started one change earlier, and the fix of the withheld jet word in
+``rtl/ery_lrmerge.sv`` was in place before the layout of ``ery_lrmerge`` began, so every row
+is a layout of the release RTL. ``make gate-sim`` was then run again on the same RTL, and its
+block synthesis and netlist tests are the ones given in this document. WNS and TNS are in ps,
+taken from the routed and extracted layout at the slow (WC) and fast (BC) corners. The cells,
+area and registers are those of the synthesis of each top, and the routed cells those of the
+routed netlist without fill, decap and tap cells. The flow time is that of the stock flow on
+2 cores, with other layouts and tests running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1013,17 +1021,17 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - Layout check
      - Equivalence
    * - ery_seed
-     - 102529
-     - 12820
+     - 102560
+     - 12814
      - 8397
-     - 137557
-     - 318.4 / 0.0
-     - 24.9 / 0.0
-     - 1255.3 / 0.0
-     - 11.8 / 0.0
+     - 140388
+     - 230.9 / 0.0
+     - 35.5 / 0.0
+     - 1243.1 / 0.0
+     - 12.2 / 0.0
      - 0
      - 0
-     - 956
+     - 443
      - pass
      - equivalent
    * - ery_sort
@@ -1037,91 +1045,91 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 13.5 / 0.0
      - 0
      - 0
-     - 2399
+     - 823
      - pass
      - equivalent
    * - ery_egamma
-     - 82452
-     - 11628
+     - 82270
+     - 11615
      - 5995
-     - 109177
-     - 423.8 / 0.0
-     - 33.5 / 0.0
-     - 1193.3 / 0.0
-     - 14.9 / 0.0
+     - 109298
+     - 364.2 / 0.0
+     - 37.6 / 0.0
+     - 1170.5 / 0.0
+     - 14.4 / 0.0
      - 0
      - 0
-     - 1679
+     - 876
      - pass
      - equivalent
    * - ery_tau
-     - 52493
-     - 7482
+     - 52549
+     - 7485
      - 7658
-     - 70229
-     - 259.5 / 0.0
-     - 9.3 / 0.0
-     - 1140.9 / 0.0
-     - 12.3 / 0.0
+     - 69702
+     - 194.5 / 0.0
+     - 17.8 / 0.0
+     - 1111.8 / 0.0
+     - 11.4 / 0.0
      - 0
      - 0
-     - 1144
+     - 644
      - pass
      - equivalent
    * - ery_tower_cal
-     - 96954
-     - 13459
+     - 96783
+     - 13454
      - 14579
-     - 112053
-     - 329.3 / 0.0
-     - 21.5 / 0.0
-     - 1147.5 / 0.0
-     - 12.3 / 0.0
+     - 112320
+     - 276.7 / 0.0
+     - 21.8 / 0.0
+     - 1132.7 / 0.0
+     - 13.0 / 0.0
      - 0
      - 0
-     - 1234
+     - 549
      - pass
      - equivalent
    * - ery_win_sum
-     - 59556
+     - 59548
      - 8082
      - 6724
-     - 68142
-     - 512.4 / 0.0
-     - 19.8 / 0.0
-     - 1470.5 / 0.0
-     - 12.3 / 0.0
+     - 68789
+     - 517.7 / 0.0
+     - 19.4 / 0.0
+     - 1491.9 / 0.0
+     - 12.8 / 0.0
      - 0
      - 0
-     - 595
+     - 319
      - pass
      - equivalent
    * - ery_win_sum_cone
-     - 59566
+     - 59577
      - 8085
      - 6724
-     - 68318
-     - 524.9 / 0.0
-     - 27.5 / 0.0
-     - 1471.2 / 0.0
-     - 12.5 / 0.0
+     - 69250
+     - 514.3 / 0.0
+     - 21.8 / 0.0
+     - 1404.0 / 0.0
+     - 13.0 / 0.0
      - 0
      - 0
-     - 566
+     - 371
      - pass
      - equivalent
    * - ery_readout
-     - 52973
-     - 22212
+     - 52916
+     - 22210
      - 13093
-     - 66113
-     - 513.3 / 0.0
-     - 44.7 / 0.0
-     - 1185.3 / 0.0
-     - 14.2 / 0.0
+     - 66919
+     - 314.8 / 0.0
+     - 28.7 / 0.0
+     - 1134.3 / 0.0
+     - 13.2 / 0.0
      - 0
      - 0
-     - 339
+     - 436
      - pass
      - equivalent
    * - ery_link_rx
@@ -1135,7 +1143,7 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 10.1 / 0.0
      - 0
      - 0
-     - 416
+     - 302
      - pass
      - equivalent
    * - ery_sort_eg
@@ -1149,7 +1157,7 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 13.2 / 0.0
      - 0
      - 0
-     - 599
+     - 389
      - pass
      - equivalent
    * - ery_sort_tau
@@ -1163,35 +1171,35 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 14.8 / 0.0
      - 0
      - 0
-     - 329
+     - 152
      - pass
      - equivalent
    * - ery_sums
-     - 32302
-     - 4944
+     - 32271
+     - 4942
      - 7363
-     - 38134
-     - 301.2 / 0.0
-     - 20.6 / 0.0
-     - 1239.5 / 0.0
-     - 9.9 / 0.0
+     - 37866
+     - 383.6 / 0.0
+     - 16.2 / 0.0
+     - 1230.6 / 0.0
+     - 13.1 / 0.0
      - 0
      - 0
-     - 260
+     - 128
      - pass
      - equivalent
    * - ery_pileup
-     - 21482
-     - 2916
+     - 21281
+     - 2912
      - 2126
-     - 28155
-     - 270.9 / 0.0
-     - 18.1 / 0.0
-     - 1140.7 / 0.0
-     - 15.3 / 0.0
+     - 29095
+     - 215.0 / 0.0
+     - 33.3 / 0.0
+     - 1117.0 / 0.0
+     - 12.6 / 0.0
      - 0
      - 0
-     - 229
+     - 127
      - pass
      - equivalent
    * - ery_olr
@@ -1205,35 +1213,35 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 14.1 / 0.0
      - 0
      - 0
-     - 156
+     - 120
      - pass
      - equivalent
    * - ery_lrjet
-     - 38350
-     - 5576
+     - 38952
+     - 5609
      - 6064
-     - 45348
-     - 1126.8 / 0.0
-     - 18.2 / 0.0
-     - 1586.4 / 0.0
-     - 14.2 / 0.0
+     - 46535
+     - 1026.1 / 0.0
+     - 15.6 / 0.0
+     - 1529.0 / 0.0
+     - 13.6 / 0.0
      - 0
      - 0
-     - 436
+     - 163
      - pass
      - equivalent
    * - ery_lrmerge
-     - 150585
-     - 22672
+     - 148084
+     - 22440
      - 26710
-     - 182918
-     - 802.5 / 0.0
-     - 24.5 / 0.0
-     - 1395.5 / 0.0
-     - 11.9 / 0.0
+     - 183916
+     - 738.3 / 0.0
+     - 13.1 / 0.0
+     - 1351.3 / 0.0
+     - 11.1 / 0.0
      - 0
      - 0
-     - 1956
+     - 494
      - pass
      - equivalent
    * - ery_line_buf
@@ -1247,7 +1255,7 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 11.4 / 0.0
      - 0
      - 0
-     - 993
+     - 135
      - pass
      - equivalent
    * - ery_anomaly
@@ -1261,7 +1269,7 @@ the stock flow on 2 or 3 cores, with other layouts and tests running beside it.
      - 13.2 / 0.0
      - 0
      - 0
-     - 222
+     - 132
      - pass
      - equivalent
 
@@ -1296,7 +1304,7 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 966,669 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 966,092 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
-       the block synthesis, into the one-stage compare of ``ery_seed``, meets the layout
-       estimate by 19 ps.
+       the block synthesis, into the isolation product of ``ery_tau``, meets the layout
+       estimate by 8 ps.

@@ -27,11 +27,13 @@ Implementation
      - The block has about 965,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
-   * - Margin of the seed compare
-     - ``ery_seed`` takes every compare of its window in one stage. The routed unit meets the
-       clock by 318 ps at the slow corner, and the block synthesis by 19 ps by the layout
-       estimate, where this stage holds the latest path. Registering the side maxima would
-       give more margin for about 5,400 registers.
+   * - Margin of the block synthesis
+     - The block synthesis meets the clock by 8 ps by the layout estimate, on the isolation
+       product of ``ery_tau``, and the latest path has moved between this stage and the
+       one-stage compare of ``ery_seed`` (19 ps in the synthesis before) as the block grew.
+       The routed units meet the clock by 194 ps (``ery_tau``) and 230 ps (``ery_seed``) at the
+       slow corner. Registering the side maxima of the seed finder would give more margin for
+       about 5,400 registers.
 
 Mutants
 -------
