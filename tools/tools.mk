@@ -22,5 +22,8 @@ PNR_CMD = tools/pnr_unit.sh
 # Equivalence of a netlist with the RTL
 EQ_CMD = tools/eq_unit.sh
 
+# Equivalence of a mutant with the product at the ports of a cut
+EQ_MUTANT_CMD = tools/eq_mutant.sh
+
 # Netlist simulation from unknown state
 GATE_SIM_CMD = tools/gate_sim.sh
