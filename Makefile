@@ -86,7 +86,7 @@ mutants:
 
 # Prove the survivors recorded as equivalent, which CI leaves out (PROOFS names a few)
 mutant-proofs:
-	dv/mutants/proofs/run.sh $(PROOFS)
+	ERY_EQ_MUTANT='$(EQ_MUTANT_CMD)' dv/mutants/proofs/run.sh $(PROOFS)
 
 # Regenerate the example anomaly weights, compare them with the committed set and print the score distributions
 anomaly-scores:

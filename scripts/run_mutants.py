@@ -18,6 +18,7 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.txt"
 KNOWN = "dv/known_failures.txt"
 PROOFS = "dv/mutants/proofs"
+PROOF_KINDS = (".eqy", ".cut")
 WORK = "build/mutants"
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status")
 DEFAULT_LISTS = ("dv/tests.txt", "dv/unit/*/tests.txt", "dv/tb/tests.txt",
@@ -78,10 +79,11 @@ def read_proofs(rows, folder):
     for row in rows:
         if row["status"] != "equivalent":
             continue
-        proof = folder / f"{row['id']}.eqy"
-        if not proof.exists():
-            raise SystemExit(f"{row['id']} is recorded equivalent but {proof.relative_to(ROOT)} "
-                             f"is missing")
+        proof = next((folder / f"{row['id']}{kind}" for kind in PROOF_KINDS
+                      if (folder / f"{row['id']}{kind}").exists()), None)
+        if proof is None:
+            raise SystemExit(f"{row['id']} is recorded equivalent but "
+                             f"{(folder / row['id']).relative_to(ROOT)}.eqy or .cut is missing")
         proved[row["id"]] = proof.relative_to(ROOT)
     return proved
 

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../../.."
 
 OUT=build/mutants/proofs
 JOBS=${ERY_PROOF_JOBS:-4}
+BUDGET=${ERY_PROOF_BUDGET:-900}
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
@@ -25,6 +26,42 @@ for id in "${ids[@]}"; do
     if yosys -ql "$OUT/$id.log" "dv/mutants/proofs/$id.ys"; then
       echo "proofs: $id PASS in $((SECONDS - start)) s"
     else
+      echo "proofs: $id FAIL after $((SECONDS - start)) s, see $OUT/$id.log"
+      failed+=("$id")
+    fi
+    continue
+  fi
+
+  # Prove at the ports of a cut with the equivalence checker
+  cut="dv/mutants/proofs/$id.cut"
+  if [ -f "$cut" ]; then
+    if [ -z "${ERY_EQ_MUTANT:-}" ]; then
+      echo "proofs: $id FAIL, no equivalence checker command (run through make mutant-proofs)"
+      failed+=("$id")
+      continue
+    fi
+    work="$OUT/$id"
+    rm -rf "$work"
+    mkdir -p "$work"
+
+    # Read the cut, and swap in the mutated copy of the row's file
+    file=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' dv/mutants/mutants.tsv)
+    top=$(awk '$1 == "top" {print $2}' "$cut")
+    boxes=$(awk '$1 == "box" {print $2}' "$cut")
+    grep -Ev '^(#|top |box |[[:space:]]*$)' "$cut" > "$work/gold.f"
+    sed "s#^$file\$#build/mutants/$id/$file#" "$work/gold.f" > "$work/gate.f"
+    if [ -z "$file" ] || cmp -s "$work/gold.f" "$work/gate.f"; then
+      echo "proofs: $id FAIL, the cut does not hold the row's file '$file'"
+      failed+=("$id")
+      continue
+    fi
+
+    # shellcheck disable=SC2086
+    if $ERY_EQ_MUTANT "$top" "$work/gold.f" "$work/gate.f" "$work/eq" "$BUDGET" $boxes \
+      > "$OUT/$id.log" 2>&1; then
+      echo "proofs: $id PASS at the ports of $top in $((SECONDS - start)) s"
+    else
+      tail -2 "$OUT/$id.log"
       echo "proofs: $id FAIL after $((SECONDS - start)) s, see $OUT/$id.log"
       failed+=("$id")
     fi
