@@ -10,9 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal`` or ``make coverage`` fails. ``dv/known_failures.txt``
-holds one entry, the surviving mutant M52 (below), so ``make mutants`` reports it without
-failing.
+No test of ``make test``, ``make formal`` or ``make coverage`` fails, and no mutant of
+``make mutants`` survives. ``dv/known_failures.txt`` holds no entry.
 
 Implementation
 --------------
@@ -43,21 +42,19 @@ Mutants
    * - Item
      - Reason
    * - Waived mutants
-     - M17 is proved equivalent with Yosys's equivalence passes, not with eqy or mcy. M25 is
-       waived on its written argument, because eqy leaves partitions of the lane multiplier
-       undecided (``doc/mutants.rst``).
-   * - Mutant M52 survives
-     - The reset value of the entry numbers of ``ery_ro_wait`` cannot reach a port, so no test
-       can kill it. Its equivalence proof at the readout's ports (``M52.eqy``) has not been
-       decided in the time it was given, because the partition of the 8-entry tau list hold
-       runs long. Until it passes, M52 is a known survivor.
-   * - Proofs of M28 and M43 on the present readout
-     - Both were proved on the readout before jet merging. Jet merging added the frame wait and
-       beat 9 bits to the readout, and the anomaly score the score hold, and the proofs were not
-       decided again. In two runs on the readout with the anomaly score, the second with the
-       shared RAM module, ``M28.eqy`` proved 395 of its 396 partitions, and the partition of the
-       tau list hold had no verdict after 50 minutes and after an hour (``doc/mutants.rst``).
-       M43 and M52 were not started in either run.
+     - M17 is proved equivalent with Yosys's equivalence passes, not with eqy or the
+       equivalence checker. M25 is waived on its written argument, because eqy leaves
+       partitions of the lane multiplier undecided and the equivalence checker gave no answer
+       at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
+   * - Start state of the mutant proofs
+     - The proofs at a cut start both designs with one reset cycle and give registers without
+       a reset the same contents in both. The eqy proofs start every register at zero. No
+       proof covers unreset registers that power up differently in the two designs.
+   * - M58 in the old line's form
+     - M58 carries the fault of the removed row M12, but the window mask that M12 swapped now
+       lies in a select without a ternary. M58 puts M12's faulty text on the line that forms
+       the left taps, so it zeroes the taps inside the window and does not read those outside
+       (``doc/mutants.rst``).
 
 Verification limits
 -------------------

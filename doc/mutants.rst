@@ -9,10 +9,11 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 51 mutants, one a row, from seven draws of
-``scripts/draw_mutants.py``. The first draw gave M01 to M30 and was committed before any
-mutant was run. When the seed finder, the e/gamma finder and the pileup were rebuilt with
-fewer pipeline stages, the lines of M11 to M15 were gone, so those rows left the table. A
+The table ``dv/mutants/mutants.tsv`` holds 56 mutants, one a row, from seven draws of
+``scripts/draw_mutants.py`` and five rows that carry earlier faults again. The first draw gave
+M01 to M30 and was committed before any mutant was run. When the seed finder, the e/gamma
+finder and the pileup were rebuilt with fewer pipeline stages, the lines of M11 to M15 were
+gone, so those rows left the table. Their faults came back later as M57 to M61 (below). A
 second draw then added M31 to M36. The third draw added M37 to M40 from the lines of the tau
 feature alone (``--since`` with the last revision before it), that is ``ery_tau``, the tau
 list hold, the tau lines of the frame builder and register file, the density output of
@@ -32,9 +33,10 @@ M49 to M52 from the lines of jet merging alone: the new unit ``ery_lrmerge`` wit
 ``ery_lrmerge_side`` (unit ``lrmerge``, caught by ``lrmerge_seed1``), the entries of
 ``ery_lrjet``, the frame wait ``ery_ro_wait`` and the merging lines of the frame builder and
 register file. The feature has 211 candidate lines, which gives 3.8 rows at the first draw's
-density, so this draw took 4 rows, 2 of each class. ``ery_lrjet`` now ends at its entries, so
-the line of M42 (the list register, its valid select swapped) moved to the entry register,
-which has the same select, and M42 follows it there. M41 followed its line as it moved. The
+density, so this draw took 4 rows, 2 of each class. ``ery_lrjet`` now ends at its entries, and
+the list register that carried M42 (its valid select swapped) is gone. M42 was rewritten onto
+the entry register, which has the same select, and was killed there again. M41 followed its
+line as it moved. The
 seventh draw added M53 to M56 from the lines of the anomaly score alone: the new unit
 ``ery_anomaly`` (unit ``anomaly``, caught by ``anomaly_seed1``), the tagged hold
 ``ery_ro_hold`` that now holds the tau lists and the scores, and the score and weight-window
@@ -49,13 +51,49 @@ When the register file came to drive both RAMs from one set of request registers
 M35, M36, M40, M44 and M56 followed their lines down ``rtl/ery_ro_regfile.sv``. These seven,
 M22, M53 and M54 were killed again by the tests named in the table.
 
+M57 to M61 carry the faults of the removed rows M11 to M15, each with its old operator and
+class, on the line that now does the old line's job. Their test is the one the old row named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Old row
+     - Line that now does the job
+   * - M57
+     - M11
+     - The pileup now sums, scales and rounds the densities in one stage, so the enable of the
+       stage after ``enable_centre`` is ``enable_pileup`` (reset value flipped), where it was
+       ``enable_sum``.
+   * - M58
+     - M12
+     - The window mask of the left row taps moved into the window-size select of
+       ``ery_seed``, and the line that forms the left taps (``left_tap[d]``) has no select. The
+       row puts the old fault on that line in the old line's form, with ``taps`` for
+       ``row_taps``, so the taps inside the window read as zero. This is the one row whose new
+       text is not an operator applied to the present line.
+   * - M59
+     - M13
+     - The valid condition of the item format in ``ery_seed``, now
+       ``quad_valid[SEED_DEPTH][quad] && value.corner == corner``, is inverted.
+   * - M60
+     - M14
+     - The e/gamma finder gives a tie to the earlier neighbour by the strict compare of
+       ``first_best``, which is made ``>=``.
+   * - M61
+     - M15
+     - The e/gamma finder no longer pads the valid flags of its candidates. Its items are
+       gated by the delayed sideband, whose reset is in ``ery_sb_delay``, shared with the seed
+       and tau finders. The reset value of that delay line is flipped.
+
 .. list-table::
    :header-rows: 1
 
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M56``, without M11 to M15)
+     - Name of the mutant (``M01`` to ``M61``, without M11 to M15, whose faults M57 to M61
+       carry)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
    * - ``class``
@@ -119,7 +157,8 @@ the name is not split into words.
      - A decimal constant increased by one
 
 Operators never touch index or part-select expressions. Rows are never removed except when
-their mutant does not build or their source line is gone. A later draw only adds rows: run
+their mutant does not build. When a row's line is gone, the row moves with the same operator
+to the line that now does that job. A later draw only adds rows: run
 ``python3 scripts/draw_mutants.py --add --seed <new seed>``.
 
 Running the mutants
@@ -154,7 +193,8 @@ are not run if that baseline fails.
      - Build error, wall-clock time-out, a simulator exit without a check failure, or a
        baseline that fails. This is never a kill.
    * - Dropped
-     - The source line no longer reads the ``old`` text. The row must then be removed.
+     - The source line no longer reads the ``old`` text. The row must then follow its line, or
+       move to the line that now does its job.
 
 The script prints one line per mutant and closes with ``N passed, N failed``. Passed counts
 killed mutants. Failed counts survived, not run and dropped mutants, except those waived in
@@ -182,50 +222,137 @@ The M17 proof uses Yosys's equivalence passes (``equiv_make``, ``equiv_struct``,
 ``equiv_simple``, ``equiv_induct``) on the jet and e/gamma sorter cores, product against
 mutant, in ``dv/mutants/proofs/M17.ys``. It proved 74,177 of 74,177 equivalence cells in
 11 minutes. The same check with eqy did not finish its partitioning within 12 minutes. The
-M25 waiver rests on the argument above, because its eqy proof below does not close.
+M25 waiver rests on the argument above, because neither its eqy proof nor the equivalence
+checker at the ports of ``ery_sums_xy`` decides it (below).
 
 Equivalence proofs
 ------------------
 
-A survivor that no test can kill may instead be proved equivalent to the product with eqy.
-Such a row has the status ``equivalent``. The runner takes that status from the table, does
-not run the proof, and needs ``dv/mutants/proofs/<id>.eqy`` to exist. It still runs the
-mutant, prints ``EQUIVALENT`` when it survives, and counts it neither as failed nor as a
-waiver. A row is set to ``equivalent`` only after every partition of its proof is proved.
+A survivor that no test can kill may instead be proved equivalent to the product. Such a row
+has the status ``equivalent``. The runner takes that status from the table, does not run the
+proof, and needs ``dv/mutants/proofs/<id>.eqy`` or ``dv/mutants/proofs/<id>.cut`` to exist.
+It still runs the mutant, prints ``EQUIVALENT`` when it survives, and counts it neither as
+failed nor as a waiver. A row is set to ``equivalent`` only after its proof has passed.
 
 Run the proofs from the repository root with ``make mutant-proofs``, which calls
 ``dv/mutants/proofs/run.sh``::
 
-    make mutant-proofs                  # M03, M17, M28, M33, M43 and M52
-    make mutant-proofs PROOFS="M03 M25" # named proofs only
-
-The figures below name the script's own command line, which is what the target runs.
+    make mutant-proofs                  # M03, M17, M28, M33, M43, M52 and M57
+    make mutant-proofs PROOFS="M28 M57" # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
-proof into ``build/mutants/proofs/<id>/`` with at most ``ERY_PROOF_JOBS`` (default 4)
-parallel jobs, and exits non-zero unless every proof passed. An eqy proof passes only when
-eqy ends with ``DONE (PASS)`` and no partition failed. A failed, undecided or timed-out
-partition fails the proof.
+proof into ``build/mutants/proofs/<id>/``, and exits non-zero unless every proof passed. A
+proof at a cut (``<id>.cut``) runs the equivalence checker through the command in the make
+variable ``EQ_MUTANT_CMD`` (``tools/tools.mk``) with a budget of ``ERY_PROOF_BUDGET`` seconds
+(default 900), and passes only when the checker proves the two designs equivalent. An eqy
+proof runs with at most ``ERY_PROOF_JOBS`` (default 4) parallel jobs and passes only when eqy
+ends with ``DONE (PASS)`` and no partition failed. A failed, undecided or timed-out proof
+fails.
 
-Each eqy proof is set up as follows:
+Proofs at a cut
+~~~~~~~~~~~~~~~
+
+M28, M43, M52 and M57 are proved at the ports of a cut: the smallest set of modules that holds
+the mutated line and every module that reads the mutated register, or a signal that the
+mutation can change. Each cut is read through a wrapper with plain ports in
+``dv/mutants/proofs/``. M28, M43 and M52 are proved with the equivalence checker. Their file
+``<id>.cut`` names the cut's top, the sources with the wrapper, and any RAM that is kept as a
+box, and the script swaps the row's file for its mutated copy. M57 is proved with eqy at its
+cut (below).
+
+The checker proves the following claim. Both designs start with ``rst_n`` low for one cycle.
+From then on every input of the cut, ``rst_n`` included, is free in every cycle, and every
+output of the cut must be equal in every cycle. Registers without a reset start with the same
+contents in both designs. A RAM kept as a box is compared at its pins, so its inputs must be
+equal in every cycle and its read data is one input shared by both designs. This holds
+because a RAM that receives the same inputs returns the same data, as long as both copies
+start with the same contents.
+
+The cut loses nothing, for the following reasons:
+
+1. Only modules inside the cut differ between the product and the mutant.
+2. Every reader of a signal that the mutation can change is inside the cut, so every signal
+   that leaves the cut is an output of the proof and is shown equal in every cycle.
+3. The logic outside the cut sees the cut only through those outputs. It therefore receives the
+   same values in both designs, and its registers and the block's ports follow the same
+   sequence.
+4. The inputs of the cut are free in the proof. In the block they are driven by the logic
+   outside the cut, which gives one of the sequences that the proof covers.
+
+A proof at a cut that misses a reader can fail although the block is equivalent, but it can
+never pass for a mutant that the block shows at its ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Cut and wrapper
+     - Readers inside the cut
+   * - M28
+     - ``ery_ro_latbuf`` and ``ery_ro_derand`` (``ery_ro_latbuf_derand_ports.sv``), with the
+       latency buffer RAM as a box
+     - ``line_index`` is an output of the latency buffer that only the derandomizer reads. It
+       forms the write address of the event RAM and is compared with the last line, both under
+       ``line_we``. The event RAM stays logic, because its write address carries
+       ``line_index`` while ``line_we`` is low. The latency buffer RAM does not depend on
+       ``line_index``.
+   * - M43
+     - ``ery_ro_frame`` (``ery_ro_frame_ports.sv``)
+     - ``hold_lrjets`` is internal to the frame builder and is read only by beat 8.
+   * - M52
+     - ``ery_ro_wait`` and ``ery_ro_frame`` (``ery_ro_wait_frame_ports.sv``)
+     - ``objects_entry`` selects the stored jets, e/gammas and sideband of the wait. The jets
+       and e/gammas go only to the frame builder. The sideband, gated by ``objects_due``, goes
+       to the tau list hold and the score hold as well, so the wrapper shows it, and the
+       wait's sums, at its ports. The holds then receive the same inputs in both designs.
+   * - M57
+     - ``ery_pileup`` and ``ery_seed`` (``ery_pileup_seed_ports.sv``)
+     - ``enable_pileup`` sets the jet ET of the cycle after reset, and only the seed finder
+       reads the jet ET. It reads it under its own sideband, which is reset.
+
+The equivalence checker gave no answer on the cut of M57 within its 900 s budget, so M57 is
+proved at the same cut with eqy (``M57.eqy``), set up as under Proofs with eqy. The candidate
+items and keys carry the fault through the quad pipeline of the seed finder. On those two
+partitions PDR had no verdict after 10 minutes, with several thousand clauses in its last
+frame, so they are proved by k-induction over 16 cycles. That is more than the 10 cycles from the reset of the
+enable to the items.
+
+The proofs of M28, M43 and M52 were made with eqy at the ports of the whole readout until the
+readout gained the frame wait, the anomaly score and the shared RAM module. On that readout
+the M28 proof left one of 396 partitions without a verdict, after 50 minutes in one run and
+after an hour in another, and the M52 proof had no verdict on the same partition after
+20 minutes. M43 was not run again. The open partition was the 8-entry tau list hold, which
+reads none of the three lines. The cuts above leave it out, and the eqy files of the three
+proofs and the readout wrapper were removed.
+
+The checker was also run by hand, with the same script, on three mutants that tests kill:
+M51 (a reset value of the frame builder's large-radius hold, beside M43) and M39 at the frame
+builder, and M27 at the latency buffer and derandomizer. It found each of them not
+equivalent, in under 30 s.
+
+Proofs with eqy
+~~~~~~~~~~~~~~~
+
+M03, M33 and M57 are proved with eqy. Each eqy proof is set up as follows:
 
 1. The gold design is the product source and the gate design is the mutant copy in
    ``build/mutants/<id>/``. A unit with interface ports is read through a wrapper with plain
-   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_readout_ports.sv``). Both designs are flattened, and memories are mapped to
-   registers.
+   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_pileup_seed_ports.sv``).
+   Both designs are flattened, and memories are mapped to registers.
 2. Registers without a reset start at zero in both designs (``setundef -init -zero``), and
    X propagation is off. Both designs therefore start in the same state, and the proof
    covers every input sequence from there, with a reset in any cycle. It does not cover
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
    so they fall into one partition with their reset logic. M25 leaves them out with
-   ``gold-nomatch``. M03, M28, M33 and M43 match only the ports and the registers outside
-   that group (``nodefault``). Every matched net is a cut point, and each is proved in one
+   ``gold-nomatch``. M03, M33 and M57 match only the ports and the registers outside that
+   group (``nodefault``). Every matched net is a cut point, and each is proved in one
    partition.
 4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
-   multipliers are given k-induction with an SMT solver instead.
+   multipliers and the M57 partitions of the candidate items and keys are given k-induction
+   with an SMT solver instead.
 
-M03, M28, M33 and M43 leave the following registers out of matching:
+M03, M33 and M57 leave the following registers out of matching:
 
 .. list-table::
    :header-rows: 1
@@ -235,13 +362,14 @@ M03, M28, M33 and M43 leave the following registers out of matching:
    * - M03
      - ``tm_bcid_locked`` and ``tm_start`` in the link timer, ``in_valid_q``, ``in_start_q``
        and ``enable_q`` in every lane
-   * - M28
-     - ``line_index`` and ``read_pending`` (``line_we``) in the latency buffer
    * - M33
      - ``product_pair_first``, ``product_first``, ``acc_base_x`` and ``acc_base_y``, the
        valid and first flags of every stage before ``lane_valid``, ``running`` and ``step``
-   * - M43
-     - ``hold_lrjets``, ``building`` and ``beat_index`` in the frame builder
+   * - M57
+     - ``enable_pileup`` and ``jet_value`` (with ``jet_next``) in the pileup, and in the seed
+       finder every register but ``seed``, ``tower_et``, ``window_size``, ``seed_thr``,
+       ``jet_thr`` and ``row_equal``, so the quad pipeline and the sideband delay line stay in
+       the partitions of the outputs
 
 M33 keeps the whole step control in the partition of ``acc_x`` and ``acc_y``, because the
 mutant's ``acc_base`` differs from the product's after a reset until the first step of the
@@ -253,21 +381,27 @@ Each multiplier then lies in a partition with the same logic on both sides, and 
 it in 3 s or less. The combinational nets of the lanes (``lane_column``, ``lane_cos``,
 ``lane_sin``, ``reduced_sum`` and ``reduced_carry``) are not matched.
 
-A RAM whose inputs do not depend on the mutated register is read as a black box and everted
-(``expose -evert``). Its inputs then become outputs that the proof must show equal, and its
-read data becomes one input shared by both designs. This holds because a RAM that receives the
-same inputs returns the same data, as long as both copies start with the same contents. The
-link buffers of M03 and the latency buffer RAM of M28 are treated this way. The event RAM of
-the derandomizer is mapped to registers instead, because its write address carries
-``line_index`` while ``line_we`` is low. M43 everts the latency buffer RAM too, although its
-write data carries the held list. Its inputs are then outputs of the proof, shown equal in
-every cycle, so both copies of the RAM still hold the same contents.
+The link buffers of M03 do not depend on the mutated register, so they are read as black boxes
+and everted (``expose -evert``). Their inputs then become outputs that the proof must show
+equal, and their read data becomes one input shared by both designs, as for a box of the
+equivalence checker.
 
 The link receiver wrapper passes ``xing_start`` out through one register. The port is
 driven by the timer's ``tm_start``, which qualifies the read queue's copy of
 ``tm_bcid_locked``. If the port net were matched, ``tm_start`` would become a free cut point
 and the queue's partition would fail. Comparing the port one cycle late still compares every
 cycle of it.
+
+M03 is the reset value of a register that is a port of its own module, so it is not
+equivalent at that module's ports. An earlier proof at the link timer's ports proved 22 of 23
+partitions and failed on ``tm_bcid_locked`` itself. With ``rst_n`` held low for one cycle, the
+register reads 1 in the mutant and 0 in the product until the first cycle after reset is
+released. The proof is therefore made one level up, at the ports of the unit that reads the
+register together with its qualifier. M28 is the same case, and its cut holds the
+derandomizer for this reason.
+
+Proof results
+~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -285,44 +419,46 @@ cycle of it.
      - Not proved. With the lane multiply in two stages, 70 of 93 partitions are proved,
        ``acc_x`` and ``acc_y`` among them. Two partitions of the carry-save outputs of the
        lane multiplier were undecided after 12 minutes, and 21 had not started when the run
-       was stopped after 15 minutes.
+       was stopped after 15 minutes. The equivalence checker, run by hand at the ports of
+       ``ery_sums_xy`` with the claim of the proofs at a cut, gave no answer within its
+       900 s budget.
    * - M28
-     - ``M28.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
-     - Proved, 383 of 383 partitions, in 420 s by ``run.sh M03 M28 M43`` with 4 parallel
-       jobs, on the readout with beat 9 and the spy's timing bits. The eight partitions of the
-       spy RAM words take the longest.
+     - ``M28.cut``, latency buffer and derandomizer
+     - Proved in 109 s by ``make mutant-proofs PROOFS="M57 M28 M43 M52"``
    * - M33
      - ``M33.eqy``, ``ery_sums_xy``
      - Proved, 109 of 109 partitions, in 109 s by ``run.sh`` with 2 parallel jobs. The
        longest partitions are ``lane_sum_x`` and ``lane_sum_y``, at about 9 s each.
    * - M43
-     - ``M43.eqy``, ``ery_readout`` with plain ports (``ery_readout_ports.sv``)
-     - Proved, 387 of 387 partitions, in 406 s by ``run.sh M03 M28 M43`` with 4 parallel
-       jobs, on the readout with beat 9 and the spy's timing bits. The held list lies in the
-       partition of the latency buffer's write data, which carries ``trig_data`` as well.
-
-M03 and M28 are reset values of registers that are ports of their own module, so neither is
-equivalent at that module's ports. An earlier proof of M03 at the link timer's ports proved
-22 of 23 partitions and failed on ``tm_bcid_locked`` itself. With ``rst_n`` held low for one
-cycle, the register reads 1 in the mutant and 0 in the product until the first cycle after
-reset is released. Both proofs are therefore made one level up, at the ports of the unit
-that reads the register together with its qualifier.
+     - ``M43.cut``, frame builder
+     - Proved in 5 s by ``make mutant-proofs PROOFS="M57 M28 M43 M52"``
+   * - M52
+     - ``M52.cut``, wait and frame builder
+     - Proved in 133 s by ``make mutant-proofs PROOFS="M57 M28 M43 M52"``
+   * - M57
+     - ``M57.eqy``, pileup and seed finder (``ery_pileup_seed_ports.sv``)
+     - Proved, 44 of 44 partitions, in 484 s by eqy with 2 parallel jobs, as ``run.sh`` runs
+       it. The induction of ``cand_item`` is the longest partition, at about 7 minutes. The
+       equivalence checker at the same cut gave no answer in 900 s.
 
 Results
 -------
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``scripts/run_mutants.py --record`` (the script of ``make mutants``) on the present RTL, with
-the anomaly score. Together the runs give 44 killed, M03, M28, M33 and M43 recorded equivalent, M17
-and M25 waived, and M52 surviving as a known survivor (``dv/known_failures.txt``). The rows of
-the sixth draw: M49 and M50 were killed by ``lrmerge_seed1``, M51 by ``readout_lrj_missing``,
-a readout test written for it in which some crossings get no large-radius list, and M52 is
-the reset value of the entry numbers of ``ery_ro_wait``, which are read only under their
-delayed strobes (below). M41 and M42 were killed again on their moved lines by
-``lrjet_seed1``. Of the seventh draw, M53 (the reset value of the crossing state after the last group) and
+the anomaly score. Together the runs give 48 killed, M03, M28, M33, M43, M52 and M57 proved
+equivalent, and M17 and M25 waived. No mutant survives. The rows of the sixth draw: M49 and
+M50 were killed by ``lrmerge_seed1``, M51 by ``readout_lrj_missing``, a readout test written
+for it in which some crossings get no large-radius list, and M52 is the reset value of the
+entry numbers of ``ery_ro_wait``, which are read only under their delayed strobes (below).
+M41 and M42 were killed again on their moved and rewritten lines by ``lrjet_seed1``. Of the
+seventh draw, M53 (the reset value of the crossing state after the last group) and
 M54 (the rounding of the score) were killed by ``anomaly_seed1``, M55 (the flag that counts
 ``ANOMALY_COUNT``) by the readout checker in ``readout_all_1``, and M56 (the decode of the
-weight window) by ``readout_all_1``.
+weight window) by ``readout_all_1``. Of the rows that carry the old faults again, M58 and M59
+were killed by the seed checker in ``basic_n3_chk``, M60 by the scoreboard of that case and
+M61 by the stream checker, and M57 survived ``pileup_heavy_on`` and is proved equivalent
+(below).
 
 .. list-table::
    :header-rows: 1
@@ -355,15 +491,15 @@ weight window) by ``readout_all_1``.
    * - pileup
      - M10
      -
-     -
+     - M57
      -
    * - seed
-     - M31
+     - M31, M58, M59
      -
      -
      -
    * - egamma
-     - M16
+     - M16, M60, M61
      -
      -
      -
@@ -405,8 +541,8 @@ weight window) by ``readout_all_1``.
    * - readout
      - M27, M29, M30, M35, M36, M39, M40, M44, M48, M51, M55, M56
      -
-     - M28, M43
-     - M52 (known survivor)
+     - M28, M43, M52
+     -
 
 M33 flips the reset value of ``product_pair_first`` in ``ery_sums_xy``. The flag is 1 in the
 first cycle after reset and follows ``operand_first`` from then on. Its only readers are the
@@ -426,25 +562,20 @@ names ``readout_counter``, which runs the counter at 4 and 6 bits until it satur
 M52 flips the reset value of ``objects_entry``, the delayed entry numbers of the objects' store
 in ``ery_ro_wait``. The entry is read only when its delayed strobe ``objects_due`` is set, and
 the strobes reset to zero, so no port of the readout shows it and no test can kill it.
-``M52.eqy`` proves it at the readout's ports like M43. The proof has not been decided: the
-partition of the tau list hold, which jet merging made 8 entries deep, ran for more than 20
-minutes without a verdict, so M52 stays a known survivor until the proof passes. M28 and M43
-keep the status of their proofs on the readout with out-of-time rejection. Their proofs on
-the readout with the frame wait were started again and had not finished when these results
-were recorded, so they are not counted as proved again. On the readout with the anomaly score,
-``run.sh M28 M43 M52`` with 3 parallel jobs proved 395 of the 396 partitions of M28 and was
-stopped after 50 minutes, with the partition of the tau list hold still open. On the present
-readout, whose RAMs sit in the shared RAM module, ``run.sh M28 M43 M52`` with 2 parallel jobs
-again proved 395 of the 396 partitions of M28 in about 13 minutes; the
-partition of the tau list hold had no verdict after a further hour, when the run ended. M43
-and M52 had not started.
+``M52.cut`` proves it equivalent at the ports of the wait and the frame builder.
+
+M57 flips the reset value of ``enable_pileup``, the enable of the pileup subtraction. In the
+first cycle after reset the mutant subtracts the pileup register from the window sums, but the
+jet ET of that cycle reaches only the seed finder, whose sideband is still zero at that stage.
+No port shows it, and ``M57.eqy`` proves it equivalent at the ports of the pileup and the seed
+finder.
 
 M43 flips the reset value of ``hold_lrjets``, the held large-radius list in ``ery_ro_frame``.
 The list is read only in beat 8, and ``beat_index`` stays at the header beat from reset until
 the objects of the first crossing arrive. Those objects clear the list in the same cycle that
 starts the frame, and a large-radius list before them is cut to ``hold_lrj_count``, which
-resets to zero. No test can therefore see it, and ``M43.eqy`` proves it equivalent at the
-ports of ``ery_readout``.
+resets to zero. No test can therefore see it, and ``M43.cut`` proves it equivalent at the
+ports of the frame builder.
 
 The first run of ``make mutants``, on the first draw, closed with ``24 passed, 4 failed``.
 Its four survivors were M03, M11, M23 and M28, each the reset value of a register that is read
@@ -470,9 +601,10 @@ only together with a qualifier held low in and just after reset:
 
 M23 is killed by the idle check of the energy sums checker (``a_idle_zero`` in
 ``rtl/chk/ery_sums_chk.sv``), which requires the sums and their sideband to be zero whenever
-``sums.sb.valid`` is low. M03 and M28 are proved equivalent at the ports of ``ery_link_rx``
-and ``ery_readout``. M11 was proved equivalent at the pileup unit's ports, and its row left
-the table with its line. M17 and M25 stay waived for the reasons given under Waivers.
+``sums.sb.valid`` is low. M03 is proved equivalent at the ports of ``ery_link_rx``, and M28
+at the ports of the latency buffer and the derandomizer. M11 was proved equivalent at the
+pileup unit's ports, and its row left the table with its line. Its fault is now M57. M17 and
+M25 stay waived for the reasons given under Waivers.
 
 Eleven rows of the first run survived with the test that the draw named for their unit.
 Five of them (M01, M04, M08, M14, M15) were killed by other existing tests, and those tests

@@ -378,7 +378,7 @@ HEADER = """\
 # Mutants: deliberate test bugs. Each row is one planted fault, applied by
 # scripts/run_mutants.py to a copy of the RTL under build/mutants/<id>/ and never to the product.
 # Drawn by scripts/draw_mutants.py; later draws only add rows. A row is removed only when its
-# mutant does not build or its line is gone.
+# mutant does not build. A row whose line is gone moves to the line that now does its job.
 """
 
 
