@@ -437,9 +437,9 @@ Proof results
      - Proved in 133 s by ``make mutant-proofs PROOFS="M57 M28 M43 M52"``
    * - M57
      - ``M57.eqy``, pileup and seed finder (``ery_pileup_seed_ports.sv``)
-     - Proved, 44 of 44 partitions, in 484 s by eqy with 2 parallel jobs, as ``run.sh`` runs
-       it. The induction of ``cand_item`` is the longest partition, at about 7 minutes. The
-       equivalence checker at the same cut gave no answer in 900 s.
+     - Proved, 44 of 44 partitions, in 477 s by ``make mutant-proofs PROOFS="M57"`` with
+       ``ERY_PROOF_JOBS=2``. The induction of ``cand_item`` is the longest partition, at about
+       7 minutes. The equivalence checker at the same cut gave no answer in 900 s.
 
 Results
 -------
