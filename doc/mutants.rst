@@ -36,8 +36,8 @@ register file. The feature has 211 candidate lines, which gives 3.8 rows at the 
 density, so this draw took 4 rows, 2 of each class. ``ery_lrjet`` now ends at its entries, and
 the list register that carried M42 (its valid select swapped) is gone. M42 was rewritten onto
 the entry register, which has the same select, and was killed there again. M41 followed its
-line as it moved. The
-seventh draw added M53 to M56 from the lines of the anomaly score alone: the new unit
+line as it moved. The seventh draw added M53 to M56 from the lines of the anomaly score
+alone: the new unit
 ``ery_anomaly`` (unit ``anomaly``, caught by ``anomaly_seed1``), the tagged hold
 ``ery_ro_hold`` that now holds the tau lists and the scores, and the score and weight-window
 lines of the frame builder and register file. The feature has 201 candidate lines, which
