@@ -10,8 +10,8 @@ release.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal`` or ``make coverage`` fails, and no mutant of
-``make mutants`` survives. ``dv/known_failures.txt`` holds no entry.
+No test of ``make test``, ``make formal`` or ``make coverage`` fails, and the mutant table
+records no survivor. ``dv/known_failures.txt`` holds no entry.
 
 Implementation
 --------------
@@ -47,9 +47,10 @@ Mutants
        partitions of the lane multiplier undecided and the equivalence checker gave no answer
        at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
    * - Start state of the mutant proofs
-     - The proofs at a cut start both designs with one reset cycle and give registers without
-       a reset the same contents in both. The eqy proofs start every register at zero. No
-       proof covers unreset registers that power up differently in the two designs.
+     - The equivalence checker's proofs (M28, M43, M52) start both designs with one reset
+       cycle and give registers without a reset the same contents in both. The eqy proofs
+       (M03, M33, M57) start every register at zero. No proof covers unreset registers that
+       power up differently in the two designs.
    * - M58 in the old line's form
      - M58 carries the fault of the removed row M12, but the window mask that M12 swapped now
        lies in a select without a ternary. M58 puts M12's faulty text on the line that forms
