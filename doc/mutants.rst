@@ -333,7 +333,9 @@ equivalent, in under 30 s.
 Proofs with eqy
 ~~~~~~~~~~~~~~~
 
-M03, M33 and M57 are proved with eqy. Each eqy proof is set up as follows:
+M03, M33 and M57 are proved with eqy. The equivalence checker, run by hand on M03 and M33 with
+the claim of the proofs at a cut and at the same ports as their eqy proofs, gave no answer
+within its 900 s budget on either. Each eqy proof is set up as follows:
 
 1. The gold design is the product source and the gate design is the mutant copy in
    ``build/mutants/<id>/``. A unit with interface ports is read through a wrapper with plain
