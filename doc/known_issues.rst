@@ -4,8 +4,12 @@ Known issues
 This list holds every failing test, missed target, feature not yet built and known weakness
 of the block, each with its reason. A test that fails today is also named in
 ``dv/known_failures.txt``, so that the regression reports it without failing. The results of
-implementation are in ``doc/implementation.rst``, and this list repeats only what stops a
-release.
+implementation are in ``doc/implementation.rst``, and this list repeats only what limits
+them.
+
+Release 2.0 has every feature of the specification. No entry below is a known data corruption
+or hang of the block: each is a limit of the design that the specification states, a limit of
+the verification, or a margin, with its reason.
 
 Failing tests
 -------------
