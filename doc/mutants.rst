@@ -51,7 +51,10 @@ When the register file came to drive both RAMs from one set of request registers
 M35, M36, M40, M44 and M56 followed their lines down ``rtl/ery_ro_regfile.sv``. These seven,
 M22, M53 and M54 were killed again by the tests named in the table. When the checkers' copies
 of both RAMs came to follow the RAM's own writes, M21, M22, M32, M53 and M54 were run again and
-killed, M22 now first by the row check of ``rtl/chk/ery_ram_written_chk.sv`` in ``olr_seed1``.
+killed, M22 now first by the row check of ``rtl/chk/ery_ram_written_chk.sv`` in ``olr_seed1``. The
+withheld jet word of ``ery_lrmerge`` added lines above M49 and M50, which followed their lines
+down the file and were killed again by ``lrmerge_seed1``. M51 was killed again by
+``readout_lrj_missing`` once that test ran with every assertion of the readout checker on.
 
 M57 to M61 carry the faults of the removed rows M11 to M15, each with its old operator and
 class, on the line that now does the old line's job. Their test is the one the old row named.
