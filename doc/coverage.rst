@@ -316,8 +316,8 @@ Measured figures
 ----------------
 
 These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-205 tests of the lists named above, every one of them passing, in the run of ``.ci/run`` on a
-clean clone with the anomaly score.
+210 tests of the lists named above, every one of them passing, in a run of ``.ci/run`` on a
+clean clone of release 2.0.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +383,7 @@ clean clone with the anomaly score.
      - 16 / 16 (100.0%)
      - 0 / 0
    * - Jet merging
-     - 226 / 226 (100.0%)
+     - 230 / 230 (100.0%)
      - 30 / 30 (100.0%)
      - 14 / 0
    * - Readout
@@ -399,17 +399,11 @@ clean clone with the anomaly score.
      - 8 / 8 (100.0%)
      - 0 / 0
    * - Total
-     - 3233 / 3236 (99.9%)
+     - 3237 / 3240 (99.9%)
      - 794 / 794 (100.0%)
      - 48 / 2
 
-All 95 cover points were hit.
-
-The cover points ``lrj_list_missing_framed`` and ``lrm_jets_withheld``, and the withheld jet
-word of ``ery_lrmerge``, were added after this run, and the whole run has not been repeated
-since. A run of ``scripts/coverage.py`` on ``readout_lrj_missing`` and ``lrmerge_seed1`` alone
-hit them 48 and 36 times, and measured ``rtl/ery_lrmerge.sv`` at 137 of 137 lines and 22 of 22
-branches.
+All 104 cover points were hit.
 
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
