@@ -448,12 +448,18 @@ Proof results
        ``ERY_PROOF_JOBS=2``. The induction of ``cand_item`` is the longest partition, at about
        7 minutes. The equivalence checker at the same cut gave no answer in 900 s.
 
+One whole run of ``make mutant-proofs`` with ``ERY_PROOF_JOBS=2`` on release 2.0, beside a
+CI run on the same machine, proved every proof: M03 in 744 s (1025 partitions), M17 in 666 s,
+M28 in 21 s, M33 in 46 s (109 partitions), M43 in 2 s, M52 in 39 s and M57 in 379 s (44
+partitions).
+
 Results
 -------
 
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
-``scripts/run_mutants.py --record`` (the script of ``make mutants``) on the present RTL, with
-the anomaly score. Together the runs give 48 killed, M03, M28, M33, M43, M52 and M57 proved
+``scripts/run_mutants.py --record`` (the script of ``make mutants``) on release 2.0. A run of
+``make mutants`` in ``.ci/run`` on a clean clone of the release closed with 48 passed, 0
+failed, 6 proved equivalent and 2 waived. Together the runs give 48 killed, M03, M28, M33, M43, M52 and M57 proved
 equivalent, and M17 and M25 waived. No mutant survives. The rows of the sixth draw: M49 and
 M50 were killed by ``lrmerge_seed1``, M51 by ``readout_lrj_missing``, a readout test written
 for it in which some crossings get no large-radius list, and M52 is the reset value of the
