@@ -93,6 +93,36 @@ Boundary table
      - 23-bit ET, 30-bit HT, 24-bit signed Ex and Ey
      - exact, then one rounding for Ex and Ey
      - none
+   * - Global lists
+     - 6 inputs, 12 jets, 8 e/gamma, 4 taus and 4 large-radius jets each
+     - instance slots, 7-bit global phi
+     - rank of 4 to 5 bits, a thermometer of compares per other input
+     - Unused beats read as zero
+   * - Ring sums
+     - 6 used inputs
+     - 26-bit ET, 33-bit HT, 27-bit signed Ex and Ey
+     - exact, 6 x (2^23 - 1) < 2^26
+     - none
+   * - MHT
+     - 12 listed jets
+     - 21-bit ET times 16-bit cosine and sine
+     - 41-bit signed, rounded once to 26 bits signed
+     - none
+   * - CORDIC
+     - 2 vectors, 16 iterations
+     - W + 10 bits signed, 8 guard bits, 16-bit angle
+     - 16-bit gain constant, magnitude rounded once, phi to 12 bits
+     - none
+   * - Dijet mass
+     - 6 pairs of the first 4 jets, 32 conditions
+     - 20-bit cosh and sinh, 16-bit cosine, 20-bit difference
+     - 41-bit signed cosh, 62-bit product against the 53-bit threshold
+     - none
+   * - Prescales
+     - 32 conditions
+     - 24-bit factor and counter
+     - none
+     - none
 
 Calibration
 -----------
@@ -459,3 +489,185 @@ and ``C`` from the exact calibrated parts, and ``P`` from the exact densities ``
 with no rounding. The isolation flag of the float model is the same compare made on these
 real values. Taus have no accuracy target. The model's own tests bound the difference of each
 float and fixed-point quantity by the roundings that enter it.
+
+Global stage
+------------
+
+The global stage (*Interface specification*, "Global stage") works on the used beats of its
+six inputs. A beat that is not used reads as zero, so it holds no valid object, adds zero to
+every sum and carries no anomaly flag or score. Input ``i`` gives these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of input ``i``
+     - Beat and bits
+   * - Jet slots 0 to 11, e/gamma slots 0 to 7
+     - Beats 1 to 3 and 4 to 5, in the slot formats of the instance.
+   * - Tau slots 0 to 3, large-radius slots 0 to 3
+     - Beats 7 and 8.
+   * - ``ET_i`` and its saturation
+     - Beat 6 bits 22:0 and bit 31.
+   * - ``HT_i`` and its saturation
+     - Beat 6 bits 61:32 and bit 63.
+   * - ``EX_i`` and its saturation
+     - Beat 6 bits 87:64, two's complement, and bit 95.
+   * - ``EY_i`` and its saturation
+     - Beat 6 bits 119:96, two's complement, and bit 127.
+   * - Anomaly flag
+     - Beat 0 bit 58.
+   * - Anomaly score
+     - Beat 9 bits 79:64.
+
+Global lists
+~~~~~~~~~~~~
+
+Every list of an instance is in the order given by its own rule, which puts valid slots first
+and never puts a larger ET after a smaller one. The global stage merges the four lists
+separately with one order: object ``a`` (input ``i``, slot ``s``) *beats* object ``b`` (input
+``j``, slot ``t``) when ``a`` is valid and ``b`` is not, or both are valid and ``ET(a) > ET(b)``,
+or both are valid with equal ET and ``i < j``, or ``i = j`` and ``s < t``. ``ET`` is the slot's
+own ET field (large-radius ET at 1/8 GeV). A valid object of ET 0 beats every empty slot.
+
+The *rank* of a valid object ``a`` of input ``i`` and slot ``s`` is
+
+``rank(a) = s + sum over j != i of #{valid objects of input j that beat a}``.
+
+An object goes to slot ``rank(a)`` of the global list when ``rank(a) < K``, with ``K`` = 12
+jets, 8 e/gamma, 4 taus and 4 large-radius jets. The number sent is ``min(K, number of valid
+objects of the used beats)``, and slots from that number on are zero. The global slot carries
+every field of the instance's slot unchanged except the valid bit, which it drops, and the core
+phi ``p``, which becomes the global phi ``g = 16 i + p``.
+
+Ring sums
+~~~~~~~~~
+
+Over the used inputs, with every sum exact:
+
+* ``SUM_ET = sum of ET_i``, 26 bits, saturated if any ``ET_i`` is.
+* ``SUM_HT = sum of HT_i``, 33 bits, saturated if any ``HT_i`` is.
+* ``SUM_EX = sum of EX_i`` and ``SUM_EY = sum of EY_i``, 27 bits signed, each saturated if any of
+  its terms is.
+
+Six 24-bit values cannot leave 27 bits, so no sum is clipped.
+
+Missing energy
+~~~~~~~~~~~~~~
+
+MET is the vector ``(-SUM_EX, -SUM_EY)``, 27 bits signed a component, saturated when
+``SUM_EX`` or ``SUM_EY`` is.
+
+MHT is taken from the global jet list. With ``J`` the listed jets whose ET is at or above
+``MHT_JET_THR``:
+
+* ``AX = sum over J of ET * COS[g]`` and ``AY = sum over J of ET * SIN[g]``, exact, with ``COS``
+  and ``SIN`` the instance's tables (section *Energy sums*) indexed by the global phi.
+* ``HX = (-AX + 2^14) >>> 15`` and ``HY = (-AY + 2^14) >>> 15``, 26 bits signed.
+* MHT is saturated when a jet of ``J`` is saturated.
+
+MHT therefore covers the 12 listed jets only. A ring with more jets above ``MHT_JET_THR`` than
+12 gives the MHT of the 12 leading ones.
+
+Magnitude and phi
+~~~~~~~~~~~~~~~~~
+
+Both vectors go through the same vectoring CORDIC, with ``W`` = 27 for MET and 26 for MHT. For
+a vector ``(x, y)``:
+
+1. Fold into the first quadrant: ``X_0 = |x| * 2^8``, ``Y_0 = |y| * 2^8``, ``Z_0 = 0``.
+2. For ``i`` = 0 to 15: when ``Y_i >= 0``, ``X_(i+1) = X_i + (Y_i >>> i)``,
+   ``Y_(i+1) = Y_i - (X_i >>> i)`` and ``Z_(i+1) = Z_i + ATAN[i]``; otherwise
+   ``X_(i+1) = X_i - (Y_i >>> i)``, ``Y_(i+1) = Y_i + (X_i >>> i)`` and
+   ``Z_(i+1) = Z_i - ATAN[i]``. ``>>>`` shifts right arithmetically, rounding toward minus
+   infinity.
+3. ``ATAN[i] = round(2^16 * atan(2^-i) / (2 pi))``, which is 8192, 4836, 2555, 1297, 651, 326,
+   163, 81, 41, 20, 10, 5, 3, 1, 1 and 0.
+4. Magnitude: ``MAG = min(2^W - 1, (X_16 * 39797 + 2^23) >> 24)``, where 39797 is
+   ``round(2^16 * K)`` and ``K`` the product of ``1 / sqrt(1 + 2^(-2i))`` over the 16 steps. A
+   saturated vector has ``MAG = 2^W - 1``.
+5. Unfold, modulo 2^16: ``P = Z_16`` when ``x >= 0`` and ``y >= 0``, ``2^15 - Z_16`` when
+   ``x < 0`` and ``y >= 0``, ``2^15 + Z_16`` when ``x < 0`` and ``y < 0``, and ``2^16 - Z_16``
+   when ``x >= 0`` and ``y < 0``.
+6. Phi: ``PHI = ((P + 8) >> 4) mod 4096``, 12 bits, 2 pi / 4096 per count, counted from the
+   positive x axis toward positive y as the global phi is.
+
+Every intermediate value fits ``W + 10`` bits signed. The zero vector gives ``MAG`` = 0 and a
+phi that carries no meaning.
+
+The accuracy against the float values of the same vector, ``|v| = sqrt(x^2 + y^2)`` and
+``atan2(y, x)``, is:
+
+* ``|MAG - |v|| <= 1 + |v| / 2^16`` counts of 1/32 GeV for every unsaturated vector;
+* the phi error is at most 1 count of 2 pi / 4096, modulo the full turn, when ``|v| >= 32``
+  (1 GeV).
+
+For MHT the float vector is taken from the same jets with exact cosine and sine and no
+rounding, so the tables and the rounding of ``HX`` and ``HY`` add at most
+``(sum of the ET of J) / 2^16 + 1`` counts to the magnitude bound. The model's tests measure
+both bounds on random and corner vectors.
+
+Conditions
+~~~~~~~~~~
+
+Condition ``k`` is *passed* for a crossing when ``COND_CFG[k].ENABLE`` is set and its type
+passes. ``THR`` is ``COND_THR[k]``, 32 bits, and each compare is made with the quantity
+zero-extended. An object passes the object types when it is listed (its slot is below the
+count sent), ``ET >= THR``, ``ETA_LOW <= eta <= ETA_HIGH`` and it has every flag that the
+condition requires: ``ISO`` asks for the isolated bit of an e/gamma or tau, and ``HOE`` for the
+H/E bit of an e/gamma. ``ISO`` and ``HOE`` are ignored for jets and large-radius jets, and
+``HOE`` for taus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Passes when
+   * - 0 to 3
+     - The number of passing objects of the list is at least ``COUNT + 1``.
+   * - 4 ET, 5 HT
+     - ``SUM_ET >= THR`` or ``SUM_ET`` is saturated, and likewise ``SUM_HT``.
+   * - 6 MET, 7 MHT
+     - ``MAG >= THR`` or the vector is saturated.
+   * - 8 anomaly
+     - With ``SCORE`` clear, any used anomaly flag is set. With ``SCORE`` set, the largest
+       used score is at least ``THR``.
+   * - 9 dijet mass
+     - Some pair of jets passes, below.
+
+The dijet type takes every pair ``(a, b)``, ``a < b``, of the first ``min(4, jets sent)`` slots
+of the jet list with ``ET >= THR`` for both. With row indices ``ra`` and ``rb`` and global phi
+``ga`` and ``gb``, the pair passes when ``|ra - rb| >= MIN_DETA`` and:
+
+* ``CH = COSH[ra] * COSH[rb] - SINH[ra] * SINH[rb]``, exact, 24 fraction bits;
+* ``d = |ga - gb|``, and ``96 - d`` when that is above 48;
+* ``DIFF = CH - COSD[d] * 2^10``, with ``COSD[d] = round_half_away(2^14 * cos(2 pi d / 96))``
+  for ``d`` = 0 to 48, a generated constant table;
+* ``DM = min(2^20 - 1, max(0, (DIFF + 2^11) >> 12))``, 20 bits with 12 fraction bits;
+* pass when ``ETa * ETb * DM >= COND_MASS * 2^21``.
+
+With ET at 1/32 GeV, ``ETa * ETb * DM / 2^21`` is ``2 ETa ETb (cosh - cos)`` in GeV squared, so
+``COND_MASS`` is the mass squared threshold in GeV squared. The only rounding is ``DM``, whose
+error is at most ``2^-13`` plus the rounding of the menu's tables. The model computes the float
+mass from the tables' real values and checks the pass bit wherever the float mass squared is
+not within that error of the threshold.
+
+Prescales
+~~~~~~~~~
+
+Each condition has a prescale counter ``c_k``, cleared by reset and by every menu switch at the
+first crossing of the new menu. For a sent crossing in which condition ``k`` passes, with ``P``
+its ``PRESCALE``:
+
+* ``P = 0``: the bit after prescale is 0 and ``c_k`` does not move;
+* ``P >= 1``: when ``c_k + 1 = P`` the bit after prescale is 1 and ``c_k`` becomes 0, and
+  otherwise the bit is 0 and ``c_k`` becomes ``c_k + 1``.
+
+A crossing in which the condition does not pass leaves ``c_k`` alone. The bits after prescale
+are therefore the ``P``-th, ``2P``-th and so on of the passing crossings since the switch. The
+request of the crossing is the OR of the 32 bits after prescale.
+
+Anomaly summary
+~~~~~~~~~~~~~~~
+
+The largest score is the largest anomaly score of the used beats 9, zero when none is used. The
+flag is the OR of the anomaly flags of the used beats 0.

@@ -1376,3 +1376,450 @@ traffic), these counters are undefined until the next ``COUNTER_CLEAR``:
 The phase is locked in cycle ``a + 1`` when ``STATUS.PHASE_LOCKED`` read in that cycle is set,
 so an ``l1a`` together with the strobe that locks the phase is counted, and one in the cycle of
 a resync's access phase is not.
+
+Global stage
+------------
+
+``ery_l1global`` is the second top of this repository. It sits beside the six instances of a
+ring on the same clock, strobe and ``bc0``, takes their six trigger frames every crossing and
+sends one global frame: ring-wide object lists, ring sums with missing ET and missing HT, and
+32 trigger bits from a menu of conditions with prescales. Its arithmetic is in *Algorithm
+specification*, "Global stage". Names in ``CAPITALS`` below are constants of ``ery_gl_pkg`` or
+registers of ``ery_gl_regs_pkg``.
+
+Ports of the global stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port is synchronous to the rising edge of ``clk``. Input ``i`` (0 to 5) takes the
+trigger output of the instance whose ``instance_id`` is ``i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``bx_strobe``, ``bc0``
+     - in
+     - 1
+     - Crossing strobe and orbit marker, shared with the instances.
+   * - ``in_valid``
+     - in
+     - 6
+     - Bit ``i`` is ``trig_valid`` of instance ``i``.
+   * - ``in_sof``
+     - in
+     - 6
+     - Bit ``i`` is ``trig_sof`` of instance ``i``.
+   * - ``in_data``
+     - in
+     - 6 x 128
+     - ``in_data[i]`` is ``trig_data`` of instance ``i``.
+   * - ``gl_valid``
+     - out
+     - 1
+     - Global frame beat valid, high for 10 consecutive cycles per frame.
+   * - ``gl_sof``
+     - out
+     - 1
+     - High on beat 0 of a global frame.
+   * - ``gl_data``
+     - out
+     - 128
+     - Global frame beat. Zero when ``gl_valid`` is low.
+   * - ``gl_request``
+     - out
+     - 1
+     - Trigger request of the crossing, high only together with ``gl_sof``.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - as the instance
+     - APB4 slave, as in *Ports*.
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - as the instance
+     -
+
+Every input port goes straight into a flop, so the wires from the instances have the whole
+cycle. During reset every input is ignored, ``gl_valid``, ``gl_sof``, ``gl_request`` and
+``gl_data`` are low, and ``pready``, ``pslverr`` and ``prdata`` are low. A reset clears every
+pipeline, store, counter and register, the menu included. In the first cycle with ``rst_n``
+high every port works normally, as for the instance (section *Reset*). A reset of an instance
+alone changes nothing in the global stage but the frames it sees.
+
+Crossings of the global stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The global stage keeps its own crossing phase, crossing ID and crossing sequence with exactly
+the rules of section *Crossing timing*: phase lock on the first strobe after reset or after
+``CTRL.RESYNC``, ID lock on the first ``bc0`` at a crossing start, ``ORBIT_LENGTH``, and the
+strobe and ``bc0`` error counters. Crossing ``n`` starts in cycle ``S(n)``.
+
+Each crossing that starts while the phase is locked expects the first beat of every input in
+cycle ``E(n) = S(n) + D(n)``, where ``D(n)`` is ``FRAME_DELAY`` as held in cycle ``S(n)``. With
+direct wires from the instances, set ``FRAME_DELAY`` to ``ALIGN_DELAY + FRAME_OFFSET`` of the
+instances, which must all use the same ``ALIGN_DELAY``.
+
+Crossings are taken in the order in which they start. Crossing ``n`` is *sent* when
+``E(n) >= E(p) + 10``, where ``p`` is the last crossing sent since reset, or when no crossing
+has been sent since reset. Otherwise it is *skipped*: nothing is taken
+for it, no global frame is sent, and it is counted in ``FRAMES_SKIPPED``. A crossing is skipped
+only after ``FRAME_DELAY`` is lowered under traffic, or after a resync whose new lock starts a
+crossing less than 10 cycles after the last one. A ``FRAME_DELAY`` write therefore applies to
+whole crossings, frames never overlap, and a frame never starts fewer than 10 cycles after the
+previous one.
+
+Taking an input
+~~~~~~~~~~~~~~~
+
+For a sent crossing ``n``, input ``i`` is *taken* when, in cycle ``E(n)``:
+
+* ``in_valid[i]`` and ``in_sof[i]`` are high;
+* beat 0 bits 11:0 equal the crossing ID of crossing ``n``;
+* beat 0 bit 56 (the instance's crossing ID was locked) is set;
+* beat 0 bits 14:12 equal ``i``;
+* beat 0 bits 31:16 equal ``INST_MENU_ID`` of the global menu that computes crossing ``n``.
+
+Otherwise input ``i`` is *absent* for the crossing. A taken input is *cut* at beat ``c``, the
+first of beats 1 to 9 (cycle ``E(n) + c``) in which ``in_valid[i]`` is low or ``in_sof[i]`` is
+high. The beats of an input are *used* from beat 0 up to, but not including, the beat at which
+it is cut. A beat that is not used adds nothing: its objects are not listed, its sums are not
+added, and its anomaly flag or score is not seen. An absent input uses no beat. Beat 0 of a
+taken input is always used.
+
+Absent and cut inputs are flagged in the global frame and counted in ``INPUT_MISSED[i]``. A
+crossing counts once per input, absent or cut. The fields of a used beat are taken as they are.
+The lists of each input must be in the order the instance sends them (*Algorithm
+specification*, "Global stage"). For an input whose lists are not, the order and content of the
+global lists are undefined, but the frame is sent on time and every other field holds.
+
+Global frame
+~~~~~~~~~~~~
+
+The global frame of a sent crossing ``n`` starts in cycle ``E(n) + GL_LATENCY``,
+``GL_LATENCY`` = 40, and is 10 beats of 128 bits on consecutive cycles. The latency is the same
+for every menu, every occupancy and every absent or cut input. ``gl_request`` is high with beat
+0 when the crossing's trigger word after prescale is not zero.
+
+The frame is one vector ``F`` of 1,280 bits, beat ``b`` being ``F[128 b + 127 : 128 b]``. Lists
+are packed without a valid bit per slot: the counts in beat 0 give the number of slots that
+hold an object, and every later slot is zero. Fields whose range crosses a beat boundary simply
+continue in the next beat.
+
+.. list-table:: Global frame
+   :header-rows: 1
+
+   * - Bits of ``F``
+     - Content
+   * - 11:0
+     - Crossing ID.
+   * - 12
+     - The crossing ID was locked (``STATUS.BCID_LOCKED``) when the crossing started.
+   * - 13
+     - First crossing of a new global menu.
+   * - 14
+     - Trigger request, a copy of ``gl_request``.
+   * - 31:16
+     - Menu ID of the global menu that computed the crossing.
+   * - 37:32
+     - Bit ``32 + i``: input ``i`` was absent.
+   * - 45:40
+     - Bit ``40 + i``: input ``i`` was cut.
+   * - 51:48
+     - Number of jets sent, 0 to 12.
+   * - 55:52
+     - Number of e/gamma sent, 0 to 8.
+   * - 58:56
+     - Number of taus sent, 0 to 4.
+   * - 62:60
+     - Number of large-radius jets sent, 0 to 4.
+   * - 95:64
+     - Trigger word before prescale, bit ``64 + k`` for condition ``k``.
+   * - 127:96
+     - Trigger word after prescale, bit ``96 + k`` for condition ``k``.
+   * - 535:128
+     - Jet slots 0 to 11, slot ``j`` in bits ``128 + 34 j`` upward.
+   * - 767:536
+     - E/gamma slots 0 to 7, slot ``e`` in bits ``536 + 29 e`` upward.
+   * - 895:768
+     - Tau slots 0 to 3, slot ``t`` in bits ``768 + 32 t`` upward.
+   * - 1031:896
+     - Large-radius slots 0 to 3, slot ``l`` in bits ``896 + 34 l`` upward.
+   * - 1057:1032
+     - Ring ET, 1/32 GeV.
+   * - 1058
+     - Ring ET saturated.
+   * - 1091:1059
+     - Ring HT, 1/32 GeV.
+   * - 1092
+     - Ring HT saturated.
+   * - 1119:1093
+     - Ring Ex, two's complement, 1/32 GeV.
+   * - 1120
+     - Ring Ex saturated.
+   * - 1147:1121
+     - Ring Ey, as Ex.
+   * - 1148
+     - Ring Ey saturated.
+   * - 1175:1149
+     - MET magnitude, 1/32 GeV.
+   * - 1187:1176
+     - MET phi, 2 pi / 4096 per count.
+   * - 1188
+     - MET saturated.
+   * - 1214:1189
+     - MHT magnitude, 1/32 GeV.
+   * - 1226:1215
+     - MHT phi, 2 pi / 4096 per count.
+   * - 1227
+     - MHT saturated.
+   * - 1243:1228
+     - Largest anomaly score of the used inputs.
+   * - 1244
+     - OR of the anomaly flags of the used inputs.
+   * - others
+     - Zero.
+
+Each slot keeps the fields of the instance's slot, with the core phi replaced by the global phi
+``g = 16 i + p`` of 7 bits and no valid bit. Fields are listed from bit 0 of the slot upward.
+
+.. list-table:: Global slots
+   :header-rows: 1
+
+   * - Slot
+     - Width
+     - Fields from bit 0
+   * - Jet
+     - 34
+     - ET 21 bits, global phi 7, eta 5, saturated 1.
+   * - E/gamma
+     - 29
+     - Cluster ET 14 bits, global phi 7, eta 5, isolated 1, H/E passed 1, saturated 1.
+   * - Tau
+     - 32
+     - Tau ET 18 bits, global phi 7, eta 5, isolated 1, saturated 1.
+   * - Large-radius jet
+     - 34
+     - ET 17 bits at 1/8 GeV, global phi 7, eta 5, subjet count 4, saturated 1.
+
+The bit budget is 128 bits of header, 408 of jets, 232 of e/gamma, 128 of taus, 136 of
+large-radius jets, 117 of sums, 79 of MET and MHT and 17 of the anomaly summary, 1,245 bits of
+the 1,280.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+The APB4 port of the global stage follows section *Configuration port* exactly: no wait state,
+the same refusals with ``pslverr`` (unmapped address, a write to a read-only register, ``pstrb``
+other than ``4'b1111`` on a write, a value outside a field's legal range, a shadow menu write
+or a ``MENU_ARM`` while a switch is armed or in flight), the same timing of reads and writes,
+and reserved bits that read zero. Counters are 32 bits and saturate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Address
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``IDENT``
+     - RO
+     - 0x45525947
+     - Block identifier.
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Release of the global stage and its register map, major in bits 31:16 and minor in
+       bits 15:8.
+   * - 0x0008
+     - ``CTRL``
+     - WO
+     - 0
+     - Write 1 to act, reads 0. Bit 0 ``RESYNC``, bit 2 ``MENU_ARM``, bit 3
+       ``COUNTER_CLEAR``.
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``PHASE_LOCKED``, 1 ``BCID_LOCKED``, 2 ``MENU_ARMED``, 3 ``MENU_IN_FLIGHT``.
+   * - 0x0014
+     - ``ORBIT_LENGTH``
+     - RW
+     - 3564
+     - Bits 11:0, crossings per orbit, legal 16 to 4095.
+   * - 0x0018
+     - ``FRAME_DELAY``
+     - RW
+     - 109
+     - Bits 7:0, cycles from a crossing start to the first beat of its input frames, legal 10
+       to 159.
+   * - 0x0030
+     - ``ACTIVE_MENU_ID``
+     - RO
+     - 0
+     - Bits 15:0, ID of the menu of the last global frame sent with bit 13 set, or of the
+       reset menu.
+   * - 0x0040
+     - ``REQUEST_COUNT``
+     - RO
+     - 0
+     - Global frames sent with a trigger request.
+   * - 0x0044
+     - ``FRAMES_SKIPPED``
+     - RO
+     - 0
+     - Crossings skipped.
+   * - 0x0050
+     - ``STROBE_ERRORS``
+     - RO
+     - 0
+     - Strobes at an unexpected phase.
+   * - 0x0054
+     - ``BC0_ERRORS``
+     - RO
+     - 0
+     - ``bc0`` at an unexpected crossing.
+   * - 0x0080 + 4 i
+     - ``INPUT_MISSED[i]``
+     - RO
+     - 0
+     - Input ``i`` = 0 to 5: sent crossings in which it was absent or cut.
+   * - 0x0100 + 4 k
+     - ``COND_PASSED[k]``
+     - RO
+     - 0
+     - Condition ``k`` = 0 to 31: frames sent with bit ``64 + k`` set.
+   * - 0x0180 + 4 k
+     - ``COND_ACCEPTED[k]``
+     - RO
+     - 0
+     - Frames sent with bit ``96 + k`` set.
+   * - 0x0800
+     - ``MENU_ID``
+     - RW menu
+     - 0
+     - Bits 15:0.
+   * - 0x0804
+     - ``INST_MENU_ID``
+     - RW menu
+     - 0
+     - Bits 15:0, the menu ID that every input must carry.
+   * - 0x0808
+     - ``MHT_JET_THR``
+     - RW menu
+     - 0
+     - Bits 20:0, jet ET of the jets that enter MHT.
+   * - 0x0900 + 4 r
+     - ``COSH[r]``
+     - RW menu
+     - 0x1000
+     - Eta row ``r`` = 0 to 31: bits 19:0, cosh of the row's eta centre, unsigned with 12
+       fraction bits.
+   * - 0x0980 + 4 r
+     - ``SINH[r]``
+     - RW menu
+     - 0
+     - Bits 19:0, sinh of the row's eta centre, two's complement with 12 fraction bits.
+   * - 0x0C00 + 16 k
+     - ``COND_CFG[k]``
+     - RW menu
+     - 0
+     - Condition ``k`` = 0 to 31. Bits 3:0 ``TYPE``, legal 0 to 9 (table *Condition types*).
+       Bits 5:4 ``COUNT``, the minimum count less one. Bit 6 ``ISO`` and bit 7 ``HOE``, the
+       flags required of an object. Bit 8 ``SCORE`` of the anomaly type. Bits 14:10
+       ``ETA_LOW`` and 19:15 ``ETA_HIGH``, the eta window of an object. Bits 24:20
+       ``MIN_DETA`` of the dijet mass. Bit 31 ``ENABLE``.
+   * - 0x0C04 + 16 k
+     - ``COND_THR[k]``
+     - RW menu
+     - 0
+     - Bits 31:0, threshold in the units of the quantity compared.
+   * - 0x0C08 + 16 k
+     - ``COND_MASS[k]``
+     - RW menu
+     - 0
+     - Bits 31:0, dijet mass squared threshold in GeV squared.
+   * - 0x0C0C + 16 k
+     - ``PRESCALE[k]``
+     - RW menu
+     - 0
+     - Bits 23:0, prescale factor ``P``. 0 blocks the condition.
+
+.. list-table:: Condition types
+   :header-rows: 1
+
+   * - ``TYPE``
+     - Condition
+   * - 0 to 3
+     - Jets, e/gamma, taus, large-radius jets: count of the listed objects that pass.
+   * - 4 to 7
+     - Ring ET, ring HT, MET magnitude, MHT magnitude against ``COND_THR``.
+   * - 8
+     - Anomaly: any used flag, or the largest used score against ``COND_THR``.
+   * - 9
+     - Dijet mass over pairs of the first four jets.
+
+The shadow menu is ``0x0800`` to ``0x0DFF``. A menu switch follows section *Menu switch*, with
+the crossing start in place of the read start: after a ``MENU_ARM`` write in cycle ``t``, the
+first crossing with crossing ID 0 that starts in cycle ``t + 1`` or later while the ID is locked
+is the first crossing computed with the new menu. If that crossing is skipped, the next crossing
+sent is the first of the new menu instead. From that crossing's start the switch is in flight,
+and it stays in flight until the last beat of the first global frame of the new menu has been
+sent. That frame has bit 13 set and carries the new menu ID, and ``ACTIVE_MENU_ID`` shows it
+from the cycle after its last beat. A switch restarts every prescale counter, so the first
+crossing of the new menu is the first passing crossing of each condition.
+
+.. list-table:: Defined outcomes where requests meet in the global stage
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Shadow write or ``MENU_ARM`` against an armed or in-flight switch
+     - Refused with ``pslverr``.
+   * - ``COUNTER_CLEAR`` write in cycle ``t`` against an increment
+     - Every counter is cleared at the end of cycle ``t``. An event counted in cycle ``t`` is
+       lost, one counted in cycle ``t + 1`` or later is kept. Prescale counters are not
+       counters in this sense and are not cleared.
+   * - ``FRAME_DELAY`` write under traffic
+     - Applies from the first crossing that starts in the cycle after the write's access
+       phase. Crossings are skipped as given under *Crossings of the global stage*, never cut
+       or mixed.
+   * - ``ORBIT_LENGTH`` write under traffic
+     - Takes effect at once, as for the instance.
+   * - Resync under traffic
+     - Crossings already started are sent as usual. A first crossing of the new lock whose
+       ``E`` is less than 10 cycles after the last sent one is skipped.
+   * - Reset of the global stage under traffic
+     - Frames in progress stop at once. After reset the phase locks again on the next strobe,
+       and the first crossing of the new lock is sent.
+
+Counters count in these cycles. A read whose setup phase is in a later cycle includes the
+event.
+
+.. list-table:: Cycle in which a global counter counts
+   :header-rows: 1
+
+   * - Counter
+     - Counted in cycle
+   * - ``STROBE_ERRORS``, ``BC0_ERRORS``
+     - As for the instance.
+   * - ``FRAMES_SKIPPED``
+     - ``S(n) + 1`` of the skipped crossing.
+   * - ``INPUT_MISSED[i]``
+     - ``E(n) + 11``.
+   * - ``COND_PASSED``, ``COND_ACCEPTED``, ``REQUEST_COUNT``
+     - ``E(n) + GL_LATENCY``, the cycle of beat 0.
