@@ -635,7 +635,8 @@ H/E bit of an e/gamma. ``ISO`` and ``HOE`` are ignored for jets and large-radius
      - Some pair of jets passes, below.
 
 The dijet type takes every pair ``(a, b)``, ``a < b``, of the first ``min(4, jets sent)`` slots
-of the jet list with ``ET >= THR`` for both. With row indices ``ra`` and ``rb`` and global phi
+of the jet list with ``ET >= THR`` for both. The eta window, ``COUNT``, ``ISO`` and ``HOE`` do not
+apply to it. With row indices ``ra`` and ``rb`` and global phi
 ``ga`` and ``gb``, the pair passes when ``|ra - rb| >= MIN_DETA`` and:
 
 * ``CH = COSH[ra] * COSH[rb] - SINH[ra] * SINH[rb]``, exact, 24 fraction bits;
@@ -647,9 +648,11 @@ of the jet list with ``ET >= THR`` for both. With row indices ``ra`` and ``rb`` 
 
 With ET at 1/32 GeV, ``ETa * ETb * DM / 2^21`` is ``2 ETa ETb (cosh - cos)`` in GeV squared, so
 ``COND_MASS`` is the mass squared threshold in GeV squared. The only rounding is ``DM``, whose
-error is at most ``2^-13`` plus the rounding of the menu's tables. The model computes the float
-mass from the tables' real values and checks the pass bit wherever the float mass squared is
-not within that error of the threshold.
+error is at most ``2^-13`` against ``cosh - cos`` computed from the real values of the
+``COSH``, ``SINH`` and ``COSD`` entries. ``COSD`` adds at most ``2^-15`` against the exact
+cosine. Rounded tables can make ``cosh - cos`` slightly negative for two jets of one row, and
+``DM`` is then 0. The model computes the float mass from the entries' real values and checks the
+pass bit wherever the float mass squared is not within that error of the threshold.
 
 Prescales
 ~~~~~~~~~

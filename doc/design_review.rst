@@ -6,7 +6,8 @@ in hand, and then fixed. A second reading of the fixed plan added four more case
 15). The plan of tau identification was checked the same way before its design work (rows 16
 to 18), and so were the plans of large-radius jets and out-of-time rejection (rows 19 to 21,
 and rows 23 and 24), of jet merging across instance boundaries (rows 25 to 28) and of the
-anomaly score (rows 29 and 30). Row 22 is a case that a later reading of the tau path found
+anomaly score (rows 29 and 30). The plan of the global stage was checked the same way before
+its design work (rows G1 to G5). Row 22 is a case that a later reading of the tau path found
 untested. Each row gives the failing case, its severity, the fix or the reason for none, and
 the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
@@ -286,3 +287,51 @@ unit tests by their line in a ``tests.txt``.
      - None needed. The specification already makes a masked or bad-link tower a zero tower
        for every flag, saturation included, and says so again for the regions.
      - ``an_hot_masked``
+   * - G1
+     - An instance reset in mid-traffic locks again and runs its reset menu (menu ID 0, no hot
+       mask, zero thresholds). Its frames have the right timing, crossing ID, lock bit and
+       instance ID, so a stuck tower that its run menu masks saturates the ring's MET and a MET
+       condition fires every crossing until the next switch. The same mixing happens for an
+       orbit when a boundary falls between the arm writes of the seven menus.
+     - High
+     - The global menu holds the instance menu ID it expects (``INST_MENU_ID``). An input with
+       another menu ID is absent, flagged in the global frame and counted in
+       ``INPUT_MISSED``. Run menus use nonzero IDs, and a start bit in beats 1 to 9 cuts an
+       input like a drop of its valid.
+     - ``chip_instance_reset`` and ``chip_staggered_arm`` (chip testbench), ``gl_wrong_ids``
+       and ``gl_absent_cut`` (global testbench)
+   * - G2
+     - With 7-bit global phi a jet or large-radius slot is 35 bits and a tau slot 33, so four
+       no longer fit a beat. Whole slots per beat need 13 beats.
+     - High
+     - A packed layout of 1,245 of the 1,280 bits, given bit by bit in the interface
+       specification: exact field widths, no valid bit per slot (the counts of beat 0 give it),
+       slots across beat boundaries, MET and MHT phi of 12 bits.
+     - ``gl_full`` (full lists from every input, the largest value in every field), and every
+       global and chip case, which compare all ten beats with the model
+   * - G3
+     - The eta of a row is detector geometry that the block does not know. A constant cosh
+       table could be 17 % off in the mass squared of back-to-back jets, and no menu write
+       could fix it.
+     - Medium
+     - ``cosh(eta1 - eta2) = C1 C2 - S1 S2`` from the menu's ``COSH`` and ``SINH`` tables of
+       the rows. The cosine of the uniform phi bins stays a generated constant table.
+     - ``gl_mass`` (the dijet mass at its threshold with two row geometries, against the
+       model's float mass)
+   * - G4
+     - An empty slot ties with a valid jet of ET 0. With the jet threshold at 0 and pileup
+       subtraction on, a valid jet floored to 0 ranks behind another instance's empty slots and
+       is dropped, and a condition of four jets at ET 0 passes on an empty crossing.
+     - Low
+     - The order puts valid entries first, then ET, and only valid entries are counted,
+       paired or sent.
+     - ``gl_et0`` (valid objects of ET 0 beside empty slots, object conditions at threshold 0
+       on an empty crossing)
+   * - G5
+     - ``FRAME_DELAY`` lowered from 109 to 104 while a frame is sent starts the next frame
+       five beats into the current one, which either cuts it unseen or loses a crossing.
+     - Low
+     - ``FRAME_DELAY`` is taken when each crossing starts, a frame never starts fewer than 10
+       cycles after the last, and a crossing that would is skipped and counted in
+       ``FRAMES_SKIPPED``.
+     - ``gl_frame_delay`` (writes under traffic in both directions)
