@@ -605,11 +605,13 @@ def mass_dm(menu, jet_a, jet_b):
 
 
 def mass2_float(menu, jet_a, jet_b):
-    """Dijet mass squared in GeV squared from the real values of the menu's tables."""
+    """Dijet mass squared in GeV squared from the real values of COSH, SINH and COSD."""
     cosh = menu.cosh[jet_a.eta] * menu.cosh[jet_b.eta] / COSH_ONE ** 2
     sinh = menu.sinh[jet_a.eta] * menu.sinh[jet_b.eta] / COSH_ONE ** 2
-    angle = 2 * math.pi * delta_phi(jet_a.phi, jet_b.phi) / spec.RING_PHI
-    return 2 * (jet_a.et * LSB_GEV) * (jet_b.et * LSB_GEV) * (cosh - sinh - math.cos(angle))
+    cosine = COSD[delta_phi(jet_a.phi, jet_b.phi)] / 2 ** 14
+
+    # Clip at zero, where rounded tables give cosh^2 - sinh^2 just under 1 for a row with itself
+    return 2 * (jet_a.et * LSB_GEV) * (jet_b.et * LSB_GEV) * max(0.0, cosh - sinh - cosine)
 
 
 def mass_passes(condition, menu, jets, count):
