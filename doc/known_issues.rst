@@ -182,3 +182,32 @@ Verification limits
        ``test_anomaly_example.py`` then fail. The set was
        generated with NumPy 2.4. The example separates its signal mainly by energy, because a
        narrow deposit looks much like a jet at the region level.
+
+Global stage model
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Dijet mass error against the exact cosine
+     - The *Algorithm specification* bounds the error of ``DM`` by 2^-13, which holds against
+       the values of the ``COSD`` table. Against the exact cosine the rounding of ``COSD`` adds
+       up to 2^-15, and ``test_global_mass.py`` measures 1.245 x 2^-13 over every row pair and
+       phi distance of its two geometries (``make test``). Its checks against the exact cosine
+       therefore leave out pairs within 2^-13 + 2^-15 of the threshold.
+   * - Float mass squared below zero
+     - Rounded ``COSH`` and ``SINH`` values can give ``cosh^2 - sinh^2`` just under 1 for a
+       row paired with itself, so the float ``cosh - cos`` at phi distance 0 is slightly
+       negative while ``DM`` is clamped to 0. The model and its tests take such a float mass
+       squared as zero, so ``COND_MASS`` 0 passes every qualifying pair in both.
+   * - Lists of inputs out of order
+     - The global lists are undefined when an input sends a list out of its order. The model
+       then keeps the first object that reaches a slot and leaves a slot below the count that
+       no object reaches at zero, so a comparison must not judge those lists.
+   * - Counters of the model
+     - ``GlobalStage`` counts ``REQUEST_COUNT``, ``INPUT_MISSED`` and the condition counters
+       once per sent crossing. The cycle in which each counter counts, and its race with
+       ``COUNTER_CLEAR``, are left to the cycle-level play of the testbench.

@@ -813,6 +813,9 @@ class GlobalStage:
         self.first_pending = False
         self.clear_counters()
 
+    def reset(self):
+        self.__init__()
+
     def clear_counters(self):
         self.request_count = 0
         self.input_missed = [0] * INPUTS
