@@ -35,9 +35,11 @@ class Worst:
         if angle_counts is not None and (angle_counts > self.angle[0] or self.angle[1] is None):
             self.angle = (max(angle_counts, self.angle[0]), vector)
 
-    def report(self):
-        print(f"{self.name}: {self.checked} vectors, worst |MAG - |v|| / bound {self.magnitude[0]:.4f} at "
-              f"{self.magnitude[1]}, worst phi error {self.angle[0]:.4f} {self.angle_unit} at {self.angle[1]}")
+    def report(self, capsys):
+        # Show the worst errors in the log of a passing run too
+        with capsys.disabled():
+            print(f"\n{self.name}: {self.checked} vectors, worst |MAG - |v|| / bound {self.magnitude[0]:.4f} at "
+                  f"{self.magnitude[1]}, worst phi error {self.angle[0]:.4f} {self.angle_unit} at {self.angle[1]}")
 
 
 def check_vector(x, y, width, worst):
@@ -58,7 +60,7 @@ def component_limit(width):
     return 6 * (1 << 23) if width == 27 else (1 << 25) - 1
 
 
-def test_random_vectors():
+def test_random_vectors(capsys):
     rng = random.Random(21)
     for width in (27, 26):
         worst = Worst(f"cordic W={width} random")
@@ -68,10 +70,10 @@ def test_random_vectors():
             x = rng.choice((-1, 1)) * min(limit, int(rng.random() * scale))
             y = rng.choice((-1, 1)) * min(limit, int(rng.random() * scale))
             check_vector(x, y, width, worst)
-        worst.report()
+        worst.report(capsys)
 
 
-def test_axes_and_octant_boundaries():
+def test_axes_and_octant_boundaries(capsys):
     rng = random.Random(22)
     for width in (27, 26):
         worst = Worst(f"cordic W={width} axes and diagonals")
@@ -86,10 +88,10 @@ def test_axes_and_octant_boundaries():
                         other = min(limit, max(0, length + offset))
                         check_vector(sx * length, sy * other, width, worst)
                         check_vector(sx * other, sy * length, width, worst)
-        worst.report()
+        worst.report(capsys)
 
 
-def test_largest_values():
+def test_largest_values(capsys):
     for width in (27, 26):
         worst = Worst(f"cordic W={width} largest")
         limit = component_limit(width)
@@ -97,7 +99,7 @@ def test_largest_values():
             for y in (-limit, limit, 0, 1, -1):
                 check_vector(x, y, width, worst)
                 check_vector(y, x, width, worst)
-        worst.report()
+        worst.report(capsys)
 
 
 def test_saturated_and_zero():
@@ -158,10 +160,10 @@ def check_mht(jets_by_input, threshold, worst):
         assert counts <= allowed, f"MHT phi {result.mht_angle}, float {math.atan2(y, x):.6f}, allowed {allowed:.3f}"
         assert abs(((result.mht_phi - math.atan2(y, x)) + math.pi) % (2 * math.pi) - math.pi) < 1e-9
         counts /= allowed
-    worst.add(abs(result.mht_mag - length) / bound, counts, tuple(members))
+    worst.add(abs(result.mht_mag - length) / bound, counts, (round(x, 1), round(y, 1)))
 
 
-def test_mht_random_jets():
+def test_mht_random_jets(capsys):
     rng = random.Random(23)
     worst = Worst("MHT against exact cosine and sine", "of the allowed")
     for case in range(1500):
@@ -182,10 +184,10 @@ def test_mht_random_jets():
             jets_by_input[index].append(fixed.Jet(et=et, eta=rng.randrange(32), phi=phi, sat=rng.random() < 0.03))
         threshold = rng.choice((0, 0, rng.randrange(top + 1)))
         check_mht(jets_by_input, threshold, worst)
-    worst.report()
+    worst.report(capsys)
 
 
-def test_mht_largest_jets():
+def test_mht_largest_jets(capsys):
     worst = Worst("MHT of twelve full-scale jets", "of the allowed")
     top = (1 << 21) - 1
 
@@ -202,4 +204,4 @@ def test_mht_largest_jets():
             phi = (start + number * 2) % 96
             jets_by_input[phi // 16].append(fixed.Jet(et=top - number, eta=5, phi=phi % 16, sat=False))
         check_mht(jets_by_input, 0, worst)
-    worst.report()
+    worst.report(capsys)

@@ -137,7 +137,7 @@ def test_wide_rows_exact_cosine():
     run_random("wide", True, 34)
 
 
-def test_dm_error_over_every_pair():
+def test_dm_error_over_every_pair(capsys):
     # Measure the rounding of DM over every row pair and phi distance of both geometries
     for name, (cosh, sinh) in GEOMETRIES.items():
         menu = gs.GlobalMenu(cosh=list(cosh), sinh=list(sinh))
@@ -149,8 +149,9 @@ def test_dm_error_over_every_pair():
                     assert 0 <= dm < (1 << 20) - 1
                     worst_table = max(worst_table, abs(dm / 4096 - cosh_minus_cos(cosh, sinh, row_a, row_b, d, False)))
                     worst_exact = max(worst_exact, abs(dm / 4096 - cosh_minus_cos(cosh, sinh, row_a, row_b, d, True)))
-        print(f"mass {name}: worst DM error {worst_table * 2 ** 13:.4f} x 2^-13 against the COSD values, "
-              f"{worst_exact * 2 ** 13:.4f} x 2^-13 against the exact cosine")
+        with capsys.disabled():
+            print(f"\nmass {name}: worst DM error {worst_table * 2 ** 13:.4f} x 2^-13 against the COSD values, "
+                  f"{worst_exact * 2 ** 13:.4f} x 2^-13 against the exact cosine")
         assert worst_table <= DM_ERROR * (1 + 1e-9)
         assert worst_exact <= (DM_ERROR + COSD_ERROR) * (1 + 1e-9)
 
