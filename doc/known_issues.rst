@@ -197,7 +197,8 @@ Global stage model
        the values of the ``COSD`` table. Against the exact cosine the rounding of ``COSD`` adds
        up to 2^-15, and ``test_global_mass.py`` measures 1.245 x 2^-13 over every row pair and
        phi distance of its two geometries (``make test``). Its checks against the exact cosine
-       therefore leave out pairs within 2^-13 + 2^-15 of the threshold.
+       therefore leave out crossings whose float mass squared is within
+       ``2 ETa ETb (2^-13 + 2^-15)`` GeV squared of ``COND_MASS``, ET in GeV.
    * - Float mass squared below zero
      - Rounded ``COSH`` and ``SINH`` values can give ``cosh^2 - sinh^2`` just under 1 for a
        row paired with itself, so the float ``cosh - cos`` at phi distance 0 is slightly

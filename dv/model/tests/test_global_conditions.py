@@ -55,6 +55,14 @@ def random_crossing(rng):
     return frames, listed, inputs
 
 
+def read_bits(beats, msb, lsb, signed=False):
+    frame = sum(beat << (128 * number) for number, beat in enumerate(beats))
+    value = (frame >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+    if signed and value >> (msb - lsb):
+        value -= 1 << (msb - lsb + 1)
+    return value
+
+
 def object_passes(kind, obj, condition):
     if obj.et < condition.thr or not condition.eta_low <= obj.eta <= condition.eta_high:
         return False
@@ -114,6 +122,14 @@ def test_ring_sums_and_sum_conditions():
         # HT reaches 33 bits, and the 32-bit threshold is compared zero-extended
         assert bool(result.passed >> 1 & 1) == (total["ht"] >= thr_ht or sat["ht"])
         assert result.met_sat == (sat["ex"] or sat["ey"])
+
+        # Read the same sums back from the frame bits
+        beats = gs.finish(result).beats
+        assert (read_bits(beats, 1057, 1032), read_bits(beats, 1091, 1059), read_bits(beats, 1119, 1093, True),
+                read_bits(beats, 1147, 1121, True)) == (total["et"], total["ht"], total["ex"], total["ey"])
+        assert (read_bits(beats, 1058, 1058), read_bits(beats, 1092, 1092), read_bits(beats, 1120, 1120),
+                read_bits(beats, 1148, 1148), read_bits(beats, 1188, 1188)) == (
+            sat["et"], sat["ht"], sat["ex"], sat["ey"], sat["ex"] or sat["ey"])
     print("conditions: 500 crossings give the ring sums, their saturation and the ET and HT conditions")
 
 
@@ -130,6 +146,11 @@ def test_met_condition():
         met_thr = max(0, int(met * rng.uniform(0.98, 1.02)))
         menu.conds[0] = gs.Condition(enable=True, kind=6, thr=met_thr)
         result = gs.compute(frames, 0, True, menu)
+        beats = gs.finish(result).beats
+        if not met_sat:
+            assert abs(read_bits(beats, 1175, 1149) - met) <= 1 + met / 2 ** 16
+        else:
+            assert read_bits(beats, 1175, 1149) == (1 << 27) - 1
         if abs(met - met_thr) > 1 + met / 2 ** 16 + 1:
             assert bool(result.passed & 1) == (met >= met_thr or met_sat)
             checked += 1
@@ -185,6 +206,8 @@ def test_anomaly_condition():
         menu.conds[6] = gs.Condition(enable=True, kind=8, score=True, thr=thr)
         result = gs.compute(frames, 0, True, menu)
         assert (result.score, result.flag) == (score, flag)
+        beats = gs.finish(result).beats
+        assert (read_bits(beats, 1243, 1228), read_bits(beats, 1244, 1244)) == (score, flag)
         assert bool(result.passed >> 5 & 1) == flag
         assert bool(result.passed >> 6 & 1) == (score >= thr)
     print("conditions: 500 crossings give the anomaly summary and both anomaly conditions")
