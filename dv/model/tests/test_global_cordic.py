@@ -205,3 +205,29 @@ def test_mht_largest_jets(capsys):
             jets_by_input[phi // 16].append(fixed.Jet(et=top - number, eta=5, phi=phi % 16, sat=False))
         check_mht(jets_by_input, 0, worst)
     worst.report(capsys)
+
+
+def test_intermediate_width(capsys):
+    # Track the largest intermediate value over the largest first-quadrant vectors of each width
+    angles = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
+    rng = random.Random(24)
+    for width in (27, 26):
+        limit = component_limit(width)
+        largest_seen = 0
+        vectors = [(limit, limit), (limit, 0), (0, limit), (limit, 1)]
+        vectors += [(rng.randrange(limit + 1), rng.randrange(limit + 1)) for _ in range(2000)]
+        for x, y in vectors:
+            values = [x << 8, y << 8, 0]
+            for i in range(16):
+                cx, cy, cz = values
+                if cy >= 0:
+                    values = [cx + (cy >> i), cy - (cx >> i), cz + angles[i]]
+                else:
+                    values = [cx - (cy >> i), cy + (cx >> i), cz - angles[i]]
+                largest_seen = max(largest_seen, *(abs(value) for value in values))
+            assert largest_seen < 1 << (width + 9), f"W={width} ({x}, {y}) reaches {largest_seen:#x}"
+            magnitude = min((1 << width) - 1, (values[0] * 39797 + (1 << 23)) >> 24)
+            assert gs.cordic(x, y, width) == (magnitude, ((values[2] % 65536 + 8) >> 4) % 4096)
+        with capsys.disabled():
+            print(f"\ncordic W={width}: largest intermediate {largest_seen} = 2^{math.log2(largest_seen):.3f}, "
+                  f"limit 2^{width + 9}")
