@@ -153,7 +153,8 @@ def largest_input(index, bcid, menu_id):
         eg = fixed.EGamma(et=(1 << 14) - 1, eta=31, phi=15 - slot, iso=True, hoe=True, sat=True)
         beats[4 + slot // 4] |= fixed.eg_slot(eg) << (32 * (slot % 4))
     for slot in range(4):
-        beats[7] |= fixed.tau_slot(fixed.Tau(et=(1 << 18) - 1, eta=31, phi=15 - slot, iso=True, sat=True)) << (32 * slot)
+        tau = fixed.Tau(et=(1 << 18) - 1, eta=31, phi=15 - slot, iso=True, sat=True)
+        beats[7] |= fixed.tau_slot(tau) << (32 * slot)
         lrjet = fixed.LargeJet(et=(1 << 17) - 1, eta=31, phi=15 - slot, subjets=15, sat=True)
         beats[8] |= fixed.lrjet_slot(lrjet) << (32 * slot)
     full_xy = (1 << 23) - 1
