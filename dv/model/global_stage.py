@@ -451,8 +451,9 @@ def input_frame(index, bcid, inst_menu_id, slots=None, sums=None, flag=False, sc
             raise ValueError(f"{len(words)} {kind} slots")
         for slot, word in enumerate(words):
             beats[first + slot // LANES] |= (word & 0xFFFFFFFF) << (SLOT_BITS * (slot % LANES))
+    # Sign-extend Ex and Ey to bit 30 as the instance sends them
     sums = sums or {}
-    xy_mask = (1 << spec.SUM_XY_BITS) - 1
+    xy_mask = (1 << 31) - 1
     beats[IN_SUMS_BEAT] = (sums.get("et", 0) | int(sums.get("et_sat", 0)) << 31
                            | sums.get("ht", 0) << 32 | int(sums.get("ht_sat", 0)) << 63
                            | (sums.get("ex", 0) & xy_mask) << 64 | int(sums.get("ex_sat", 0)) << 95

@@ -186,3 +186,27 @@ def test_menu_of_the_crossing_decides():
     stage.switch(gs.GlobalMenu(inst_menu_id=INST_MENU_ID))
     assert frame_masks(stage.crossing([beats for beats, _ in inputs], BCID, True).beats) == (0, 0)
     print("taking: the new menu's INST_MENU_ID applies from the switch crossing")
+
+
+def test_stimulus_builder():
+    # The model's frame builder against frames built from the instance model's slots
+    rng = random.Random(67)
+    for case in range(100):
+        index = rng.randrange(6)
+        beats, content = good_input(index, rng)
+        slots = {"jet": [], "eg": [], "tau": [], "lrj": []}
+        for slot in range(12):
+            word = (beats[1 + slot // 4] >> (32 * (slot % 4))) & 0xFFFFFFFF
+            slots["jet"].append(gs.instance_slot("jet", et=word >> 1 & 0x1FFFFF, phi=slot, eta=slot))
+        for slot in range(8):
+            word = (beats[4 + slot // 4] >> (32 * (slot % 4))) & 0xFFFFFFFF
+            slots["eg"].append(gs.instance_slot("eg", et=word >> 1 & 0x3FFF, phi=slot, eta=slot))
+        for slot in range(4):
+            word = (beats[7] >> (32 * slot)) & 0xFFFFFFFF
+            slots["tau"].append(gs.instance_slot("tau", et=word >> 1 & 0x3FFFF, phi=slot, eta=slot))
+            word = (beats[8] >> (32 * slot)) & 0xFFFFFFFF
+            slots["lrj"].append(gs.instance_slot("lrj", et=word >> 1 & 0x1FFFF, phi=slot, eta=slot, subjets=1))
+        built = gs.input_frame(index, BCID, INST_MENU_ID, slots=slots, sums=content["sums"], flag=content["flag"],
+                               score=content["score"])
+        assert built == beats, f"case {case}"
+    print("taking: the model's input frame builder matches frames built from the instance slots")
