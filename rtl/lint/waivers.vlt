@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ery_pkg.sv"
 
 // A stream carries fields that not every consumer reads (sideband parts, sort keys, crossing ID)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_*_if.sv"
+
+// The global stage's packages also serve the testbench, the model's tests and software
+lint_off -rule UNUSEDPARAM -file "*rtl/ery_gl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/ery_gl_regs_pkg.sv"
