@@ -56,18 +56,6 @@ module ery_gl_regs
   localparam int COND_FIELD_LSB = $clog2(GL_REG_COND_STRIDE);
   localparam int COND_SPAN_LSB = COND_FIELD_LSB + INDEX_W;
 
-  // Reset menu, zero but for cosh 1 in every row
-  function automatic gl_menu_t shadow_reset_value();
-    gl_menu_t value;
-    value = '0;
-    for (int index = 0; index < COSH_ROWS; index++) begin
-      value.cosh[index] = GL_COSH_RESET;
-    end
-    return value;
-  endfunction
-
-  localparam gl_menu_t SHADOW_RESET = shadow_reset_value();
-
   // Transfer
   logic [APB_ADDR_W-1:0] addr;
   logic setup;
@@ -329,7 +317,10 @@ module ery_gl_regs
   // Hold the shadow menu
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow <= SHADOW_RESET;
+      shadow <= '0;
+      for (int index = 0; index < COSH_ROWS; index++) begin
+        shadow.cosh[index] <= GL_COSH_RESET;
+      end
     end else if (write_now) begin
       case (addr)
         GL_REG_MENU_ID: shadow.menu_id <= pwdata[15:0];

@@ -115,7 +115,7 @@ module ery_gl_regs_chk
 
   // Handshake
   a_ready_in_access :
-  assert property (@(posedge clk) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   a_idle_in_reset :
@@ -127,10 +127,10 @@ module ery_gl_regs_chk
   else $error("register transfer took a wait state");
 
   a_error_with_ready :
-  assert property (@(posedge clk) !pready |-> !pslverr && prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> !pslverr && prdata == '0);
 
   a_read_data_on_read :
-  assert property (@(posedge clk) pready && (pwrite || pslverr) |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pready && (pwrite || pslverr) |-> prdata == '0)
   else $error("write or refused transfer returned %h", $sampled(prdata));
 
   // Refusals the map requires
@@ -171,7 +171,7 @@ module ery_gl_regs_chk
   else $error("refused transfer changed a setting");
 
   a_refused_no_command :
-  assert property (@(posedge clk) pready && pslverr |-> !resync && !clear);
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pslverr |-> !resync && !clear);
 
   a_refused_no_arm :
   assert property (@(posedge clk) rst_n && pready && pslverr && !menu_armed |=> !menu_armed);
@@ -184,7 +184,8 @@ module ery_gl_regs_chk
   else $error("setting changed without a write");
 
   a_resync_pulse :
-  assert property (@(posedge clk) resync == (ctrl_write_done && pwdata[GL_CTRL_RESYNC]))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resync == (ctrl_write_done && pwdata[GL_CTRL_RESYNC]))
   else $error("resync is %b for the CTRL write seen", $sampled(resync));
 
   // Menu switch
