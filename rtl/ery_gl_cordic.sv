@@ -128,12 +128,10 @@ module ery_gl_cordic
 
   // Stages 2 to 16: iterations 1 to 15, one add or subtract each
   for (genvar step = 1; step < LAST; step++) begin : g_step
-    logic signed [XW-1:0] x_shifted;
     logic signed [XW-1:0] y_shifted;
     logic [ZW-1:0] z_now;
     logic rotate_down;
 
-    assign x_shifted = x_stage[step] >>> step;
     assign y_shifted = y_stage[step] >>> step;
     assign rotate_down = !y_stage[step][XW-1];
 
@@ -153,14 +151,15 @@ module ery_gl_cordic
       end
     end
 
-    // The last iteration leaves Y unused
+    // Skip Y in the last iteration, whose Y is never read
     if (step < LAST - 1) begin : g_y
+      logic signed [XW-1:0] x_shifted;
+
+      assign x_shifted = x_stage[step] >>> step;
+
       always_ff @(posedge clk) begin
         y_stage[step+1] <= rotate_down ? y_stage[step] - x_shifted : y_stage[step] + x_shifted;
       end
-    end else begin : g_no_y
-      logic unused_x_shifted;
-      assign unused_x_shifted = ^x_shifted;
     end
   end
 
@@ -211,17 +210,10 @@ module ery_gl_cordic
   assign scaled = SCALED_W'((gain_sum + gain_carry) >> GAIN_SHIFT);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mag <= '0;
-      phi <= '0;
-      sat <= 1'b0;
-      out_side <= '0;
-    end else begin
-      mag <= sat_pipe[LAST] || |scaled[SCALED_W-1:W] ? '1 : W'(scaled);
-      phi <= phi_stage;
-      sat <= sat_pipe[LAST];
-      out_side <= side_pipe[LAST];
-    end
+    mag <= sat_pipe[LAST] || |scaled[SCALED_W-1:W] ? '1 : W'(scaled);
+    phi <= phi_stage;
+    sat <= sat_pipe[LAST];
+    out_side <= side_pipe[LAST];
   end
 
   assign out_valid = valid_pipe[LATENCY-1];
