@@ -4,21 +4,13 @@ module tb_gl_cordic #(
     parameter int W = ery_gl_pkg::GL_MET_W
 );
   import ery_gl_pkg::*;
+  import tb_gl_cordic_ref_pkg::*;
 
   localparam int SIDE_W = 32;
-  localparam int STEPS = 16;
-  localparam int ANGLE_COUNTS = 4096;
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam real PI = 3.14159265358979323846;
   localparam longint MAX = (longint'(1) << (W - 1)) - 1;
   localparam longint MIN = -(longint'(1) << (W - 1));
   localparam longint MAG_LIMIT = (longint'(1) << W) - 1;
-
-  // Constants as the specification lists them
-  localparam longint LISTED_ATAN[STEPS] = '{
-      8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0
-  };
-  localparam longint LISTED_GAIN = 39797;
 
   typedef struct {
     longint x;
@@ -44,8 +36,6 @@ module tb_gl_cordic #(
   string test_name;
   int vectors;
 
-  longint atan_table[STEPS];
-  longint gain;
   vector_t stimulus[$];
   vector_t sent[int];
   result_t expected[$];
@@ -89,65 +79,28 @@ module tb_gl_cordic #(
 
   always @(posedge clk) cycle++;
 
-  // Build the angle table and the gain from their definitions
-  task automatic build_constants();
-    real product;
-    product = 1.0;
+  // Compare the definitions of the angle steps and the gain with the listed values
+  task automatic check_constants();
     for (int i = 0; i < STEPS; i++) begin
-      atan_table[i] = longint'($floor(65536.0 * $atan(2.0 ** (-i)) / (2.0 * PI) + 0.5));
-      product = product / $sqrt(1.0 + 2.0 ** (-2 * i));
-      if (atan_table[i] != LISTED_ATAN[i]) begin
+      if (atan_step(i) != LISTED_ATAN[i]) begin
         $error("ATAN[%0d] is %0d by its definition, the specification lists %0d", i,
-               atan_table[i], LISTED_ATAN[i]);
+               atan_step(i), LISTED_ATAN[i]);
         errors++;
       end
     end
-    gain = longint'($floor(65536.0 * product + 0.5));
-    if (gain != LISTED_GAIN) begin
-      $error("the gain is %0d by its definition, the specification lists %0d", gain,
+    if (gain_value() != LISTED_GAIN) begin
+      $error("the gain is %0d by its definition, the specification lists %0d", gain_value(),
              LISTED_GAIN);
       errors++;
     end
   endtask
 
-  // Reference: the specification's steps in 64-bit integers
   function automatic result_t reference(vector_t vector);
     result_t result;
-    longint x_value;
-    longint y_value;
-    longint z_value;
-    longint x_next;
-    longint turn;
-    x_value = (vector.x < 0 ? -vector.x : vector.x) * 256;
-    y_value = (vector.y < 0 ? -vector.y : vector.y) * 256;
-    z_value = 0;
-    for (int i = 0; i < STEPS; i++) begin
-      if (y_value >= 0) begin
-        x_next  = x_value + (y_value >>> i);
-        y_value = y_value - (x_value >>> i);
-        z_value = z_value + atan_table[i];
-      end else begin
-        x_next  = x_value - (y_value >>> i);
-        y_value = y_value + (x_value >>> i);
-        z_value = z_value - atan_table[i];
-      end
-      x_value = x_next;
-    end
-    result.mag = (x_value * gain + (longint'(1) << 23)) >> 24;
-    if (result.mag > MAG_LIMIT || vector.sat) begin
-      result.mag = MAG_LIMIT;
-    end
-    if (vector.x >= 0 && vector.y >= 0) begin
-      turn = z_value;
-    end else if (vector.x < 0 && vector.y >= 0) begin
-      turn = 32768 - z_value;
-    end else if (vector.x < 0) begin
-      turn = 32768 + z_value;
-    end else begin
-      turn = 65536 - z_value;
-    end
-    turn = ((turn % 65536) + 65536) % 65536;
-    result.phi = int'(((turn + 8) >> 4) % ANGLE_COUNTS);
+    cordic_result_t value;
+    value = cordic(W, vector.x, vector.y, vector.sat);
+    result.mag = value.mag;
+    result.phi = value.phi;
     result.sat = vector.sat;
     return result;
   endfunction
@@ -155,25 +108,13 @@ module tb_gl_cordic #(
   // Accuracy of an unsaturated result against the float vector
   task automatic check_accuracy(vector_t vector, logic [W-1:0] magnitude,
                                 logic [GL_ANGLE_W-1:0] angle);
-    real length;
-    real exact;
-    real error;
-    length = $sqrt(real'(vector.x) * real'(vector.x) + real'(vector.y) * real'(vector.y));
-    error = real'(magnitude) - length;
-    if (error > 1.0 + length / 65536.0 || -error > 1.0 + length / 65536.0) begin
-      $error("(%0d, %0d): magnitude %0d is outside the bound of |v| = %f", vector.x, vector.y,
-             magnitude, length);
+    if (!magnitude_within(vector.x, vector.y, longint'(magnitude))) begin
+      $error("(%0d, %0d): magnitude %0d is outside its bound", vector.x, vector.y, magnitude);
       accuracy_errors++;
     end
-    if (length >= 32.0) begin
-      exact = $atan2(real'(vector.y), real'(vector.x)) * ANGLE_COUNTS / (2.0 * PI);
-      error = real'(angle) - exact;
-      error = error - ANGLE_COUNTS * $floor(error / ANGLE_COUNTS + 0.5);
-      if (error > 1.0 || error < -1.0) begin
-        $error("(%0d, %0d): phi %0d is %f counts from %f", vector.x, vector.y, angle, error,
-               exact);
-        accuracy_errors++;
-      end
+    if (!phi_within(vector.x, vector.y, int'(angle))) begin
+      $error("(%0d, %0d): phi %0d is outside its bound", vector.x, vector.y, angle);
+      accuracy_errors++;
     end
   endtask
 
@@ -359,7 +300,7 @@ module tb_gl_cordic #(
     end
     latency = dut.LATENCY;
     $display("CORDIC test %s, W = %0d, latency %0d cycles", test_name, W, latency);
-    build_constants();
+    check_constants();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
