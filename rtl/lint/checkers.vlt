@@ -8,3 +8,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 
 // Reference sums inside a checker accumulate in blocking variables within a clocked process
 lint_off -rule BLKSEQ -file "*rtl/chk/ery_sums_chk.sv"
+lint_off -rule BLKSEQ -file "*rtl/chk/ery_gl_sums_chk.sv"
