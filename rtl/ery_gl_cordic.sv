@@ -17,7 +17,7 @@ module ery_gl_cordic
     input logic signed [W-1:0] in_y,
     input logic                in_sat,
 
-    // Magnitude and phi, LATENCY cycles later
+    // Magnitude and phi
     output logic                  out_valid,
     output logic [    SIDE_W-1:0] out_side,
     output logic [         W-1:0] mag,
@@ -54,7 +54,7 @@ module ery_gl_cordic
       16'd0
   };
 
-  // Count the set bits of the gain, one partial product row each
+  // Count the rows of the gain multiply
   function automatic int gain_rows();
     int count;
     count = 0;
@@ -64,7 +64,7 @@ module ery_gl_cordic
     return count;
   endfunction
 
-  // Shift of the row-th set bit of the gain
+  // Find the shift of a gain row
   function automatic int gain_shift(input int row);
     int seen;
     seen = 0;
@@ -81,7 +81,7 @@ module ery_gl_cordic
 
   localparam int GAIN_ROWS = gain_rows();
 
-  // Control pipeline, entry k for stage k + 1
+  // Carry the control beside the data
   logic [LATENCY-1:0] valid_pipe;
   logic [SIDE_W-1:0] side_pipe[LATENCY-1];
   logic [LATENCY-2:0] sat_pipe;
@@ -106,7 +106,7 @@ module ery_gl_cordic
     y_negative <= {y_negative[LAST-2:0], in_y[W-1]};
   end
 
-  // Stage 1: fold into the first quadrant and take iteration 0
+  // Fold and take iteration 0
   // Y_0 = |y| * 2^8 is never negative, so iteration 0 always adds Y_0 to X_0 and subtracts X_0
   // from Y_0. Each absolute value is a one's complement whose carry-in joins the same adder.
   logic signed [XW-1:0] x_stage[1:LAST];
@@ -126,7 +126,7 @@ module ery_gl_cordic
     y_stage[1] <= (XW'(y_ones) + ~XW'(x_ones) + XW'(y_sign) + XW'(!x_sign)) <<< CORDIC_GUARD;
   end
 
-  // Stages 2 to 16: iterations 1 to 15, one add or subtract each
+  // Rotate once per stage
   for (genvar step = 1; step < LAST; step++) begin : g_step
     logic signed [XW-1:0] y_shifted;
     logic [ZW-1:0] z_now;
@@ -163,7 +163,7 @@ module ery_gl_cordic
     end
   end
 
-  // Stage 17: gain partial products and phi
+  // Reduce the gain rows
   // X_16 is never negative, because every iteration moves X away from zero.
   logic [PRODUCT_W-1:0] gain_sum;
   logic [PRODUCT_W-1:0] gain_carry;
@@ -188,8 +188,8 @@ module ery_gl_cordic
     gain_carry <= carry;
   end
 
-  // Unfold and round phi in one add: P + 8 is base + 8 + Z, or base + 9 + ~Z for a mirrored
-  // quadrant
+  // Unfold and round phi
+  // P + 8 is formed in one add, as base + 8 + Z or, in a mirrored quadrant, base + 9 + ~Z.
   always_ff @(posedge clk) begin
     logic mirrored;
     logic [ZW-1:0] base;
@@ -204,7 +204,7 @@ module ery_gl_cordic
     phi_stage <= GL_ANGLE_W'(rounded >> PHI_SHIFT);
   end
 
-  // Stage 18: add the gain product, scale and saturate
+  // Scale and saturate the magnitude
   logic [SCALED_W-1:0] scaled;
 
   assign scaled = SCALED_W'((gain_sum + gain_carry) >> GAIN_SHIFT);

@@ -12,7 +12,7 @@ module ery_gl_sums
     ery_gl_sum_if.source sums
 );
 
-  // Fields of beat 6
+  // Locate the fields of beat 6
   localparam int ET_LSB = 0;
   localparam int ET_SAT_BIT = 31;
   localparam int HT_LSB = 32;
@@ -28,7 +28,7 @@ module ery_gl_sums
   localparam int ACC_W = GL_MHT_W + TRIG_COEF_FRAC;
   localparam int SIDE_W = GL_TAG_W + 1;
 
-  // Crossing context from beat 0
+  // Keep the crossing's context from beat 0
   logic [GL_TAG_W-1:0] crossing_tag;
   logic crossing_first;
   logic crossing_flag;
@@ -53,7 +53,7 @@ module ery_gl_sums
     end
   end
 
-  // Ring sums, stage 1: pairs of inputs
+  // Add pairs of inputs
   logic pair_valid;
   logic [PAIRS-1:0][GL_ET_W-1:0] pair_et;
   logic [PAIRS-1:0][GL_HT_W-1:0] pair_ht;
@@ -101,7 +101,7 @@ module ery_gl_sums
     end
   end
 
-  // Ring sums, stage 2: the three pairs
+  // Add the three pairs
   logic total_valid;
 
   always_ff @(posedge clk) begin
@@ -125,7 +125,7 @@ module ery_gl_sums
     end
   end
 
-  // MET vector, held until both vectors enter the CORDIC
+  // Hold the MET vector
   logic signed [GL_MET_W-1:0] met_x;
   logic signed [GL_MET_W-1:0] met_y;
   logic met_sat;
@@ -138,7 +138,7 @@ module ery_gl_sums
     end
   end
 
-  // Anomaly summary: the largest of each pair, then of the three
+  // Take the largest score of each pair
   logic score_valid;
   logic [PAIRS-1:0][ANOMALY_SCORE_W-1:0] pair_score;
 
@@ -164,6 +164,7 @@ module ery_gl_sums
     end
   end
 
+  // Take the largest of the three and send the ring sums
   always_ff @(posedge clk) begin
     if (score_valid) begin
       logic [ANOMALY_SCORE_W-1:0] largest;
@@ -180,7 +181,8 @@ module ery_gl_sums
     end
   end
 
-  // Active MHT jet threshold; the crossing marked first already uses the shadow value
+  // Load the active MHT jet threshold
+  // The crossing marked first already uses the shadow value.
   logic [WSUM_W-1:0] active_mht_thr;
   logic [WSUM_W-1:0] mht_thr_now;
   logic menu_load;
@@ -196,9 +198,9 @@ module ery_gl_sums
     end
   end
 
-  // MHT, lookup: jets that enter MHT and their coefficients
-  // The list may come in any cycle up to E(n) + 12 and is read in E(n) + 13. The next crossing's
-  // list cannot come before E(n) + 16, because its jets are on beats 1 to 3.
+  // Select the jets of MHT and look up their coefficients
+  // The list is held from its cycle, at the latest E(n) + 12, and read in E(n) + 13. The next
+  // crossing's list cannot come before E(n) + 16, because its jets are on beats 1 to 3.
   logic [GL_JETS-1:0][WSUM_W-1:0] lookup_et;
   logic signed [TRIG_COEF_W-1:0] lookup_coef[AXES][GL_JETS];
   logic lookup_sat;
@@ -230,7 +232,7 @@ module ery_gl_sums
     end
   end
 
-  // MHT, stage 1: each product reduced to a sum and a carry
+  // Reduce each product to a sum and a carry
   // The coefficient's sign bit weighs -2^15, so its row is the inverted shifted ET, and the 1 that
   // completes the negation goes into bit 0 of row 1, which is always zero.
   logic product_valid;
@@ -281,14 +283,14 @@ module ery_gl_sums
     product_side <= lookup_side;
   end
 
-  // MHT, stage 2: 2^14 - AX as a sum and a carry
+  // Reduce 2^14 - AX to a sum and a carry
   // Each product enters inverted, and the constant adds the two 1s that complete the negation of
   // every sum and carry.
   localparam int TOTAL_ROWS = 2 * GL_JETS + 1;
   localparam logic [ACC_W-1:0] TOTAL_CONSTANT =
       ACC_W'(2 * GL_JETS) + (ACC_W'(1) << (TRIG_COEF_FRAC - 1));
 
-  // Rows left after a number of 3:2 levels
+  // Count the rows left after some 3:2 levels
   function automatic int rows_after(input int levels);
     int count;
     count = TOTAL_ROWS;
@@ -367,7 +369,7 @@ module ery_gl_sums
     mht_total_side <= product_side;
   end
 
-  // MHT, stage 3: the add and the rounding shift
+  // Add and shift to HX and HY
   logic vector_valid;
   logic signed [GL_MHT_W-1:0] mht_x;
   logic signed [GL_MHT_W-1:0] mht_y;
@@ -389,7 +391,7 @@ module ery_gl_sums
     mht_side <= mht_total_side;
   end
 
-  // Magnitude and phi of both vectors, which enter together
+  // Take magnitude and phi of both vectors together
   // The MET copy carries the crossing's tag and first mark from the beats, the MHT copy those of
   // the jet list. The MHT copy's valid and side only repeat the MET copy's, and the bound
   // checker compares them.

@@ -55,7 +55,7 @@ module ery_gl_sums_chk
     input logic [GL_TAG_W:0]   mht_side
 );
 
-  // Cycles from beat 0 (E + 2) to the last cycle each result may leave in
+  // Allow results up to E + 14 and E + 34
   localparam int SUMS_LAG_MAX = 12;
   localparam int MISS_LAG_MAX = 32;
   localparam real PI = 3.14159265358979323846;
@@ -81,7 +81,7 @@ module ery_gl_sums_chk
     bit mht_sat;
   } crossing_t;
 
-  // Reference coefficient, round half away from zero
+  // Round a reference coefficient half away from zero
   function automatic longint coefficient(input bit sine, input int index);
     real angle;
     real value;
@@ -90,7 +90,7 @@ module ery_gl_sums_chk
     return value < 0.0 ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
   endfunction
 
-  // Magnitude and phi within the specification's bounds of the float vector
+  // Check magnitude and phi against the float vector
   function automatic bit within_bounds(input longint x, input longint y, input longint magnitude,
                                        input longint angle);
     real length;
@@ -171,7 +171,7 @@ module ery_gl_sums_chk
         end
       end
 
-      // MHT vector of the jet list, matched to its crossing by tag
+      // Build the MHT vector of the crossing with the jet list's tag
       if (jet_valid) begin
         automatic logic [WSUM_W-1:0] thr = jet_first ? shadow_mht_thr : active_thr;
         automatic int match = -1;
@@ -208,7 +208,7 @@ module ery_gl_sums_chk
         end
       end
 
-      // Ring sums against the recomputation, at a fixed latency
+      // Compare the ring sums with the recomputation
       if (sums_valid) begin
         automatic int match = -1;
         foreach (crossings[index]) begin
@@ -240,7 +240,7 @@ module ery_gl_sums_chk
         end
       end
 
-      // MET and MHT within the bounds, at a fixed latency, with the crossing's tag
+      // Check MET and MHT of the oldest crossing
       if (miss_valid) begin
         a_miss_expected :
         assert (crossings.size() != 0 && crossings[0].sums_done && crossings[0].jets_seen)
@@ -277,7 +277,7 @@ module ery_gl_sums_chk
     end
   end
 
-  // Both CORDIC copies carry the same crossing
+  // Match the two CORDIC copies
   a_copies_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) mht_side_valid == miss_side_valid);
 
@@ -288,7 +288,7 @@ module ery_gl_sums_chk
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) sums_valid |=> !sums_valid);
 
-  // Interesting vectors
+  // Cover the vectors of interest
   c_met_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) miss_valid && met_sat);
 

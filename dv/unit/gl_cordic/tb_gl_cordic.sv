@@ -105,7 +105,7 @@ module tb_gl_cordic #(
     return result;
   endfunction
 
-  // Accuracy of an unsaturated result against the float vector
+  // Check an unsaturated result against the float vector
   task automatic check_accuracy(vector_t vector, logic [W-1:0] magnitude,
                                 logic [GL_ANGLE_W-1:0] angle);
     if (!magnitude_within(vector.x, vector.y, longint'(magnitude))) begin
@@ -130,7 +130,7 @@ module tb_gl_cordic #(
     stimulus.push_back(vector);
   endfunction
 
-  // Random component with a random number of significant bits
+  // Draw a component with a random number of significant bits
   function automatic longint random_component();
     int bits;
     longint value;
@@ -139,7 +139,7 @@ module tb_gl_cordic #(
     return $urandom_range(1) ? -value - longint'($urandom_range(1)) : value;
   endfunction
 
-  // Corner vectors: zero, both axes, the octant boundaries, the largest values, saturation
+  // Queue the corner vectors
   task automatic add_corners();
     longint sizes[$] = '{1, 2, 3, 31, 32, 33, 1000, 65535, 65536, MAX / 3, MAX - 1, MAX};
     for (int x = -3; x <= 3; x++) begin
@@ -260,7 +260,7 @@ module tb_gl_cordic #(
     end
   end
 
-  // Reset with vectors in flight; none of them may come out
+  // Reset with vectors in flight
   task automatic run_reset(int count);
     for (int n = 0; n < count; n++) begin
       add_random(40);

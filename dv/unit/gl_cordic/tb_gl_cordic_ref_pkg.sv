@@ -6,7 +6,7 @@ package tb_gl_cordic_ref_pkg;
   localparam int ANGLE_COUNTS = 4096;
   localparam real PI = 3.14159265358979323846;
 
-  // Constants as the specification lists them
+  // List the constants as the specification does
   localparam longint LISTED_ATAN[STEPS] = '{
       8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0
   };
@@ -17,7 +17,7 @@ package tb_gl_cordic_ref_pkg;
     int phi;
   } cordic_result_t;
 
-  // Angle step and gain from their definitions
+  // Compute an angle step and the gain from their definitions
   function automatic longint atan_step(input int i);
     return longint'($floor(65536.0 * $atan(2.0 ** (-i)) / (2.0 * PI) + 0.5));
   endfunction
@@ -31,7 +31,7 @@ package tb_gl_cordic_ref_pkg;
     return longint'($floor(65536.0 * product + 0.5));
   endfunction
 
-  // Magnitude and phi by the specification's steps in 64-bit integers
+  // Follow the specification's steps in 64-bit integers
   function automatic cordic_result_t cordic(input int width, input longint x, input longint y,
                                             input bit saturated);
     cordic_result_t result;
@@ -75,7 +75,7 @@ package tb_gl_cordic_ref_pkg;
     return result;
   endfunction
 
-  // Whether magnitude and phi keep the specification's bounds against the float vector
+  // Check the bounds against the float vector
   function automatic bit magnitude_within(input longint x, input longint y, input longint mag);
     real length;
     real error;

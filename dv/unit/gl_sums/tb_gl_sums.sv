@@ -81,7 +81,7 @@ module tb_gl_sums;
 
   always @(posedge clk) cycle++;
 
-  // Cosine and sine of the instance's table at phi 2 pi (g + 0.5) / 96
+  // Compute a table coefficient at phi 2 pi (g + 0.5) / 96
   function automatic longint table_value(bit sine, int phi);
     real value;
     value = 32768.0 * (sine ? $sin(2.0 * PI * (phi + 0.5) / 96.0)
@@ -155,7 +155,7 @@ module tb_gl_sums;
       end
     end
 
-    // Jet list: count, then random slots; zero beyond the count
+    // Fill the jet list up to its count
     crossing.jet_count = GL_JET_COUNT_W'($urandom_range(GL_JETS));
     for (int slot = 0; slot < GL_JETS; slot++) begin
       gl_jet_t jet;
@@ -172,7 +172,7 @@ module tb_gl_sums;
     crossing.shadow_thr = $urandom_range(1) ? WSUM_W'(0) : WSUM_W'(random_bits(WSUM_W - 1));
     crossing.first = $urandom_range(4) == 0;
 
-    // Jets on the threshold and one count either side of it, in a crossing that loads it
+    // Put jets on the threshold and one count either side of it
     if (mode == "threshold") begin
       crossing.first = 1'b1;
       crossing.shadow_thr = WSUM_W'(random_bits(WSUM_W - 1) + 1);
@@ -181,8 +181,8 @@ module tb_gl_sums;
       end
     end
 
-    // An odd multiple of 2^14 times an odd coefficient puts 2^14 - AX on a multiple of 2^15, the
-    // edge of the rounding of HX
+    // Put 2^14 - AX on the rounding edge of HX
+    // An odd multiple of 2^14 times an odd coefficient leaves 2^14 - AX a multiple of 2^15.
     if (mode == "rounding") begin
       crossing.first = 1'b1;
       crossing.shadow_thr = '0;
@@ -198,7 +198,7 @@ module tb_gl_sums;
     return crossing;
   endfunction
 
-  // Reference results of one crossing
+  // Compute the reference results of one crossing
   function automatic expect_t make_expect(crossing_t crossing);
     expect_t result = '{default: 0};
     longint ax = 0;
@@ -250,7 +250,7 @@ module tb_gl_sums;
     beats.data = '0;
   endtask
 
-  // Drive each jet list in its cycle, with the shadow threshold of its crossing
+  // Drive each jet list in its cycle
   always @(negedge clk) begin
     lists.jet_valid = 1'b0;
     lists.jet_tag = '0;
@@ -270,8 +270,7 @@ module tb_gl_sums;
     end
   end
 
-  // Drive the beats from the next cycle on and queue the jet list for jet_lag cycles after
-  // beat 0, then idle until the next crossing may start
+  // Drive the beats and queue the jet list
   task automatic drive_crossing(string mode, int gap);
     crossing_t crossing = make_crossing(mode);
     expect_t result;
@@ -358,7 +357,7 @@ module tb_gl_sums;
     end
   endtask
 
-  // Reset inside a crossing; nothing of the crossings in flight may come out
+  // Reset inside a crossing
   task automatic run_reset(int count);
     for (int n = 0; n < count; n++) begin
       run_modes(3);
