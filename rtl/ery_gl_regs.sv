@@ -95,6 +95,7 @@ module ery_gl_regs
   logic arm_now;
   logic menu_armed;
   logic menu_in_flight;
+  logic in_flight_now;
   logic switch_busy;
   logic [15:0] active_menu_id;
 
@@ -135,7 +136,10 @@ module ery_gl_regs
   assign addr = {paddr[APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
   assign setup = psel && !penable;
   assign access = psel && penable;
-  assign switch_busy = menu_armed || menu_in_flight;
+  // The last beat of the switch's frame ends the switch in its own cycle, so a transfer whose
+  // setup phase is in that cycle already sees it done
+  assign in_flight_now = menu_in_flight && !counts.menu_done;
+  assign switch_busy = menu_armed || in_flight_now;
 
   // Decode the windows
   assign array_index = addr[ARRAY_SPAN_LSB-1:WORD_LSB];
@@ -159,7 +163,7 @@ module ery_gl_regs
     status[GL_STATUS_PHASE_LOCKED] = ctrl.phase_locked;
     status[GL_STATUS_BCID_LOCKED] = ctrl.bcid_locked;
     status[GL_STATUS_MENU_ARMED] = menu_armed;
-    status[GL_STATUS_MENU_IN_FLIGHT] = menu_in_flight;
+    status[GL_STATUS_MENU_IN_FLIGHT] = in_flight_now;
   end
 
   // Decode the register and its read value

@@ -71,7 +71,7 @@ module ery_gl_regs_chk
 
   assign addr = {paddr[APB_ADDR_W-1:2], 2'b00};
   assign setup = psel && !penable;
-  assign busy = menu_armed || menu_in_flight;
+  assign busy = menu_armed || (menu_in_flight && !menu_done);
   assign menu_address = addr >= GL_MENU_FIRST && addr <= GL_MENU_LAST;
   assign ctrl_write_done = pready && !pslverr && pwrite && addr == GL_REG_CTRL;
   assign clear = ctrl_write_done && pwdata[GL_CTRL_COUNTER_CLEAR];
@@ -229,7 +229,8 @@ module ery_gl_regs_chk
   a_read_status :
   assert property (@(posedge clk)
                    rst_n && setup && !pwrite && addr == GL_REG_STATUS
-                   |=> prdata == APB_DATA_W'($past({menu_in_flight, menu_armed, bcid_locked, phase_locked})));
+                   |=> prdata == APB_DATA_W'($past({menu_in_flight && !menu_done, menu_armed, bcid_locked,
+                                                   phase_locked})));
 
   a_read_active_menu_id :
   assert property (@(posedge clk)
