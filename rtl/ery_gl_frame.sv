@@ -23,6 +23,7 @@ module ery_gl_frame
 );
 
   localparam int TAGS = 2 ** GL_TAG_W;
+  localparam int BEAT_SLOTS = 2 ** GL_BEAT_IDX_W;
   localparam int MENU_ID_W = 16;
   localparam int TOP_SPARE_W = GL_FRAME_W - 1245;
   localparam logic [GL_BEAT_IDX_W-1:0] LAST_BEAT = GL_BEAT_IDX_W'(GL_BEATS - 1);
@@ -95,7 +96,7 @@ module ery_gl_frame
   logic    [GL_BEAT_IDX_W-1:0]                frame_index;
   logic    [     GL_TAG_W-1:0]                frame_tag;
   frame_t                                     frame;
-  logic    [     GL_BEATS-1:0][GL_BEAT_W-1:0] frame_beats;
+  logic    [   BEAT_SLOTS-1:0][GL_BEAT_W-1:0] frame_beats;
   logic                                       frame_last;
 
   // Take the menu ID of a new menu at its first crossing
@@ -203,7 +204,8 @@ module ery_gl_frame
   assign frame_index = launch ? '0 : index_q;
   assign frame_tag = launch ? launch_tag_q[LAUNCH_STAGES-1] : tag_q;
   assign frame = store_q[frame_tag];
-  assign frame_beats = frame;
+  // Pad the frame to every value of the beat index
+  assign frame_beats = (BEAT_SLOTS * GL_BEAT_W)'(frame);
   assign frame_last = sending_q && index_q == LAST_BEAT;
 
   // Step through the ten beats

@@ -275,15 +275,15 @@ module ery_gl_frame_chk
   // Check the frame timing
   a_frame_latency :
   assert property (@(posedge clk) disable iff (!rst_n) gl_sof == starts_q[START_TO_FRAME-1])
-  else $error("gl_sof %0b, not %0d cycles after xing.start", gl_sof, START_TO_FRAME);
+  else $error("gl_sof %0b, not %0d cycles after xing.start", $sampled(gl_sof), START_TO_FRAME);
 
   a_beats_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) gl_valid == (gl_sof || beat_q < GL_BEATS))
-  else $error("gl_valid %0b at beat %0d of a frame", gl_valid, beat_q);
+  else $error("gl_valid %0b at beat %0d of a frame", $sampled(gl_valid), $sampled(beat_q));
 
   a_sof_every_tenth :
   assert property (@(posedge clk) disable iff (!rst_n) gl_sof |-> beat_q >= GL_BEATS)
-  else $error("gl_sof inside a frame at beat %0d", beat_q);
+  else $error("gl_sof inside a frame at beat %0d", $sampled(beat_q));
 
   a_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !gl_valid |-> gl_data == '0)
@@ -296,22 +296,25 @@ module ery_gl_frame_chk
   // Check that every part of the frame came once under its tag
   a_parts_in :
   assert property (@(posedge clk) disable iff (!rst_n) gl_sof |-> open_q[frame_tag] && all_parts)
-  else $error("frame of tag %0d sent without each of its parts exactly once", frame_tag);
+  else $error("frame of tag %0d sent without each of its parts exactly once", $sampled(frame_tag));
 
   a_first_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) gl_sof |-> first_agrees_q[frame_tag])
-  else $error("first flags of tag %0d disagree with xing.first", frame_tag);
+  else $error("first flags of tag %0d disagree with xing.first", $sampled(frame_tag));
 
   // Check the layout beat by beat
   a_beat0_layout :
   assert property (@(posedge clk) disable iff (!rst_n)
     gl_sof |-> gl_data == expect_frame[frame_tag][127:0] && gl_request == expect_frame[frame_tag][14])
-  else $error("beat 0 of tag %0d differs from its fields", frame_tag);
+  else $error("beat 0 of tag %0d differs from its fields", $sampled(frame_tag));
 
   a_beat_layout :
   assert property (@(posedge clk) disable iff (!rst_n)
     gl_valid && !gl_sof |-> gl_data == expect_frame[sending_tag_q][128*beat_q+:128])
-  else $error("beat %0d of tag %0d differs from its fields", beat_q, sending_tag_q);
+  else
+    $error(
+        "beat %0d of tag %0d differs from its fields", $sampled(beat_q), $sampled(sending_tag_q)
+    );
 
   // Check the counter events
   a_count_beat0 :
@@ -324,12 +327,12 @@ module ery_gl_frame_chk
   a_menu_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     count_menu_done == (gl_valid && beat_q == GL_BEATS - 1 && expect_frame[sending_tag_q][13]))
-  else $error("menu_done %0b not at the last beat of a first frame", count_menu_done);
+  else $error("menu_done %0b not at the last beat of a first frame", $sampled(count_menu_done));
 
   a_menu_done_id :
   assert property (@(posedge clk) disable iff (!rst_n)
     count_menu_done |-> count_menu_id == expect_frame[sending_tag_q][31:16])
-  else $error("menu_done carries menu ID %h", count_menu_id);
+  else $error("menu_done carries menu ID %h", $sampled(count_menu_id));
 
   // Cover a frame of a new menu and a request
   c_first_frame :

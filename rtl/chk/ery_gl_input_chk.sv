@@ -10,6 +10,7 @@ module ery_gl_input_chk
     // Timer and settings
     input logic                     tm_start,
     input logic [       BCID_W-1:0] tm_bcid,
+    input logic                     tm_bcid_locked,
     input logic [FRAME_DELAY_W-1:0] frame_delay,
     input logic                     menu_armed,
     input logic                     menu_started,
@@ -79,6 +80,8 @@ module ery_gl_input_chk
   logic [GL_TAG_W-1:0] end_tag;
   logic [GL_TAG_W-1:0] next_tag;
   logic switch_open;
+  logic switch_pending;
+  logic expect_menu_start;
 
   // Count cycles and hold the settings of the crossing start
   always_ff @(posedge clk) begin
@@ -129,12 +132,21 @@ module ery_gl_input_chk
 
   a_skip_rule :
   assert property (@(posedge clk) disable iff (!rst_n) skipped == (tm_start && !expect_send))
-  else $error("skip pulse %0b does not follow the send rule", skipped);
+  else $error("skip pulse %0b does not follow the send rule", $sampled(skipped));
 
   a_sent_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     tm_start && !skipped && any_sent |-> start_due >= last_due + longint'(GL_BEATS))
-  else $error("crossing sent with E %0d under 10 cycles after %0d", start_due, last_due);
+  else
+    $error(
+        "crossing sent with E %0d under 10 cycles after %0d",
+        $sampled(
+            start_due
+        ),
+        $sampled(
+            last_due
+        )
+    );
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,15 +164,48 @@ module ery_gl_input_chk
     end
   end
 
-  a_started_armed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    menu_started |-> armed_before && switch_open && tm_start && expect_send)
-  else $error("menu_started without an armed switch or on a crossing not sent");
+  // Expect the first crossing of a switch at crossing ID 0, or the next one sent after a skip
+  assign expect_menu_start = tm_start && expect_send
+      && (switch_pending || (armed_before && switch_open && tm_bcid_locked && tm_bcid == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_pending <= 1'b0;
+    end else if (tm_start) begin
+      switch_pending <= !expect_send
+          && (switch_pending || (armed_before && switch_open && tm_bcid_locked && tm_bcid == '0));
+    end
+  end
+
+  a_first_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) menu_started == expect_menu_start)
+  else
+    $error(
+        "menu_started %0b, the switch rule gives %0b",
+        $sampled(
+            menu_started
+        ),
+        $sampled(
+            expect_menu_start
+        )
+    );
 
   // Expect the crossing start in E + 2
   a_start_time :
   assert property (@(posedge clk) disable iff (!rst_n) xing_start == expect_start)
-  else $error("xing.start %0b at cycle %0d, expected %0b", xing_start, cycle, expect_start);
+  else
+    $error(
+        "xing.start %0b at cycle %0d, expected %0b",
+        $sampled(
+            xing_start
+        ),
+        $sampled(
+            cycle
+        ),
+        $sampled(
+            expect_start
+        )
+    );
 
   a_start_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,7 +239,8 @@ module ery_gl_input_chk
 
   a_taking_rule :
   assert property (@(posedge clk) disable iff (!rst_n) xing_start |-> xing_absent == expect_absent)
-  else $error("absent mask %b, taking rules give %b", xing_absent, expect_absent);
+  else
+    $error("absent mask %b, taking rules give %b", $sampled(xing_absent), $sampled(expect_absent));
 
   // Expect the cut rule and the used beats
   always_comb begin
@@ -243,7 +289,7 @@ module ery_gl_input_chk
 
   a_beat_data :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> data_match)
-  else $error("beat %0d data differs from the used input beats", beat_index);
+  else $error("beat %0d data differs from the used input beats", $sampled(beat_index));
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !beat_valid |-> beat_data == '0)
@@ -272,17 +318,17 @@ module ery_gl_input_chk
 
   a_done_time :
   assert property (@(posedge clk) disable iff (!rst_n) xing_done == end_pending)
-  else $error("xing.done %0b, expected %0b", xing_done, end_pending);
+  else $error("xing.done %0b, expected %0b", $sampled(xing_done), $sampled(end_pending));
 
   a_done_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     xing_done |-> xing_cut == end_cut && xing_done_tag == end_tag)
-  else $error("cut mask %b, cut rule gives %b", xing_cut, end_cut);
+  else $error("cut mask %b, cut rule gives %b", $sampled(xing_cut), $sampled(end_cut));
 
   a_missed :
   assert property (@(posedge clk) disable iff (!rst_n)
     missed == (beat_valid && beat_index == LAST_BEAT ? ~expect_used : '0))
-  else $error("missed pulses %b in the wrong cycle or for the wrong inputs", missed);
+  else $error("missed pulses %b in the wrong cycle or for the wrong inputs", $sampled(missed));
 
   // Cover every input absent and cut, a skip and a new menu
   for (genvar i = 0; i < GL_INPUTS; i++) begin : g_cover
@@ -306,6 +352,7 @@ bind ery_gl_input ery_gl_input_chk u_gl_input_chk (
     .rst_n(rst_n),
     .tm_start(tm_start),
     .tm_bcid(tm_bcid),
+    .tm_bcid_locked(tm_bcid_locked),
     .frame_delay(ctrl.frame_delay),
     .menu_armed(ctrl.menu_armed),
     .menu_started(ctrl.menu_started),
