@@ -25,7 +25,8 @@ module ery_gl_frame
   localparam int TAGS = 2 ** GL_TAG_W;
   localparam int BEAT_SLOTS = 2 ** GL_BEAT_IDX_W;
   localparam int MENU_ID_W = 16;
-  localparam int TOP_SPARE_W = GL_FRAME_W - 1245;
+  localparam int FRAME_USED_W = 1245;
+  localparam int TOP_SPARE_W = GL_FRAME_W - FRAME_USED_W;
   localparam logic [GL_BEAT_IDX_W-1:0] LAST_BEAT = GL_BEAT_IDX_W'(GL_BEATS - 1);
 
   // xing.start is in E(n) + 2 and the output register adds one more cycle
@@ -73,6 +74,10 @@ module ery_gl_frame
     logic                       bcid_locked;
     logic [BCID_W-1:0]          bcid;
   } frame_t;
+
+  if ($bits(frame_t) != GL_FRAME_W) begin : g_layout_check
+    $error("global frame layout holds %0d bits", $bits(frame_t));
+  end
 
   // Store and menu
   frame_t                                     store_q          [TAGS];
@@ -204,6 +209,7 @@ module ery_gl_frame
   assign frame_index = launch ? '0 : index_q;
   assign frame_tag = launch ? launch_tag_q[LAUNCH_STAGES-1] : tag_q;
   assign frame = store_q[frame_tag];
+
   // Pad the frame to every value of the beat index
   assign frame_beats = (BEAT_SLOTS * GL_BEAT_W)'(frame);
   assign frame_last = sending_q && index_q == LAST_BEAT;
