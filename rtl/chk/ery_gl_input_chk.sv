@@ -301,9 +301,11 @@ module ery_gl_input_chk
         && beat_first == xing_first)
   else $error("beat 0 without its xing.start");
 
+  // Take the sampled reset into the antecedent, because a reset of one cycle driven at the clock
+  // edge has already risen again when the attempt in its cycle starts.
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_valid && beat_index != LAST_BEAT |=> beat_valid && beat_index == $past(
+    rst_n && beat_valid && beat_index != LAST_BEAT |=> beat_valid && beat_index == $past(
       beat_index
   ) + 1'b1 && $stable(
       beat_tag
