@@ -345,21 +345,56 @@ module ery_gl_sort_chk
     a_placed :
     assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> placed[list])
     else $error("list %0d holds an object away from its rank", list);
-
-    c_full :
-    cover property (@(posedge clk) disable iff (!rst_n) list_valid[list] && all_full[list]);
-
-    c_tie :
-    cover property (@(posedge clk) disable iff (!rst_n) list_valid[list] && tie_listed[list]);
-
-    c_zero_et :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      list_valid[list] && zero_beside_empty[list]);
-
-    c_empty :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      list_valid[list] && list_count[list] == '0);
   end
+
+  // Cover points of each list
+  c_jet_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && all_full[0]);
+
+  c_jet_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && tie_listed[0]);
+
+  c_jet_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && zero_beside_empty[0]);
+
+  c_jet_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && list_count[0] == '0);
+
+  c_eg_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && all_full[1]);
+
+  c_eg_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && tie_listed[1]);
+
+  c_eg_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && zero_beside_empty[1]);
+
+  c_eg_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && list_count[1] == '0);
+
+  c_tau_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && all_full[2]);
+
+  c_tau_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && tie_listed[2]);
+
+  c_tau_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && zero_beside_empty[2]);
+
+  c_tau_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && list_count[2] == '0);
+
+  c_lrj_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && all_full[3]);
+
+  c_lrj_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && tie_listed[3]);
+
+  c_lrj_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && zero_beside_empty[3]);
+
+  c_lrj_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && list_count[3] == '0);
 
 endmodule
 
