@@ -15,15 +15,15 @@ module ery_gl_rank #(
     input logic rst_n,
 
     // One group of LANES slots of every input list per cycle
-    input logic                                     in_valid,
-    input logic [GROUP_W-1:0]                       in_group,
-    input logic [      N-1:0][LANES-1:0]            in_present,
+    input logic                                      in_valid,
+    input logic [GROUP_W-1:0]                        in_group,
+    input logic [      N-1:0][LANES-1:0]             in_present,
     input logic [      N-1:0][LANES-1:0][  ET_W-1:0] in_et,
     input logic [      N-1:0][LANES-1:0][ITEM_W-1:0] in_item,
 
     // Merged list, held until the next one
-    output logic                        out_valid,
-    output logic [COUNT_W-1:0]          out_count,
+    output logic                           out_valid,
+    output logic [COUNT_W-1:0]             out_count,
     output logic [      K-1:0][ITEM_W-1:0] out_item
 );
 
@@ -56,14 +56,27 @@ module ery_gl_rank #(
   // verilator lint_off UNUSEDSIGNAL
   logic [N-1:0][S-1:0][ET_W-1:0] et_q;
   // ahead_q[i][j][s][t], i < j: slot s of input i beats slot t of input j. Only pairs with
-  // s + t < K are kept.
+  // s + t < K are compared. The pair with s + t = K - 1 decides which of the two takes slot
+  // K - 1, so it must stay.
   logic [N-1:0][N-1:0][S-1:0][S-1:0] ahead_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [N-1:0][S-1:0][ITEM_W-1:0] item_q;
 
   logic [N-1:0][S-1:0][N-1:0][TALLY_W-1:0] tally_q;
+  // Level l holds terms(l) sums, and the rest stay zero
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LEVELS:1][N-1:0][S-1:0][N-1:0][RANK_W-1:0] sum_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
+
+  // Term m of the sums at a level, the counts being level 0
+  function automatic logic [RANK_W-1:0] term(int level, int i, int s, int m);
+    if (level == 0) begin
+      return RANK_W'(tally_q[i][s][m]);
+    end
+    return sum_q[level][i][s][m];
+  endfunction
 
   // Store each group as it arrives
   always_ff @(posedge clk) begin
@@ -145,29 +158,17 @@ module ery_gl_rank #(
   end
 
   // Add the counts, one level per cycle
-  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-    logic [N-1:0][S-1:0][terms(l)-1:0][RANK_W-1:0] sum;
-
-    if (l == 0) begin : g_leaf
-      always_comb begin
-        for (int i = 0; i < N; i++) begin
-          for (int s = 0; s < S; s++) begin
-            for (int m = 0; m < N; m++) begin
-              sum[i][s][m] = RANK_W'(tally_q[i][s][m]);
-            end
-          end
-        end
-      end
-    end else begin : g_add
-      always_ff @(posedge clk) begin
-        for (int i = 0; i < N; i++) begin
-          for (int s = 0; s < S; s++) begin
-            for (int m = 0; m < terms(l); m++) begin
-              if (2 * m + 1 < terms(l - 1)) begin
-                sum[i][s][m] <= g_level[l-1].sum[i][s][2*m] + g_level[l-1].sum[i][s][2*m+1];
-              end else begin
-                sum[i][s][m] <= g_level[l-1].sum[i][s][2*m];
-              end
+  always_ff @(posedge clk) begin
+    for (int l = 1; l <= LEVELS; l++) begin
+      for (int i = 0; i < N; i++) begin
+        for (int s = 0; s < S; s++) begin
+          for (int m = 0; m < N; m++) begin
+            if (m < terms(l) && 2 * m + 1 < terms(l - 1)) begin
+              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m) + term(l - 1, i, s, 2 * m + 1);
+            end else if (m < terms(l)) begin
+              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m);
+            end else begin
+              sum_q[l][i][s][m] <= '0;
             end
           end
         end
@@ -175,7 +176,13 @@ module ery_gl_rank #(
     end
   end
 
-  assign rank = g_level[LEVELS].sum;
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      for (int s = 0; s < S; s++) begin
+        rank[i][s] = sum_q[LEVELS][i][s][0];
+      end
+    end
+  end
 
   // Track the crossing through the pipeline
   always_ff @(posedge clk) begin

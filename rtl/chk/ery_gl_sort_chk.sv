@@ -10,26 +10,26 @@ module ery_gl_sort_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                beat_valid,
-    input logic [GL_BEAT_IDX_W-1:0]            beat_index,
-    input logic [     GL_TAG_W-1:0]            beat_tag,
-    input logic                                beat_first,
+    input logic                                    beat_valid,
+    input logic [GL_BEAT_IDX_W-1:0]                beat_index,
+    input logic [     GL_TAG_W-1:0]                beat_tag,
+    input logic                                    beat_first,
     input logic [    GL_INPUTS-1:0][GL_BEAT_W-1:0] beat_data,
 
-    input logic                                jet_valid,
-    input logic [     GL_TAG_W-1:0]            jet_tag,
-    input logic                                jet_first,
-    input gl_jet_t [      GL_JETS-1:0]         jets,
-    input logic [GL_JET_COUNT_W-1:0]           jet_count,
-    input logic                                obj_valid,
-    input logic [     GL_TAG_W-1:0]            obj_tag,
-    input logic                                obj_first,
-    input gl_eg_t [       GL_EGS-1:0]          egs,
-    input logic [ GL_EG_COUNT_W-1:0]           eg_count,
-    input gl_tau_t [      GL_TAUS-1:0]         taus,
-    input logic [GL_TAU_COUNT_W-1:0]           tau_count,
-    input gl_lrj_t [      GL_LRJS-1:0]         lrjs,
-    input logic [GL_LRJ_COUNT_W-1:0]           lrj_count
+    input logic                         jet_valid,
+    input logic    [      GL_TAG_W-1:0] jet_tag,
+    input logic                         jet_first,
+    input gl_jet_t [       GL_JETS-1:0] jets,
+    input logic    [GL_JET_COUNT_W-1:0] jet_count,
+    input logic                         obj_valid,
+    input logic    [      GL_TAG_W-1:0] obj_tag,
+    input logic                         obj_first,
+    input gl_eg_t  [        GL_EGS-1:0] egs,
+    input logic    [ GL_EG_COUNT_W-1:0] eg_count,
+    input gl_tau_t [       GL_TAUS-1:0] taus,
+    input logic    [GL_TAU_COUNT_W-1:0] tau_count,
+    input gl_lrj_t [       GL_LRJS-1:0] lrjs,
+    input logic    [GL_LRJ_COUNT_W-1:0] lrj_count
 );
 
   // Jets, e/gamma, taus and large-radius jets
@@ -299,9 +299,7 @@ module ery_gl_sort_chk
   a_jet_timing :
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid == jet_due[JET_DELAY])
   else
-    $error(
-        "jet list valid %0b, expected %0b", $sampled(jet_valid), $sampled(jet_due[JET_DELAY])
-    );
+    $error("jet list valid %0b, expected %0b", $sampled(jet_valid), $sampled(jet_due[JET_DELAY]));
 
   a_obj_timing :
   assert property (@(posedge clk) disable iff (!rst_n) obj_valid == obj_due[OBJ_DELAY])

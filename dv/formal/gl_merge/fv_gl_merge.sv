@@ -9,13 +9,13 @@ module fv_gl_merge #(
     parameter int DEPTH = 5,
     parameter int GAP = 3
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 start,
-    input logic                                 pick,
-    input logic [N-1:0][LANES-1:0]              present,
-    input logic [N-1:0][LANES-1:0][   ET_W-1:0] et,
-    input logic [N-1:0][LANES-1:0]              extra
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              start,
+    input logic                              pick,
+    input logic [N-1:0][LANES-1:0]           present,
+    input logic [N-1:0][LANES-1:0][ET_W-1:0] et,
+    input logic [N-1:0][LANES-1:0]           extra
 );
 
   localparam int GROUPS = S / LANES;
@@ -70,6 +70,17 @@ module fv_gl_merge #(
   logic kept_once;
   logic known;
   logic tie_listed;
+
+  // Order of two valid objects: higher ET, then lower input, then lower slot
+  function automatic logic goes_first(item_t a, item_t b);
+    if (a.et != b.et) begin
+      return a.et > b.et;
+    end
+    if (a.source != b.source) begin
+      return a.source < b.source;
+    end
+    return a.slot < b.slot;
+  endfunction
 
   // Start in reset
   always_comb begin
@@ -238,8 +249,7 @@ module fv_gl_merge #(
       if (k + 1 < K && COUNT_W'(k + 1) < out_count) begin
         automatic item_t high = out_item[k];
         automatic item_t low = out_item[(k+1)%K];
-        if (!(high.et > low.et || (high.et == low.et
-              && (high.source < low.source || (high.source == low.source && high.slot < low.slot))))) begin
+        if (!goes_first(high, low)) begin
           ordered = 1'b0;
         end
         if (high.et == low.et && high.source != low.source) begin

@@ -78,11 +78,7 @@ module tb_gl_rank #(
 
   always #1 clk = !clk;
 
-  tb_watchdog #(
-      .LIMIT(WATCHDOG_CYCLES)
-  ) u_watchdog (
-      .clk(clk)
-  );
+  tb_watchdog #(.LIMIT(WATCHDOG_CYCLES)) u_watchdog (.clk(clk));
 
   always @(posedge clk) cycle++;
 
@@ -92,8 +88,8 @@ module tb_gl_rank #(
       int count;
       int et[S];
       case (mode)
-        "full": count = S;
-        "none": count = 0;
+        "full":  count = S;
+        "none":  count = 0;
         default: count = $urandom_range(2) == 0 ? S : $urandom_range(S);
       endcase
       for (int s = 0; s < S; s++) begin
@@ -127,7 +123,7 @@ module tb_gl_rank #(
   // Reference: order the valid objects by ET, input and slot, and keep the first K
   function automatic expect_t reference_list();
     expect_t list;
-    item_t pool[$];
+    item_t   pool [$];
     for (int i = 0; i < N; i++) begin
       for (int s = 0; s < S; s++) begin
         if (present[i][s]) begin
@@ -211,8 +207,7 @@ module tb_gl_rank #(
         end
         for (int k = 0; k < K; k++) begin
           if (out_item[k] !== list.item[k]) begin
-            $error("cycle %0d: slot %0d is %h, expected %h", cycle, k, out_item[k],
-                   list.item[k]);
+            $error("cycle %0d: slot %0d is %h, expected %h", cycle, k, out_item[k], list.item[k]);
             errors++;
           end
         end
@@ -241,7 +236,9 @@ module tb_gl_rank #(
     for (int n = 0; n < crossings; n++) begin
       automatic string mode = test_name;
       if (mode == "mixed") begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: mode = "full";
           1: mode = "none";
           2: mode = "ties";

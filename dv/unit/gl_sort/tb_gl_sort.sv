@@ -48,11 +48,7 @@ module tb_gl_sort;
 
   always #1 clk = !clk;
 
-  tb_watchdog #(
-      .LIMIT(WATCHDOG_CYCLES)
-  ) u_watchdog (
-      .clk(clk)
-  );
+  tb_watchdog #(.LIMIT(WATCHDOG_CYCLES)) u_watchdog (.clk(clk));
 
   always @(posedge clk) cycle++;
 
@@ -84,9 +80,9 @@ module tb_gl_sort;
   endfunction
 
   // Build the instance slot and the global slot of one object from its fields
-  function automatic void make_object(int list, int source, logic present, int et, logic [ETA_W-1:0] eta,
-                             logic [PHI_W-1:0] phi, logic [3:0] flags, output logic [31:0] lane,
-                             output logic [ITEM_MAX-1:0] global_item);
+  function automatic void make_object(
+      int list, int source, logic present, int et, logic [ETA_W-1:0] eta, logic [PHI_W-1:0] phi,
+      logic [3:0] flags, output logic [31:0] lane, output logic [ITEM_MAX-1:0] global_item);
     logic [GL_PHI_W-1:0] global_phi = GL_PHI_W'(16 * source + int'(phi));
     case (list)
       0: begin
@@ -164,7 +160,9 @@ module tb_gl_sort;
       "all_equal": return common;
       "zero_et": return $urandom_range(1) == 0 ? 0 : $urandom_range(3);
       default: begin
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: return $urandom_range(15);
           1: return et_max - $urandom_range(3);
           default: return $urandom_range(et_max);
@@ -182,6 +180,18 @@ module tb_gl_sort;
       "one_input": return source == lone ? $urandom_range(size) : 0;
       default: return $urandom_range(4) == 0 ? size : $urandom_range(size);
     endcase
+  endfunction
+
+  // Order of two valid objects: higher ET, then lower input, then lower slot
+  function automatic bit goes_first(int et_a, int source_a, int slot_a, int et_b, int source_b,
+                                    int slot_b);
+    if (et_a != et_b) begin
+      return et_a > et_b;
+    end
+    if (source_a != source_b) begin
+      return source_a < source_b;
+    end
+    return slot_a < slot_b;
   endfunction
 
   // Fill the frames of one crossing and return the reference lists
@@ -251,9 +261,14 @@ module tb_gl_sort;
       for (int a = 0; a < pool_et.size(); a++) begin
         int best = a;
         for (int b = a + 1; b < pool_et.size(); b++) begin
-          if (pool_et[b] > pool_et[best] || (pool_et[b] == pool_et[best]
-              && (pool_source[b] < pool_source[best]
-                  || (pool_source[b] == pool_source[best] && pool_slot[b] < pool_slot[best])))) begin
+          if (goes_first(
+                  pool_et[b],
+                  pool_source[b],
+                  pool_slot[b],
+                  pool_et[best],
+                  pool_source[best],
+                  pool_slot[best]
+              )) begin
             best = b;
           end
         end
@@ -292,7 +307,7 @@ module tb_gl_sort;
   // Drive beats 0 to 9, then idle cycles up to the crossing period
   task automatic drive_crossing(string mode, int period, int cut_at = GL_BEATS);
     expect_t expected = fill_crossing(mode);
-    expected.tag = tag;
+    expected.tag   = tag;
     expected.first = $urandom_range(7) == 0;
     for (int b = 0; b < GL_BEATS; b++) begin
       @(negedge clk);
@@ -383,8 +398,7 @@ module tb_gl_sort;
       end else begin
         automatic expect_t expected = obj_expected.pop_front();
         if (cycle - expected.start > OBJ_LIMIT) begin
-          $error("cycle %0d: object lists %0d cycles after beat 0", cycle,
-                 cycle - expected.start);
+          $error("cycle %0d: object lists %0d cycles after beat 0", cycle, cycle - expected.start);
           errors++;
         end
         if (lists.obj_tag !== expected.tag || lists.obj_first !== expected.first) begin
@@ -474,9 +488,9 @@ module tb_gl_sort;
         run_crossings(test_name, crossings, $urandom_range(1) == 0 ? GL_BEATS : 16);
       end
       "back_to_back": begin
-        automatic string modes[8] = '{
-            "random", "full", "none", "few", "ties", "all_equal", "zero_et", "one_input"
-        };
+        automatic
+        string
+        modes[8] = '{"random", "full", "none", "few", "ties", "all_equal", "zero_et", "one_input"};
         for (int n = 0; n < crossings; n++) begin
           drive_crossing(modes[$urandom_range(7)], GL_BEATS);
           if (n % 50 == 49) begin
