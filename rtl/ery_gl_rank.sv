@@ -28,9 +28,8 @@ module ery_gl_rank #(
 );
 
   localparam int LEVELS = $clog2(N);
-  localparam int LATENCY = LEVELS + 3;
+  localparam int LATENCY = LEVELS + 2;
   localparam int RANK_W = $clog2(N * K + 1);
-  localparam int TALLY_W = $clog2(K + 1);
 
   if (GROUPS * LANES != S || S > K || N < 2) begin : g_bad_size
     $error("S must be a multiple of LANES and at most K, with at least two inputs");
@@ -62,7 +61,6 @@ module ery_gl_rank #(
   // verilator lint_on UNUSEDSIGNAL
   logic [N-1:0][S-1:0][ITEM_W-1:0] item_q;
 
-  logic [N-1:0][S-1:0][N-1:0][TALLY_W-1:0] tally_q;
   // Level l holds terms(l) sums, and the rest stay zero
   // verilator lint_off UNUSEDSIGNAL
   logic [LEVELS:1][N-1:0][S-1:0][N-1:0][RANK_W-1:0] sum_q;
@@ -70,10 +68,33 @@ module ery_gl_rank #(
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
 
+  // Count the leading slots of input j that beat slot s of input i. Since every list is in
+  // order these slots form a prefix, and the count is where that prefix ends. A count that
+  // reaches K - s already puts slot s out of the list, so later slots are not compared.
+  function automatic logic [RANK_W-1:0] tally(int i, int s, int j);
+    automatic int width = S < K - s ? S : K - s;
+    automatic logic [S:0] beaten = '0;
+    automatic logic [RANK_W-1:0] count = '0;
+    if (j == i) begin
+      return RANK_W'(s);
+    end
+    for (int t = 0; t < S; t++) begin
+      if (t < width) begin
+        beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
+      end
+    end
+    for (int t = 0; t < S; t++) begin
+      if (beaten[t] && !beaten[t+1]) begin
+        count |= RANK_W'(t + 1);
+      end
+    end
+    return count;
+  endfunction
+
   // Term m of the sums at a level, the counts being level 0
   function automatic logic [RANK_W-1:0] term(int level, int i, int s, int m);
     if (level == 0) begin
-      return RANK_W'(tally_q[i][s][m]);
+      return tally(i, s, m);
     end
     return sum_q[level][i][s][m];
   endfunction
@@ -131,33 +152,7 @@ module ery_gl_rank #(
     end
   end
 
-  // Count the leading slots of every other input that beat each slot. Since every list is in
-  // order these slots form a prefix, and the count is where that prefix ends. A count that
-  // reaches K - s already puts slot s out of the list, so later slots are not compared.
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < N; i++) begin
-      for (int s = 0; s < S; s++) begin
-        for (int j = 0; j < N; j++) begin
-          automatic int width = S < K - s ? S : K - s;
-          automatic logic [S:0] beaten = '0;
-          automatic logic [TALLY_W-1:0] tally = '0;
-          for (int t = 0; t < S; t++) begin
-            if (t < width && j != i) begin
-              beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
-            end
-          end
-          for (int t = 0; t < S; t++) begin
-            if (beaten[t] && !beaten[t+1]) begin
-              tally |= TALLY_W'(t + 1);
-            end
-          end
-          tally_q[i][s][j] <= j == i ? TALLY_W'(s) : tally;
-        end
-      end
-    end
-  end
-
-  // Add the counts, one level per cycle
+  // Add the counts, one level per cycle, the first with the counts' decode
   always_ff @(posedge clk) begin
     for (int l = 1; l <= LEVELS; l++) begin
       for (int i = 0; i < N; i++) begin

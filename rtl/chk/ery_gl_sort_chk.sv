@@ -4,8 +4,8 @@ module ery_gl_sort_chk
   import ery_pkg::*;
   import ery_gl_pkg::*;
 #(
-    parameter int JET_DELAY = 8,
-    parameter int OBJ_DELAY = 13
+    parameter int JET_DELAY = 7,
+    parameter int OBJ_DELAY = 12
 ) (
     input logic clk,
     input logic rst_n,

@@ -6,8 +6,8 @@ module fv_gl_merge #(
     parameter int K = 4,
     parameter int LANES = 1,
     parameter int ET_W = 3,
-    parameter int DEPTH = 5,
-    parameter int GAP = 3
+    parameter int DEPTH = 4,
+    parameter int GAP = 2
 ) (
     input logic                              clk,
     input logic                              rst_n,

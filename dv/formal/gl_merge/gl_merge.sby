@@ -15,8 +15,8 @@ group: depth 20
 smtbmc yices
 
 [script]
-lanes: read_slang --top fv_gl_merge -G N=3 -G S=3 -G K=4 -G LANES=1 -G ET_W=3 -G DEPTH=5 -G GAP=3 ery_gl_rank.sv fv_gl_merge.sv
-group: read_slang --top fv_gl_merge -G N=3 -G S=3 -G K=4 -G LANES=3 -G ET_W=3 -G DEPTH=5 -G GAP=3 ery_gl_rank.sv fv_gl_merge.sv
+lanes: read_slang --top fv_gl_merge -G N=3 -G S=3 -G K=4 -G LANES=1 -G ET_W=3 -G DEPTH=4 -G GAP=2 ery_gl_rank.sv fv_gl_merge.sv
+group: read_slang --top fv_gl_merge -G N=3 -G S=3 -G K=4 -G LANES=3 -G ET_W=3 -G DEPTH=4 -G GAP=2 ery_gl_rank.sv fv_gl_merge.sv
 prep -top fv_gl_merge
 
 [files]

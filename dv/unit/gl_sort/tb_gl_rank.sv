@@ -19,7 +19,7 @@ module tb_gl_rank #(
 
   // The merge holds its slots until the list leaves, so a crossing may start no sooner than
   // this many cycles after the start of the one before.
-  localparam int PERIOD_MIN = GROUPS + $clog2(N) + 1;
+  localparam int PERIOD_MIN = GROUPS + $clog2(N);
 
   typedef struct packed {
     logic [INPUT_W-1:0] source;
