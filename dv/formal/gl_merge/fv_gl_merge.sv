@@ -55,6 +55,7 @@ module fv_gl_merge #(
   logic [WAIT_W-1:0] wait_q;
   logic [N-1:0][S-1:0] seen_present_q;
   item_t [N-1:0][S-1:0] seen_item_q;
+  logic behind_q;
   logic check;
 
   logic out_valid;
@@ -193,6 +194,7 @@ module fv_gl_merge #(
         tracking_q <= 1'b1;
         closed_q   <= last;
         wait_q     <= WAIT_W'(1);
+        behind_q   <= |due_q;
       end
     end else if (!closed_q) begin
       closed_q <= beat && last;
@@ -303,10 +305,12 @@ module fv_gl_merge #(
     end
   end
 
-  // Show full, short and empty lists, a tie across inputs and an ET of 0 beside empty slots
+  // Show full, short and empty lists, a tie across inputs, an ET of 0 beside empty slots, and
+  // a crossing that starts while the list of the one before is still in the pipeline
   always_comb begin
     if (armed_q && rst_n) begin
       cover (check && &seen_present_q);
+      cover (check && behind_q && out_count == COUNT_W'(K));
       cover (check && out_count == COUNT_W'(K));
       cover (check && out_count != '0 && out_count < COUNT_W'(K));
       cover (check && out_count == '0);
