@@ -68,37 +68,6 @@ module ery_gl_rank #(
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
 
-  // Count the leading slots of input j that beat slot s of input i. Since every list is in
-  // order these slots form a prefix, and the count is where that prefix ends. A count that
-  // reaches K - s already puts slot s out of the list, so later slots are not compared.
-  function automatic logic [RANK_W-1:0] tally(int i, int s, int j);
-    automatic int width = S < K - s ? S : K - s;
-    automatic logic [S:0] beaten = '0;
-    automatic logic [RANK_W-1:0] count = '0;
-    if (j == i) begin
-      return RANK_W'(s);
-    end
-    for (int t = 0; t < S; t++) begin
-      if (t < width) begin
-        beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
-      end
-    end
-    for (int t = 0; t < S; t++) begin
-      if (beaten[t] && !beaten[t+1]) begin
-        count |= RANK_W'(t + 1);
-      end
-    end
-    return count;
-  endfunction
-
-  // Term m of the sums at a level, the counts being level 0
-  function automatic logic [RANK_W-1:0] term(int level, int i, int s, int m);
-    if (level == 0) begin
-      return tally(i, s, m);
-    end
-    return sum_q[level][i][s][m];
-  endfunction
-
   // Store each group as it arrives
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -152,16 +121,46 @@ module ery_gl_rank #(
     end
   end
 
-  // Add the counts, one level per cycle, the first with the counts' decode
+  // Count the leading slots of every other input that beat each slot, and add the counts one
+  // level per cycle. Since every list is in order these slots form a prefix, and the count is
+  // where that prefix ends. A count that reaches K - s already puts slot s out of the list, so
+  // later slots are not compared.
   always_ff @(posedge clk) begin
-    for (int l = 1; l <= LEVELS; l++) begin
-      for (int i = 0; i < N; i++) begin
-        for (int s = 0; s < S; s++) begin
+    for (int i = 0; i < N; i++) begin
+      for (int s = 0; s < S; s++) begin
+        automatic logic [LEVELS-1:0][N-1:0][RANK_W-1:0] operand = '0;
+
+        // Decode the counts
+        for (int j = 0; j < N; j++) begin
+          automatic logic [S:0] beaten = '0;
+          if (j == i) begin
+            operand[0][j] = RANK_W'(s);
+          end else begin
+            for (int t = 0; t < S; t++) begin
+              if (s + t < K) begin
+                beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
+              end
+            end
+          end
+          for (int t = 0; t < S; t++) begin
+            if (beaten[t] && !beaten[t+1]) begin
+              operand[0][j] |= RANK_W'(t + 1);
+            end
+          end
+        end
+
+        // Take the sums of the levels below
+        for (int l = 1; l < LEVELS; l++) begin
+          operand[l] = sum_q[l][i][s];
+        end
+
+        // Add pairs
+        for (int l = 1; l <= LEVELS; l++) begin
           for (int m = 0; m < N; m++) begin
             if (m < terms(l) && 2 * m + 1 < terms(l - 1)) begin
-              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m) + term(l - 1, i, s, 2 * m + 1);
+              sum_q[l][i][s][m] <= operand[l-1][(2*m)%N] + operand[l-1][(2*m+1)%N];
             end else if (m < terms(l)) begin
-              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m);
+              sum_q[l][i][s][m] <= operand[l-1][(2*m)%N];
             end else begin
               sum_q[l][i][s][m] <= '0;
             end
