@@ -68,7 +68,8 @@ module ery_gl_rank #(
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
 
-  // Store each group as it arrives
+  // Store each group as it arrives. The slots are read again when the list is placed, so the
+  // next crossing may start no sooner than LATENCY - 1 cycles after this one's last group.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int i = 0; i < N; i++) begin
