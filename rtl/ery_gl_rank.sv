@@ -67,6 +67,8 @@ module ery_gl_rank #(
   // verilator lint_on UNUSEDSIGNAL
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
+  logic [N-1:0][$clog2(S+1)-1:0] present_count_q;
+  logic [RANK_W-1:0] present_total;
 
   // Store each group as it arrives. The slots are read again when the list is placed, so the
   // next crossing may start no sooner than LATENCY - 1 cycles after this one's last group.
@@ -190,29 +192,40 @@ module ery_gl_rank #(
 
   assign out_valid = stage_q[LATENCY-1];
 
-  // Place every object of rank below K at its rank
+  // Count the objects of each input once its last group is in
+  always_ff @(posedge clk) begin
+    if (stage_q[0]) begin
+      for (int i = 0; i < N; i++) begin
+        present_count_q[i] <= $countones(present_q[i]);
+      end
+    end
+  end
+
+  // Add the counts of the inputs
+  always_comb begin
+    present_total = '0;
+    for (int i = 0; i < N; i++) begin
+      present_total += RANK_W'(present_count_q[i]);
+    end
+  end
+
+  // Place every object of rank below K at its rank. The count is taken from the objects
+  // present, not from the slots filled, so that it stays within K when an input list is out of
+  // order and two objects meet in one slot.
   always_ff @(posedge clk) begin
     if (stage_q[LATENCY-2]) begin
-      automatic logic [K-1:0] occupied = '0;
-      automatic logic [COUNT_W-1:0] count = '0;
       for (int k = 0; k < K; k++) begin
         automatic logic [ITEM_W-1:0] item = '0;
         for (int i = 0; i < N; i++) begin
           for (int s = 0; s < S; s++) begin
             if (s <= k && present_q[i][s] && rank[i][s] == RANK_W'(k)) begin
               item |= item_q[i][s];
-              occupied[k] = 1'b1;
             end
           end
         end
         out_item[k] <= item;
       end
-      for (int k = 0; k < K; k++) begin
-        if (occupied[k] && (k + 1 == K || !occupied[(k+1)%K])) begin
-          count |= COUNT_W'(k + 1);
-        end
-      end
-      out_count <= count;
+      out_count <= present_total >= RANK_W'(K) ? COUNT_W'(K) : COUNT_W'(present_total);
     end
   end
 
