@@ -2,6 +2,7 @@
 # Vector generator for top-level cases
 
 import argparse
+import json
 import os
 import shutil
 import sys
@@ -53,6 +54,20 @@ def main(argv=None):
     name = os.path.splitext(os.path.basename(args.case))[0]
     began = time.time()
     print(f"gen_vectors: {name}: building the script")
+
+    # Cases of the global stage have their own generator
+    with open(args.case) as handle:
+        raw = json.load(handle)
+    if raw.get("kind") == "global":
+        from model import gen_global  # noqa: PLC0415
+        try:
+            gen_global.generate(raw, args.out, name)
+        except (gen_global.GlobalCaseError, ValueError, KeyError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
+        print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
+        return 0
+
     try:
         description = cases.load(args.case)
         if "ring" in description:

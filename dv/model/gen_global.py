@@ -1,0 +1,1013 @@
+# Cycle-level vectors of the global stage
+
+import math
+import os
+
+import numpy as np
+
+INPUTS = 6
+BEATS = 10
+XING = 10
+GL_LATENCY = 40
+BEAT_MASK = (1 << 128) - 1
+
+POWER_ON_RESET = 16
+FRAME_DELAY_RESET = 109
+FRAME_DELAY_MIN = 10
+FRAME_DELAY_MAX = 159
+ORBIT_LENGTH_RESET = 3564
+ORBIT_LENGTH_MIN = 16
+ORBIT_LENGTH_MAX = 4095
+APB_CYCLES = 2
+CONDS = 32
+
+# Register map
+REG_IDENT = 0x0000
+REG_VERSION = 0x0004
+REG_CTRL = 0x0008
+REG_STATUS = 0x000C
+REG_ORBIT_LENGTH = 0x0014
+REG_FRAME_DELAY = 0x0018
+REG_ACTIVE_MENU_ID = 0x0030
+REG_REQUEST_COUNT = 0x0040
+REG_FRAMES_SKIPPED = 0x0044
+REG_STROBE_ERRORS = 0x0050
+REG_BC0_ERRORS = 0x0054
+REG_INPUT_MISSED = 0x0080
+REG_COND_PASSED = 0x0100
+REG_COND_ACCEPTED = 0x0180
+MENU_FIRST = 0x0800
+MENU_LAST = 0x0DFF
+IDENT_VALUE = 0x45525947
+VERSION_VALUE = 0x00010000
+CTRL_RESYNC = 1 << 0
+CTRL_MENU_ARM = 1 << 2
+CTRL_COUNTER_CLEAR = 1 << 3
+COUNTER_MAX = (1 << 32) - 1
+
+# Instance frame fields
+IN_BCID_BITS = 12
+IN_INSTANCE_LSB = 12
+IN_MENU_LSB = 16
+IN_LOCKED_BIT = 56
+IN_FLAG_BIT = 58
+IN_SCORE_LSB = 64
+IN_FLAG9_BIT = 80
+JET_ET_W, EG_ET_W, TAU_ET_W, LRJ_ET_W = 21, 14, 18, 17
+IN_ET_W, IN_HT_W, IN_EXY_W = 23, 30, 24
+LIST_SIZES = {"jet": 12, "eg": 8, "tau": 4, "lrj": 4}
+ET_WIDTHS = {"jet": JET_ET_W, "eg": EG_ET_W, "tau": TAU_ET_W, "lrj": LRJ_ET_W}
+
+# Global frame fields for the summary
+GL_REQUEST_BIT = 14
+GL_ABSENT_LSB = 32
+GL_CUT_LSB = 40
+
+
+class GlobalCaseError(ValueError):
+    pass
+
+
+# Instance frame packing
+
+def pack_jet(obj):
+    return (1 | (obj["et"] << 1) | (obj["phi"] << 22) | (obj["eta"] << 26) | (obj.get("sat", 0) << 31))
+
+
+def pack_eg(obj):
+    return (1 | (obj["et"] << 1) | (obj["phi"] << 15) | (obj["eta"] << 19) | (obj.get("iso", 0) << 24)
+            | (obj.get("hoe", 0) << 25) | (obj.get("sat", 0) << 26))
+
+
+def pack_tau(obj):
+    return (1 | (obj["et"] << 1) | (obj["phi"] << 19) | (obj["eta"] << 23) | (obj.get("iso", 0) << 28)
+            | (obj.get("sat", 0) << 29))
+
+
+def pack_lrj(obj):
+    return (1 | (obj["et"] << 1) | (obj["phi"] << 18) | (obj["eta"] << 22) | (obj.get("subjets", 1) << 27)
+            | (obj.get("sat", 0) << 31))
+
+
+PACKERS = {"jet": pack_jet, "eg": pack_eg, "tau": pack_tau, "lrj": pack_lrj}
+
+
+def instance_order(objects):
+    """Valid slots first, never a larger ET after a smaller one; equal ETs keep their order."""
+    return sorted(objects, key=lambda obj: -obj["et"])
+
+
+def signed_field(value, width):
+    if not -(1 << (width - 1)) <= value < (1 << (width - 1)):
+        raise GlobalCaseError(f"value {value} does not fit {width} bits signed")
+    return value & ((1 << 31) - 1)
+
+
+def instance_frame(content, bcid, instance, menu_id, seq, locked=1):
+    """The 10 beats of one instance frame, in the format of the instance's trigger frame."""
+    lists = {kind: instance_order(content.get(kind, [])) for kind in LIST_SIZES}
+    for kind, size in LIST_SIZES.items():
+        if len(lists[kind]) > size:
+            raise GlobalCaseError(f"{len(lists[kind])} {kind} objects in one instance frame")
+        for obj in lists[kind]:
+            if not 0 <= obj["et"] < (1 << ET_WIDTHS[kind]) or not 0 <= obj["phi"] < 16 or not 0 <= obj["eta"] < 32:
+                raise GlobalCaseError(f"{kind} object {obj} out of range")
+    flag = content.get("flag", 0)
+    beats = [0] * BEATS
+    beats[0] = ((bcid & 0xFFF) | ((instance & 7) << IN_INSTANCE_LSB) | ((menu_id & 0xFFFF) << IN_MENU_LSB)
+                | (locked << IN_LOCKED_BIT) | (flag << IN_FLAG_BIT) | (len(lists["jet"]) << 64)
+                | (len(lists["eg"]) << 68) | ((seq & 0xFF) << 72) | (len(lists["tau"]) << 80))
+    for slot, obj in enumerate(lists["jet"]):
+        beats[1 + slot // 4] |= pack_jet(obj) << (32 * (slot % 4))
+    for slot, obj in enumerate(lists["eg"]):
+        beats[4 + slot // 4] |= pack_eg(obj) << (32 * (slot % 4))
+    for slot, obj in enumerate(lists["tau"]):
+        beats[7] |= pack_tau(obj) << (32 * slot)
+    for slot, obj in enumerate(lists["lrj"]):
+        beats[8] |= pack_lrj(obj) << (32 * slot)
+
+    # Sums and anomaly words
+    et, ht = content.get("et", 0), content.get("ht", 0)
+    if not 0 <= et < (1 << IN_ET_W) or not 0 <= ht < (1 << IN_HT_W):
+        raise GlobalCaseError(f"ET {et} or HT {ht} out of range")
+    sat = content.get("sum_sat", (0, 0, 0, 0))
+    beats[6] = (et | (sat[0] << 31) | (ht << 32) | (sat[1] << 63)
+                | (signed_field(content.get("ex", 0), IN_EXY_W) << 64) | (sat[2] << 95)
+                | (signed_field(content.get("ey", 0), IN_EXY_W) << 96) | (sat[3] << 127))
+    score = content.get("score", 0)
+    if not 0 <= score < (1 << 16):
+        raise GlobalCaseError(f"anomaly score {score} out of range")
+    beats[9] = (score << IN_SCORE_LSB) | (flag << IN_FLAG9_BIT)
+    return beats
+
+
+# Traffic builders: each returns the content of the six inputs of one source crossing
+
+def random_objects(rng, kind, count, et_max, style):
+    objects = []
+    for _ in range(count):
+        obj = {"et": int(rng.integers(0, et_max + 1)), "phi": int(rng.integers(0, 16)),
+               "eta": int(rng.integers(0, 32))}
+        if kind in ("eg", "tau"):
+            obj["iso"] = int(rng.integers(0, 2))
+        if kind == "eg":
+            obj["hoe"] = int(rng.integers(0, 2))
+        if kind == "lrj":
+            obj["subjets"] = int(rng.integers(1, 16))
+        obj["sat"] = int(rng.random() < style.get("sat_rate", 0.02))
+        objects.append(obj)
+    return objects
+
+
+def random_sums(rng, style):
+    scale = style.get("sum_scale", 1.0)
+    et = int(rng.integers(0, int((1 << IN_ET_W) * scale)))
+    ht = int(rng.integers(0, int((1 << IN_HT_W) * scale)))
+    half = int((1 << (IN_EXY_W - 1)) * scale)
+    sat_rate = style.get("sum_sat_rate", 0.02)
+    return {"et": min(et, (1 << IN_ET_W) - 1), "ht": min(ht, (1 << IN_HT_W) - 1),
+            "ex": int(rng.integers(-half, half)), "ey": int(rng.integers(-half, half)),
+            "sum_sat": tuple(int(rng.random() < sat_rate) for _ in range(4))}
+
+
+def traffic_random(rng, tick, style):
+    occupancy = style.get("occupancy", 0.5)
+    et_scale = style.get("et_scale", 1.0)
+    inputs = []
+    for _ in range(INPUTS):
+        content = {}
+        for kind, size in LIST_SIZES.items():
+            count = int(rng.binomial(size, occupancy))
+            et_max = max(1, int(((1 << ET_WIDTHS[kind]) - 1) * et_scale))
+            content[kind] = random_objects(rng, kind, count, et_max, style)
+        content.update(random_sums(rng, style))
+        content["score"] = int(rng.integers(0, 1 << 16))
+        content["flag"] = int(rng.random() < style.get("flag_rate", 0.2))
+        inputs.append(content)
+    return inputs
+
+
+def traffic_ties(rng, tick, style):
+    """ETs from a short list, so that many objects tie across inputs and slots."""
+    values = style.get("values", [0, 64, 64, 200, 200, 200])
+    inputs = traffic_random(rng, tick, style)
+    for content in inputs:
+        for kind in LIST_SIZES:
+            for obj in content[kind]:
+                obj["et"] = int(values[int(rng.integers(0, len(values)))])
+        if rng.random() < 0.5:
+            content["score"] = int(style.get("score", 1000))
+    return inputs
+
+
+def traffic_et0(rng, tick, style):
+    """Every other crossing is empty; the others hold valid objects of ET 0 beside empty slots."""
+    inputs = []
+    for _ in range(INPUTS):
+        content = {}
+        if tick % 2 == 1:
+            for kind, size in LIST_SIZES.items():
+                count = int(rng.integers(0, size + 1))
+                content[kind] = random_objects(rng, kind, count, 0, {"sat_rate": 0})
+                if count and rng.random() < 0.3:
+                    content[kind][0]["et"] = int(rng.integers(1, 4))
+        inputs.append(content)
+    return inputs
+
+
+def full_content(rng, largest):
+    content = {}
+    for kind, size in LIST_SIZES.items():
+        et_max = (1 << ET_WIDTHS[kind]) - 1
+        objects = random_objects(rng, kind, size, et_max, {"sat_rate": 0.3})
+        if largest:
+            for obj in objects:
+                obj.update(et=et_max, phi=15, eta=31, sat=1)
+                if kind in ("eg", "tau"):
+                    obj["iso"] = 1
+                if kind == "eg":
+                    obj["hoe"] = 1
+                if kind == "lrj":
+                    obj["subjets"] = 15
+        content[kind] = objects
+    half = 1 << (IN_EXY_W - 1)
+    if largest:
+        content.update(et=(1 << IN_ET_W) - 1, ht=(1 << IN_HT_W) - 1, ex=half - 1, ey=-half, sum_sat=(1, 1, 1, 1),
+                       score=0xFFFF, flag=1)
+    else:
+        content.update(random_sums(rng, {"sum_sat_rate": 0.3}))
+        content.update(score=int(rng.integers(0, 1 << 16)), flag=int(rng.integers(0, 2)))
+    return content
+
+
+def traffic_full(rng, tick, style):
+    """Full lists from every input; every third crossing carries the largest value in every field."""
+    largest = tick % 3 == 0
+    inputs = [full_content(rng, largest) for _ in range(INPUTS)]
+    if tick % 3 == 1:
+        # Largest unsaturated sums, both signs
+        half = 1 << (IN_EXY_W - 1)
+        for index, content in enumerate(inputs):
+            negative = index % 2 == 1
+            content.update(et=(1 << IN_ET_W) - 1, ht=(1 << IN_HT_W) - 1, ex=-half if negative else half - 1,
+                           ey=half - 1 if negative else -half, sum_sat=(0, 0, 0, 0))
+    return inputs
+
+
+def traffic_saturated(rng, tick, style):
+    """Every tower-derived field saturated, from one of a few fixed bodies."""
+    bodies = style.setdefault("_bodies", [])
+    if not bodies:
+        body_rng = np.random.default_rng(style.get("body_seed", 7))
+        for _ in range(style.get("bodies", 4)):
+            body = []
+            for _ in range(INPUTS):
+                content = full_content(body_rng, False)
+                for kind in LIST_SIZES:
+                    for obj in content[kind]:
+                        obj["sat"] = 1
+                        obj["et"] = (1 << ET_WIDTHS[kind]) - 1 - int(body_rng.integers(0, 4))
+                content["sum_sat"] = (1, 1, 1, 1)
+                content["flag"] = 1
+                body.append(content)
+            bodies.append(body)
+    return bodies[tick % len(bodies)]
+
+
+def traffic_windows(rng, tick, style):
+    """Objects on the eta edges of the menu's windows, with every flag pattern."""
+    edges = style.get("etas", [0, 1, 4, 5, 9, 10, 15, 16, 30, 31])
+    inputs = traffic_random(rng, tick, dict(style, occupancy=style.get("occupancy", 0.25)))
+    for content in inputs:
+        for kind in LIST_SIZES:
+            for obj in content[kind]:
+                obj["eta"] = int(edges[int(rng.integers(0, len(edges)))])
+                obj["et"] = int(rng.integers(0, style.get("et_max", 400)))
+    return inputs
+
+
+def axis_pairs():
+    """Global phi pairs whose bin centres straddle each axis and each octant boundary."""
+    return [((12 * k + 95) % 96, 12 * k) for k in range(8)]
+
+
+def traffic_met_axes(rng, tick, style):
+    """MET along each axis and octant boundary, and MHT from jet pairs straddling them."""
+    magnitude = style.get("magnitude", 40000)
+    directions = [(1, 0), (1, 1), (0, 1), (-1, 1), (-1, 0), (-1, -1), (0, -1), (1, -1)]
+    step = tick % (2 * len(directions))
+    dx, dy = directions[step % len(directions)]
+    nudge = (step // len(directions)) * (1 if tick % 4 < 2 else -1)
+    inputs = [{} for _ in range(INPUTS)]
+
+    # Sums split across two inputs, with the sign of the missing vector
+    total_x = -dx * magnitude
+    total_y = -dy * magnitude + (nudge if dx and dy else 0)
+    first = tick % INPUTS
+    second = (first + 3) % INPUTS
+    inputs[first].update(ex=total_x // 2, ey=total_y // 2, et=magnitude, ht=magnitude)
+    inputs[second].update(ex=total_x - total_x // 2, ey=total_y - total_y // 2, et=magnitude, ht=magnitude)
+
+    # A jet pair, or a single jet, on each direction
+    low, high = axis_pairs()[(tick // 2) % 8]
+    et = style.get("jet_et", 3000)
+    for g, jet_et in ((low, et), (high, et + (nudge if tick % 3 == 0 else 0))):
+        inputs[g // 16].setdefault("jet", []).append({"et": jet_et, "phi": g % 16, "eta": int(rng.integers(0, 32))})
+    if tick % 5 == 4:
+        inputs[(tick * 7) % INPUTS]["jet"] = [{"et": et, "phi": int(rng.integers(0, 16)), "eta": 3}]
+        for index in range(INPUTS):
+            if index != (tick * 7) % INPUTS:
+                inputs[index].pop("jet", None)
+    return inputs
+
+
+def traffic_saturated_sums(rng, tick, style):
+    """Saturated sums and jets in some inputs, clean full-scale values in the others."""
+    inputs = traffic_random(rng, tick, dict(style, occupancy=0.3))
+    pattern = tick % 6
+    for index, content in enumerate(inputs):
+        sat = [0, 0, 0, 0]
+        if pattern == 0 or (pattern == index % 6):
+            sat = [1, 1, 1, 1]
+        elif pattern == 1:
+            sat[index % 4] = 1
+        content["sum_sat"] = tuple(sat)
+        if pattern in (2, 3):
+            for obj in content["jet"]:
+                obj["sat"] = int(index == pattern)
+        if pattern == 4:
+            content.update(et=(1 << IN_ET_W) - 1, ht=(1 << IN_HT_W) - 1, ex=(1 << 23) - 1, ey=-(1 << 23))
+    return inputs
+
+
+def traffic_mass(rng, tick, style):
+    """Two leading jets at the rows and phi pairs of the case, near the mass threshold."""
+    pairs = style["pairs"]
+    pair = pairs[tick % len(pairs)]
+    inputs = [{} for _ in range(INPUTS)]
+    for et, row, g in pair:
+        inputs[g // 16].setdefault("jet", []).append({"et": et, "phi": g % 16, "eta": row})
+    if style.get("soft_jets", True) and tick % 2:
+        for index in range(INPUTS):
+            inputs[index].setdefault("jet", []).append({"et": 32, "phi": int(rng.integers(0, 16)),
+                                                         "eta": int(rng.integers(0, 32))})
+    return inputs
+
+
+TRAFFIC = {
+    "random": traffic_random,
+    "ties": traffic_ties,
+    "et0": traffic_et0,
+    "full": traffic_full,
+    "saturated": traffic_saturated,
+    "windows": traffic_windows,
+    "met_axes": traffic_met_axes,
+    "saturated_sums": traffic_saturated_sums,
+    "mass": traffic_mass,
+}
+
+
+# Menus
+
+ETA_STEP = 0.0870
+
+
+def geometry(name):
+    """Eta of each row centre."""
+    if name == "uniform":
+        return [(row - 15.5) * ETA_STEP for row in range(32)]
+    if name == "forward":
+        # Rows widen toward both ends, as in the forward calorimeter
+        return [math.copysign(0.5 * ETA_STEP * abs(row - 15.5) + 0.004 * (row - 15.5) ** 2, row - 15.5)
+                for row in range(32)]
+    raise GlobalCaseError(f"unknown geometry {name}")
+
+
+def build_menu(model, description):
+    etas = geometry(description.get("geometry", "uniform"))
+    cosh = [int(round(4096 * math.cosh(eta))) for eta in etas]
+    sinh = [int(round(4096 * math.sinh(eta))) for eta in etas]
+    conds = []
+    for index in range(CONDS):
+        entries = description.get("conds", [])
+        entry = entries[index] if index < len(entries) and entries[index] is not None else None
+        if entry is None:
+            conds.append(model.Condition(enable=False, kind=0, count=0, iso=False, hoe=False, score=False, eta_low=0,
+                                         eta_high=0, min_deta=0, thr=0, mass=0, prescale=0))
+            continue
+        conds.append(model.Condition(enable=bool(entry.get("enable", True)), kind=int(entry["kind"]),
+                                     count=int(entry.get("count", 0)), iso=bool(entry.get("iso", False)),
+                                     hoe=bool(entry.get("hoe", False)), score=bool(entry.get("score", False)),
+                                     eta_low=int(entry.get("eta_low", 0)), eta_high=int(entry.get("eta_high", 31)),
+                                     min_deta=int(entry.get("min_deta", 0)), thr=int(entry.get("thr", 0)),
+                                     mass=int(entry.get("mass", 0)), prescale=int(entry.get("prescale", 1))))
+    return model.GlobalMenu(menu_id=int(description["menu_id"]), inst_menu_id=int(description["inst_menu_id"]),
+                            mht_jet_thr=int(description.get("mht_jet_thr", 0)), cosh=cosh, sinh=sinh, conds=conds)
+
+
+def build_reset_menu(model):
+    """The menu after reset: every register at its reset value."""
+    conds = [model.Condition(enable=False, kind=0, count=0, iso=False, hoe=False, score=False, eta_low=0, eta_high=0,
+                             min_deta=0, thr=0, mass=0, prescale=0) for _ in range(CONDS)]
+    return model.GlobalMenu(menu_id=0, inst_menu_id=0, mht_jet_thr=0, cosh=[0x1000] * 32, sinh=[0] * 32, conds=conds)
+
+
+def expand_menus(case):
+    """Menus by name; "extends" copies another, "conds_repeat" repeats a list of conditions."""
+    raw = case.get("menus", {})
+    done = {}
+
+    def resolve(name, depth=0):
+        if name in done:
+            return done[name]
+        if name not in raw or depth > 8:
+            raise GlobalCaseError(f"unknown menu {name}")
+        entry = dict(raw[name])
+        if "extends" in entry:
+            base = dict(resolve(entry.pop("extends"), depth + 1))
+            base.update(entry)
+            entry = base
+        if "conds_repeat" in entry:
+            pattern = entry.pop("conds_repeat")
+            entry["conds"] = [dict(pattern[index % len(pattern)]) for index in range(CONDS)]
+        done[name] = entry
+        return entry
+
+    return {name: resolve(name) for name in raw}
+
+
+# APB transfers and stimulus
+
+class Transfer:
+    def __init__(self, write, addr, data=0, strb=0xF, earliest=0, exact=False, label=""):
+        self.write = write
+        self.addr = addr
+        self.data = data
+        self.strb = strb
+        self.earliest = earliest
+        self.exact = exact
+        self.setup = None
+        self.error = None
+        self.read_value = None
+        self.label = label
+
+
+class Script:
+    """Everything the testbench drives, by cycle."""
+
+    def __init__(self):
+        self.resets = [(0, POWER_ON_RESET)]
+        self.strobes = {}
+        self.streams = [dict() for _ in range(INPUTS)]
+        self.transfers = []
+        self.end = 0
+
+    def in_reset(self, cycle):
+        return any(first <= cycle < first + length for first, length in self.resets)
+
+    def reset_starts(self):
+        return {first for first, _ in self.resets}
+
+    def place_frame(self, instance, cycle, beats, faults):
+        stream = self.streams[instance]
+        for beat, data in enumerate(beats):
+            valid, sof = 1, int(beat == 0)
+            kind = faults.get("kind")
+            at = faults.get("beat", 0)
+            if kind == "absent_valid":
+                return
+            if kind == "absent_sof" and beat == 0:
+                sof = 0
+            if kind == "cut_valid" and (beat == at or (beat > at and not faults.get("resume", False))):
+                stream.pop(cycle + beat, None)
+                continue
+            if kind == "cut_sof" and beat == at:
+                sof = 1
+            stream[cycle + beat] = (valid, sof, data & BEAT_MASK)
+
+    def schedule(self, transfers):
+        """Give every transfer its setup cycle, in order, two cycles each."""
+        next_free = 0
+        for item in transfers:
+            setup = max(item.earliest, next_free)
+            if item.exact and setup != item.earliest:
+                raise GlobalCaseError(f"transfer {item.label} {item.addr:04x} cannot start at cycle {item.earliest}")
+            if self.in_reset(setup) or self.in_reset(setup + 1):
+                raise GlobalCaseError(f"transfer {item.addr:04x} at cycle {setup} meets a reset")
+            item.setup = setup
+            next_free = setup + APB_CYCLES
+        self.transfers = transfers
+
+
+# Cycle model of the global stage
+
+class Pending:
+    """Effects of one sent crossing, due at later cycles."""
+
+    def __init__(self, crossing, start, frame_start, bcid, result, first_of_menu):
+        self.crossing = crossing
+        self.start = start
+        self.frame_start = frame_start
+        self.bcid = bcid
+        self.result = result
+        self.first_of_menu = first_of_menu
+
+
+class GlobalCycleModel:
+    def __init__(self, model, script, reset_menu):
+        self.model = model
+        self.script = script
+        self.reset_menu = reset_menu
+        self.frames = []
+        self.dont_care = []
+        self.latencies = set()
+        self.notes = []
+        self.skipped_total = 0
+        self.sent_total = 0
+        self.crossings_total = 0
+        self.reset_state(None)
+
+    def reset_state(self, cycle):
+        self.phase_locked = False
+        self.id_locked = False
+        self.next_start = None
+        self.last_bcid = None
+        self.last_frame_start = None
+        self.orbit_length = ORBIT_LENGTH_RESET
+        self.frame_delay = FRAME_DELAY_RESET
+        self.shadow = self.reset_menu
+        self.shadow_words = dict(self.reset_menu.register_writes())
+        self.stage = self.model.GlobalStage()
+        self.active_menu_id = self.reset_menu.menu_id
+        self.armed = False
+        self.arm_time = None
+        self.switch_due = False
+        self.busy_until = None
+        self.resync_time = None
+        self.counters = {}
+        self.events = {}
+
+    def count(self, cycle, name, amount=1):
+        self.events.setdefault(cycle, []).append(("count", name, amount))
+
+    def in_flight(self, cycle):
+        return self.busy_until is not None and cycle <= self.busy_until
+
+    def switch_busy(self, cycle):
+        return self.armed or self.in_flight(cycle) or self.switch_due
+
+    def status(self):
+        return (int(self.phase_locked) | (int(self.id_locked) << 1) | (int(self.armed) << 2)
+                | (int(self.switch_due or self.busy_until is not None) << 3))
+
+    # Registers
+    def read(self, addr):
+        if addr == REG_IDENT:
+            return IDENT_VALUE, 0
+        if addr == REG_VERSION:
+            return VERSION_VALUE, 0
+        if addr == REG_CTRL:
+            return 0, 0
+        if addr == REG_STATUS:
+            return self.status(), 0
+        if addr == REG_ORBIT_LENGTH:
+            return self.orbit_length, 0
+        if addr == REG_FRAME_DELAY:
+            return self.frame_delay, 0
+        if addr == REG_ACTIVE_MENU_ID:
+            return self.active_menu_id, 0
+        counters = {REG_REQUEST_COUNT: "REQUEST_COUNT", REG_FRAMES_SKIPPED: "FRAMES_SKIPPED",
+                    REG_STROBE_ERRORS: "STROBE_ERRORS", REG_BC0_ERRORS: "BC0_ERRORS"}
+        for index in range(INPUTS):
+            counters[REG_INPUT_MISSED + 4 * index] = f"INPUT_MISSED[{index}]"
+        for index in range(CONDS):
+            counters[REG_COND_PASSED + 4 * index] = f"COND_PASSED[{index}]"
+            counters[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
+        if addr in counters:
+            return self.counters.get(counters[addr], 0), 0
+        if MENU_FIRST <= addr <= MENU_LAST:
+            if addr in self.shadow_words:
+                return self.shadow_words[addr], 0
+            raise GlobalCaseError(f"read of shadow menu address {addr:04x}, which the case cannot predict")
+        if addr % 4 == 0 and addr < 0x0800:
+            raise GlobalCaseError(f"read of {addr:04x}, which the case does not model")
+        return 0, 1
+
+    def write(self, item, cycle, menus):
+        addr, data, strb = item.addr, item.data, item.strb
+        if addr in (REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID) or 0x0040 <= addr <= 0x01FC:
+            return 1
+        if strb != 0xF:
+            return 1
+        if addr == REG_ORBIT_LENGTH:
+            value = data & 0xFFF
+            if not ORBIT_LENGTH_MIN <= value <= ORBIT_LENGTH_MAX:
+                return 1
+            self.orbit_length = value
+            return 0
+        if addr == REG_FRAME_DELAY:
+            value = data & 0xFF
+            if not FRAME_DELAY_MIN <= value <= FRAME_DELAY_MAX:
+                return 1
+            self.frame_delay = value
+            return 0
+        if addr == REG_CTRL:
+            if data & CTRL_MENU_ARM and self.switch_busy(cycle):
+                return 1
+            if data & CTRL_MENU_ARM:
+                self.armed = True
+                self.arm_time = cycle
+            if data & CTRL_COUNTER_CLEAR:
+                self.counters = {}
+            return 0
+        if MENU_FIRST <= addr <= MENU_LAST:
+            if self.switch_busy(cycle):
+                return 1
+            if item.label.startswith("menu:"):
+                name = item.label[5:]
+                menu = menus[name]
+                words = dict(menu.register_writes())
+                if words.get(addr) != data:
+                    raise GlobalCaseError(f"menu {name} write {addr:04x} differs from its register list")
+                self.shadow_words[addr] = data
+                if all(self.shadow_words.get(key) == value for key, value in words.items()):
+                    self.shadow = menu
+                return 0
+            raise GlobalCaseError(f"shadow write {addr:04x} outside a whole menu, which the case cannot predict")
+        raise GlobalCaseError(f"write of {addr:04x}, which the case does not model")
+
+    # Crossings
+    def take_inputs(self, frame_start):
+        frames = []
+        for stream in self.script.streams:
+            valid, sof, data = stream.get(frame_start, (0, 0, 0))
+            if not (valid and sof):
+                frames.append(None)
+                continue
+            beats = [data]
+            for beat in range(1, BEATS):
+                valid, sof, data = stream.get(frame_start + beat, (0, 0, 0))
+                if not valid or sof:
+                    break
+                beats.append(data)
+            frames.append(beats)
+        return frames
+
+    def start_crossing(self, cycle, bc0):
+        if self.last_bcid is None:
+            bcid = 0
+        else:
+            bcid = (self.last_bcid + 1) % self.orbit_length
+        if bc0:
+            if not self.id_locked:
+                self.id_locked = True
+                bcid = 0
+            elif bcid != 0:
+                self.count(cycle + 1, "BC0_ERRORS")
+        self.last_bcid = bcid
+        self.next_start = cycle + XING
+        self.crossings_total += 1
+
+        # Menu switch at crossing ID 0
+        if self.armed and self.id_locked and bcid == 0 and cycle > self.arm_time:
+            self.armed = False
+            self.switch_due = True
+
+        frame_start = cycle + self.frame_delay
+        if self.last_frame_start is not None and frame_start < self.last_frame_start + BEATS:
+            self.count(cycle + 1, "FRAMES_SKIPPED")
+            self.skipped_total += 1
+            return
+        self.last_frame_start = frame_start
+        self.sent_total += 1
+        first = False
+        if self.switch_due:
+            self.stage.switch(self.shadow)
+            self.switch_due = False
+            first = True
+            self.busy_until = frame_start + GL_LATENCY + BEATS - 1
+            self.events.setdefault(frame_start + GL_LATENCY + BEATS, []).append(("active", self.shadow.menu_id, 0))
+        result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
+        pending = Pending(self.crossings_total - 1, cycle, frame_start, bcid, result, first)
+        self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
+        self.events.setdefault(frame_start + GL_LATENCY, []).append(("frame", pending, 0))
+
+    def apply_event(self, cycle, event):
+        kind, what, amount = event
+        if kind == "count":
+            self.counters[what] = min(COUNTER_MAX, self.counters.get(what, 0) + amount)
+        elif kind == "missed":
+            lost = what.result.absent | what.result.cut
+            for index in range(INPUTS):
+                if (lost >> index) & 1:
+                    self.apply_event(cycle, ("count", f"INPUT_MISSED[{index}]", 1))
+        elif kind == "frame":
+            result = what.result
+            self.frames.append({"cycle": cycle, "frame_start": what.frame_start, "crossing": what.crossing, "bcid": what.bcid,
+                                "request": int(result.request), "beats": list(result.beats), "length": BEATS,
+                                "first_of_menu": what.first_of_menu})
+            self.latencies.add(cycle - what.frame_start)
+            if result.request:
+                self.apply_event(cycle, ("count", "REQUEST_COUNT", 1))
+            for index in range(CONDS):
+                if (result.passed >> index) & 1:
+                    self.apply_event(cycle, ("count", f"COND_PASSED[{index}]", 1))
+                if (result.accepted >> index) & 1:
+                    self.apply_event(cycle, ("count", f"COND_ACCEPTED[{index}]", 1))
+        elif kind == "active":
+            self.active_menu_id = what
+            self.busy_until = None
+        else:
+            raise AssertionError(kind)
+
+    def run(self, menus):
+        script = self.script
+        by_setup = {}
+        for item in script.transfers:
+            by_setup.setdefault(item.setup, []).append(item)
+        by_access = {item.setup + 1: item for item in script.transfers}
+        reset_starts = script.reset_starts()
+
+        for cycle in range(script.end + 1):
+            if script.in_reset(cycle):
+                if cycle in reset_starts:
+                    # Frames in progress stop at the first reset edge, and this cycle may still show the old beat
+                    self.dont_care.append(cycle)
+                    for frame in self.frames:
+                        if frame["cycle"] + frame["length"] > cycle:
+                            frame["length"] = max(0, cycle - frame["cycle"])
+                self.reset_state(cycle)
+                continue
+
+            # Reads see the state held in their setup cycle
+            for item in by_setup.get(cycle, []):
+                if not item.write:
+                    item.read_value, item.error = self.read(item.addr)
+
+            # Effects counted in this cycle
+            for event in self.events.pop(cycle, []):
+                self.apply_event(cycle, event)
+
+            # Crossing timing
+            access = by_access.get(cycle)
+            resync = access is not None and access.write and access.addr == REG_CTRL and access.strb == 0xF \
+                and access.data & CTRL_RESYNC
+            strobe = cycle in script.strobes
+            bc0 = strobe and script.strobes[cycle]
+            if resync:
+                self.phase_locked = False
+                self.id_locked = False
+                self.resync_time = cycle
+            elif self.phase_locked:
+                if cycle == self.next_start:
+                    self.start_crossing(cycle, bc0)
+                else:
+                    if strobe:
+                        self.count(cycle + 1, "STROBE_ERRORS")
+                    if bc0:
+                        self.count(cycle + 1, "BC0_ERRORS")
+            elif strobe:
+                self.phase_locked = True
+                self.last_bcid = None
+                self.start_crossing(cycle, bc0)
+
+            # Writes change their register at the end of the access cycle
+            if access is not None and access.write:
+                access.error = self.write(access, cycle, menus)
+
+        # Frames past the end are checked up to the last cycle
+        for frame in self.frames:
+            frame["length"] = max(0, min(frame["length"], script.end + 1 - frame["cycle"]))
+        for item in script.transfers:
+            if item.error is None:
+                raise GlobalCaseError(f"transfer {item.addr:04x} at cycle {item.setup} was never served")
+
+
+# Case to script
+
+class Beats:
+    """Beat dictionary shared by the lines of one file."""
+
+    def __init__(self):
+        self.ids = {0: 0}
+        self.values = [0]
+
+    def id(self, value):
+        if value not in self.ids:
+            self.ids[value] = len(self.values)
+            self.values.append(value)
+        return self.ids[value]
+
+
+def build_script(case, model, menus, rng):
+    script = Script()
+    orbit = int(case.get("orbit_length", 64))
+    orbit_start = int(case.get("orbit_start", 0))
+    ticks = int(case["ticks"])
+    frame_delay = int(case.get("frame_delay", FRAME_DELAY_RESET))
+    source_delay = int(case.get("source_delay", frame_delay))
+    skew = case.get("skew", [0] * INPUTS)
+    source_menu = int(case.get("source_menu_id", 0))
+    traffic = dict(case.get("traffic", {"style": "random"}))
+    builder = TRAFFIC[traffic.get("style", "random")]
+    transfers = []
+
+    # Setup after the power-on reset: orbit, delay and the first menu
+    cycle = POWER_ON_RESET
+    setup = []
+    if orbit != ORBIT_LENGTH_RESET:
+        setup.append(Transfer(True, REG_ORBIT_LENGTH, orbit))
+    if frame_delay != FRAME_DELAY_RESET:
+        setup.append(Transfer(True, REG_FRAME_DELAY, frame_delay))
+    if "first_menu" in case:
+        name = case["first_menu"]
+        for addr, value in menus[name].register_writes():
+            setup.append(Transfer(True, addr, value, label=f"menu:{name}"))
+    for item in setup:
+        item.earliest = cycle
+    transfers += setup
+    first_tick = POWER_ON_RESET + APB_CYCLES * len(setup) + 20
+    first_tick += (-first_tick) % XING
+    if "first_menu" in case:
+        # Arm once the crossing ID is locked, so that the switch falls on the next orbit boundary
+        first_bc0 = (orbit - orbit_start) % orbit
+        transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=first_tick + XING * (first_bc0 + 1) + 2,
+                                  label="arm"))
+
+    # Actions by source crossing
+    actions = {}
+    for action in case.get("actions", []):
+        actions.setdefault(int(action["tick"]), []).append(action)
+    faults = {}
+    for fault in case.get("faults", []):
+        for tick in fault.get("ticks", [fault.get("tick")]):
+            faults.setdefault(int(tick), []).append(fault)
+
+    for tick in range(ticks):
+        start = first_tick + XING * tick
+        position = (orbit_start + tick) % orbit
+        for action in actions.get(tick, []):
+            kind = action["do"]
+            at = start + int(action.get("offset", 0))
+            if kind == "source_delay":
+                source_delay = int(action["value"])
+            elif kind == "source_menu":
+                source_menu = int(action["value"])
+            elif kind == "write":
+                transfers.append(Transfer(True, int(action["addr"], 0) if isinstance(action["addr"], str)
+                                          else int(action["addr"]), int(action.get("data", 0)),
+                                          int(action.get("strb", 0xF)), at, action.get("exact", False), "write"))
+            elif kind == "read":
+                transfers.append(Transfer(False, int(action["addr"], 0) if isinstance(action["addr"], str)
+                                          else int(action["addr"]), earliest=at, exact=action.get("exact", False),
+                                          label="read"))
+            elif kind == "frame_delay":
+                transfers.append(Transfer(True, REG_FRAME_DELAY, int(action["value"]), earliest=at,
+                                          exact=action.get("exact", False), label="frame delay"))
+            elif kind == "load":
+                name = action["menu"]
+                for addr, value in menus[name].register_writes():
+                    transfers.append(Transfer(True, addr, value, earliest=at, label=f"menu:{name}"))
+                if action.get("arm", True):
+                    transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
+            elif kind == "arm":
+                transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
+            elif kind == "clear":
+                transfers.append(Transfer(True, REG_CTRL, CTRL_COUNTER_CLEAR, earliest=at, label="clear"))
+            elif kind == "resync":
+                transfers.append(Transfer(True, REG_CTRL, CTRL_RESYNC, earliest=at, label="resync"))
+            elif kind == "reset":
+                length = int(action.get("cycles", 4))
+                script.resets.append((at, length))
+                after = at + length
+                for entry in action.get("after", []):
+                    addr = int(entry["addr"], 0) if isinstance(entry["addr"], str) else int(entry["addr"])
+                    transfers.append(Transfer(entry.get("write", False), addr, int(entry.get("data", 0)),
+                                              int(entry.get("strb", 0xF)), after + int(entry.get("offset", 0)),
+                                              bool(entry.get("exact", True)), "after reset"))
+            elif kind == "counters":
+                transfers += counter_reads(at)
+            else:
+                raise GlobalCaseError(f"unknown action {kind}")
+
+        # Source crossing: strobe, bc0 and the six frames
+        if not case.get("strobe_gaps") or tick % case["strobe_gaps"] != case["strobe_gaps"] - 1:
+            script.strobes[start] = int(position == 0)
+        contents = builder(rng, tick, traffic)
+        for instance in range(INPUTS):
+            fault = {}
+            locked, bcid, menu_id, inst = 1, position, source_menu, instance
+            for entry in faults.get(tick, []):
+                if int(entry.get("input", instance)) != instance:
+                    continue
+                kind = entry["kind"]
+                if kind == "bcid":
+                    bcid = (position + int(entry.get("delta", 1))) % 4096
+                elif kind == "instance":
+                    inst = (instance + int(entry.get("delta", 1))) % 8
+                elif kind == "menu":
+                    menu_id = (source_menu + int(entry.get("delta", 1))) % 65536
+                elif kind == "unlocked":
+                    locked = 0
+                else:
+                    fault = entry
+            beats = instance_frame(contents[instance], bcid, inst, menu_id, tick, locked)
+            script.place_frame(instance, start + source_delay + int(skew[instance]), beats, fault)
+
+    # Drain, then read every counter
+    last = first_tick + XING * ticks + FRAME_DELAY_MAX + GL_LATENCY + 2 * BEATS
+    final = counter_reads(last)
+    transfers += final
+    script.schedule(transfers)
+    script.end = max(item.setup for item in transfers) + 4 * XING
+    return script, first_tick
+
+
+def counter_reads(at):
+    addresses = [REG_IDENT, REG_STATUS, REG_ACTIVE_MENU_ID, REG_FRAME_DELAY, REG_REQUEST_COUNT, REG_FRAMES_SKIPPED,
+                 REG_STROBE_ERRORS, REG_BC0_ERRORS]
+    addresses += [REG_INPUT_MISSED + 4 * index for index in range(INPUTS)]
+    addresses += [REG_COND_PASSED + 4 * index for index in range(CONDS)]
+    addresses += [REG_COND_ACCEPTED + 4 * index for index in range(CONDS)]
+    return [Transfer(False, addr, earliest=at, label="counters") for addr in addresses]
+
+
+# Files
+
+def write_files(folder, script, cycle_model):
+    os.makedirs(folder, exist_ok=True)
+    beats = Beats()
+    lines = [f"P end {script.end}"]
+    for first, length in script.resets:
+        lines.append(f"Z {first} {length}")
+    for cycle in sorted(script.strobes):
+        lines.append(f"S {cycle} {script.strobes[cycle]}")
+    for item in script.transfers:
+        if item.write:
+            lines.append(f"W {item.setup} {item.addr:04x} {item.data:08x} {item.strb:x} {item.error}")
+        else:
+            lines.append(f"R {item.setup} {item.addr:04x} {item.read_value:08x} ffffffff {item.error}")
+    cycles = sorted(set().union(*[stream.keys() for stream in script.streams]))
+    body = []
+    for cycle in cycles:
+        valid = sof = 0
+        ids = []
+        for index, stream in enumerate(script.streams):
+            v, s, data = stream.get(cycle, (0, 0, 0))
+            valid |= v << index
+            sof |= s << index
+            ids.append(str(beats.id(data)))
+        body.append(f"I {cycle} {valid:02x} {sof:02x} {' '.join(ids)}")
+    with open(os.path.join(folder, "stim.txt"), "w") as handle:
+        handle.write("# Global stage stimulus, written by dv/model/gen_global.py\n")
+        handle.write("\n".join(lines) + "\n")
+        for index, value in enumerate(beats.values):
+            handle.write(f"B {index} {value:032x}\n")
+        handle.write("\n".join(body) + "\n")
+
+    out = Beats()
+    frame_lines = []
+    for frame in cycle_model.frames:
+        ids = " ".join(str(out.id(value)) for value in frame["beats"])
+        frame_lines.append(f"F {frame['cycle']} {frame['frame_start']} {frame['crossing']} {frame['bcid']} "
+                           f"{frame['request']} "
+                           f"{frame['length']} {ids}")
+    with open(os.path.join(folder, "expect.txt"), "w") as handle:
+        handle.write("# Global frames expected by the model, written by dv/model/gen_global.py\n")
+        for index, value in enumerate(out.values):
+            handle.write(f"B {index} {value:032x}\n")
+        for cycle in cycle_model.dont_care:
+            handle.write(f"X {cycle}\n")
+        handle.write("\n".join(frame_lines) + "\n")
+
+
+def generate(case, folder, name="case"):
+    from model import global_stage  # noqa: PLC0415
+
+    rng = np.random.default_rng(int(case.get("seed", 1)))
+    descriptions = expand_menus(case)
+    menus = {key: build_menu(global_stage, value) for key, value in descriptions.items()}
+    reset_menu = build_reset_menu(global_stage)
+    script, first_tick = build_script(case, global_stage, menus, rng)
+    cycle_model = GlobalCycleModel(global_stage, script, reset_menu)
+    cycle_model.run(menus)
+    write_files(folder, script, cycle_model)
+
+    frames = cycle_model.frames
+    requests = sum(frame["request"] for frame in frames)
+    absent = sum(bin((frame["beats"][0] >> GL_ABSENT_LSB) & 0x3F).count("1") for frame in frames)
+    cut = sum(bin((frame["beats"][0] >> GL_CUT_LSB) & 0x3F).count("1") for frame in frames)
+    refused = sum(1 for item in script.transfers if item.error)
+    checks = case.get("expect", {})
+    summary = {"frames": len(frames), "requests": requests, "skipped": cycle_model.skipped_total,
+               "absent": absent, "cut": cut, "refused": refused, "switches": sum(f["first_of_menu"] for f in frames)}
+    print(f"gen_global: {name}: {script.end + 1} cycles, {cycle_model.crossings_total} crossings started, "
+          f"{len(frames)} frames ({requests} with a request), {cycle_model.skipped_total} skipped, "
+          f"{absent} absent and {cut} cut inputs, {len(script.transfers)} APB transfers ({refused} refused), "
+          f"{summary['switches']} menu switches, latency {sorted(cycle_model.latencies)}")
+
+    # Refuse a case that no longer reaches what it was written for
+    for key, minimum in checks.items():
+        if summary.get(key, 0) < minimum:
+            raise GlobalCaseError(f"case reaches {summary.get(key, 0)} {key}, fewer than its {minimum}")
+    return summary

@@ -1,0 +1,2 @@
+-f dv/tb/gl_sim.f
+-f rtl/chk/gl_checkers.f
