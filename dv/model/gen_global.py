@@ -1,5 +1,6 @@
 # Cycle-level vectors of the global stage
 
+import copy
 import math
 import os
 
@@ -383,10 +384,25 @@ def geometry(name):
     raise GlobalCaseError(f"unknown geometry {name}")
 
 
-def build_menu(model, description):
+def pair_mass2(cosh, sinh, pair):
+    """Dijet mass squared in GeV squared of two (ET, row, global phi) jets, from the menu's table values."""
+    (et_a, row_a, phi_a), (et_b, row_b, phi_b) = pair
+    cosh_deta = (cosh[row_a] * cosh[row_b] - sinh[row_a] * sinh[row_b]) / 4096.0 ** 2
+    cos_dphi = math.cos(2 * math.pi * (phi_a - phi_b) / 96)
+    return 2 * (et_a / 32.0) * (et_b / 32.0) * (cosh_deta - cos_dphi)
+
+
+def build_menu(model, description, pairs=None):
+    description = copy.deepcopy(description)
     etas = geometry(description.get("geometry", "uniform"))
     cosh = [int(round(4096 * math.cosh(eta))) for eta in etas]
     sinh = [int(round(4096 * math.sinh(eta))) for eta in etas]
+    for entry in description.get("conds", []):
+        # Place a mass threshold relative to the mass of a pair of the case
+        if entry is not None and "mass_near" in entry:
+            near = entry["mass_near"]
+            mass2 = pair_mass2(cosh, sinh, pairs[near["pair"]])
+            entry["mass"] = max(0, int(math.floor(mass2 * near.get("scale", 1.0))) + int(near.get("offset", 0)))
     conds = []
     for index in range(CONDS):
         entries = description.get("conds", [])
@@ -839,7 +855,7 @@ def build_script(case, model, menus, rng):
     for action in case.get("actions", []):
         actions.setdefault(int(action["tick"]), []).append(action)
     faults = {}
-    for fault in case.get("faults", []):
+    for fault in case.get("faults", []) + sweep_faults(case.get("fault_sweeps", [])):
         for tick in fault.get("ticks", [fault.get("tick")]):
             faults.setdefault(int(tick), []).append(fault)
 
@@ -923,6 +939,23 @@ def build_script(case, model, menus, rng):
     return script, first_tick
 
 
+def sweep_faults(sweeps):
+    """One fault a crossing: each kind on each input, and the cuts at each beat 1 to 9."""
+    faults = []
+    for sweep in sweeps:
+        tick = int(sweep["first_tick"])
+        step = int(sweep.get("step", 1))
+        beats = sweep.get("beats", list(range(1, BEATS)))
+        for kind in sweep["kinds"]:
+            for instance in sweep.get("inputs", range(INPUTS)):
+                for beat in (beats if kind.startswith("cut") else [0]):
+                    fault = {"tick": tick, "input": instance, "kind": kind, "beat": beat}
+                    fault.update(sweep.get("extra", {}))
+                    faults.append(fault)
+                    tick += step
+    return faults
+
+
 def counter_reads(at):
     addresses = [REG_IDENT, REG_STATUS, REG_ACTIVE_MENU_ID, REG_FRAME_DELAY, REG_REQUEST_COUNT, REG_FRAMES_SKIPPED,
                  REG_STROBE_ERRORS, REG_BC0_ERRORS]
@@ -986,7 +1019,8 @@ def generate(case, folder, name="case"):
 
     rng = np.random.default_rng(int(case.get("seed", 1)))
     descriptions = expand_menus(case)
-    menus = {key: build_menu(global_stage, value) for key, value in descriptions.items()}
+    pairs = case.get("traffic", {}).get("pairs")
+    menus = {key: build_menu(global_stage, value, pairs) for key, value in descriptions.items()}
     reset_menu = build_reset_menu(global_stage)
     script, first_tick = build_script(case, global_stage, menus, rng)
     cycle_model = GlobalCycleModel(global_stage, script, reset_menu)

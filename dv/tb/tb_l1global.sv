@@ -355,7 +355,7 @@ module tb_l1global;
           dont_care[at] = 1;
         end
         "F": begin
-          count = $sscanf(text, "F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", line.cycle,
+          count = $sscanf(text, "F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", line.cycle,
                           line.frame_start, line.crossing, line.bcid, flag, line.length, line.ids[0],
                           line.ids[1], line.ids[2], line.ids[3], line.ids[4], line.ids[5], line.ids[6],
                           line.ids[7], line.ids[8], line.ids[9]);
