@@ -1040,6 +1040,14 @@ def generate(case, folder, name="case"):
           f"{absent} absent and {cut} cut inputs, {len(script.transfers)} APB transfers ({refused} refused), "
           f"{summary['switches']} menu switches, latency {sorted(cycle_model.latencies)}")
 
+    # Passing crossings of each condition, and the conditions that must both pass and fail
+    passed = [sum((frame["beats"][0] >> (64 + index)) & 1 for frame in frames) for index in range(CONDS)]
+    print(f"gen_global: {name}: frames passing each condition: {' '.join(str(count) for count in passed)}")
+    for index in case.get("mixed", []):
+        if not 0 < passed[index] < len(frames):
+            raise GlobalCaseError(f"condition {index} passes in {passed[index]} of {len(frames)} frames, "
+                                  "so the case does not test its edge")
+
     # Refuse a case that no longer reaches what it was written for
     for key, minimum in checks.items():
         if summary.get(key, 0) < minimum:
