@@ -8,7 +8,7 @@ module tb_l1global;
   localparam int POWER_ON_RESET = 16;
   localparam longint WATCHDOG_MARGIN = 2000;
   localparam longint WATCHDOG_BACKSTOP = 5_000_000;
-  localparam longint PROGRESS_EVERY = 1000;
+  localparam longint PROGRESS_EVERY = 100;
   localparam int REPORT_LIMIT = 60;
   localparam int FRAME_BITS = GL_FRAME_W;
   localparam int NO_FRAME = -1;
