@@ -767,7 +767,7 @@ class GlobalCycleModel:
             # Crossing timing
             access = by_access.get(cycle)
             resync = access is not None and access.write and access.addr == REG_CTRL and access.strb == 0xF \
-                and access.data & CTRL_RESYNC
+                and access.data & CTRL_RESYNC and not (access.data & CTRL_MENU_ARM and self.switch_busy(cycle))
             strobe = cycle in script.strobes
             bc0 = strobe and script.strobes[cycle]
             if resync:
@@ -862,10 +862,20 @@ def build_script(case, model, menus, rng):
     for tick in range(ticks):
         start = first_tick + XING * tick
         position = (orbit_start + tick) % orbit
+        strobe, bc0 = True, position == 0
         for action in actions.get(tick, []):
             kind = action["do"]
             at = start + int(action.get("offset", 0))
-            if kind == "source_delay":
+            if kind == "strobe":
+                script.strobes[at] = int(action.get("bc0", 0))
+            elif kind == "drop_strobe":
+                strobe = False
+            elif kind == "force_bc0":
+                bc0 = True
+            elif kind == "orbit_length":
+                transfers.append(Transfer(True, REG_ORBIT_LENGTH, int(action["value"]), earliest=at,
+                                          exact=action.get("exact", False), label="orbit length"))
+            elif kind == "source_delay":
                 source_delay = int(action["value"])
             elif kind == "source_menu":
                 source_menu = int(action["value"])
@@ -889,9 +899,11 @@ def build_script(case, model, menus, rng):
             elif kind == "arm":
                 transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
             elif kind == "clear":
-                transfers.append(Transfer(True, REG_CTRL, CTRL_COUNTER_CLEAR, earliest=at, label="clear"))
+                transfers.append(Transfer(True, REG_CTRL, CTRL_COUNTER_CLEAR, earliest=at,
+                                          exact=action.get("exact", False), label="clear"))
             elif kind == "resync":
-                transfers.append(Transfer(True, REG_CTRL, CTRL_RESYNC, earliest=at, label="resync"))
+                transfers.append(Transfer(True, REG_CTRL, CTRL_RESYNC, earliest=at,
+                                          exact=action.get("exact", False), label="resync"))
             elif kind == "reset":
                 length = int(action.get("cycles", 4))
                 script.resets.append((at, length))
@@ -907,8 +919,8 @@ def build_script(case, model, menus, rng):
                 raise GlobalCaseError(f"unknown action {kind}")
 
         # Source crossing: strobe, bc0 and the six frames
-        if not case.get("strobe_gaps") or tick % case["strobe_gaps"] != case["strobe_gaps"] - 1:
-            script.strobes[start] = int(position == 0)
+        if strobe:
+            script.strobes[start] = int(bc0)
         contents = builder(rng, tick, traffic)
         for instance in range(INPUTS):
             fault = {}
