@@ -551,8 +551,7 @@ class GlobalCycleModel:
         self.last_frame_start = None
         self.orbit_length = ORBIT_LENGTH_RESET
         self.frame_delay = FRAME_DELAY_RESET
-        self.shadow = self.reset_menu
-        self.shadow_words = dict(self.reset_menu.register_writes())
+        self.shadow = self.reset_menu.copy()
         self.stage = self.model.GlobalStage()
         self.active_menu_id = self.reset_menu.menu_id
         self.armed = False
@@ -577,41 +576,39 @@ class GlobalCycleModel:
                 | (int(self.switch_due or self.busy_until is not None) << 3))
 
     # Registers
-    def read(self, addr):
-        if addr == REG_IDENT:
-            return IDENT_VALUE, 0
-        if addr == REG_VERSION:
-            return VERSION_VALUE, 0
-        if addr == REG_CTRL:
-            return 0, 0
-        if addr == REG_STATUS:
-            return self.status(), 0
-        if addr == REG_ORBIT_LENGTH:
-            return self.orbit_length, 0
-        if addr == REG_FRAME_DELAY:
-            return self.frame_delay, 0
-        if addr == REG_ACTIVE_MENU_ID:
-            return self.active_menu_id, 0
-        counters = {REG_REQUEST_COUNT: "REQUEST_COUNT", REG_FRAMES_SKIPPED: "FRAMES_SKIPPED",
-                    REG_STROBE_ERRORS: "STROBE_ERRORS", REG_BC0_ERRORS: "BC0_ERRORS"}
+    def counter_names(self):
+        names = {REG_REQUEST_COUNT: "REQUEST_COUNT", REG_FRAMES_SKIPPED: "FRAMES_SKIPPED",
+                 REG_STROBE_ERRORS: "STROBE_ERRORS", REG_BC0_ERRORS: "BC0_ERRORS"}
         for index in range(INPUTS):
-            counters[REG_INPUT_MISSED + 4 * index] = f"INPUT_MISSED[{index}]"
+            names[REG_INPUT_MISSED + 4 * index] = f"INPUT_MISSED[{index}]"
         for index in range(CONDS):
-            counters[REG_COND_PASSED + 4 * index] = f"COND_PASSED[{index}]"
-            counters[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
+            names[REG_COND_PASSED + 4 * index] = f"COND_PASSED[{index}]"
+            names[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
+        return names
+
+    def read(self, addr):
+        fixed = {REG_IDENT: IDENT_VALUE, REG_VERSION: VERSION_VALUE, REG_CTRL: 0, REG_STATUS: self.status(),
+                 REG_ORBIT_LENGTH: self.orbit_length, REG_FRAME_DELAY: self.frame_delay,
+                 REG_ACTIVE_MENU_ID: self.active_menu_id}
+        if addr in fixed:
+            return fixed[addr], 0
+        counters = self.counter_names()
         if addr in counters:
             return self.counters.get(counters[addr], 0), 0
         if MENU_FIRST <= addr <= MENU_LAST:
-            if addr in self.shadow_words:
-                return self.shadow_words[addr], 0
-            raise GlobalCaseError(f"read of shadow menu address {addr:04x}, which the case cannot predict")
-        if addr % 4 == 0 and addr < 0x0800:
-            raise GlobalCaseError(f"read of {addr:04x}, which the case does not model")
+            try:
+                return self.shadow.read_word(addr), 0
+            except KeyError:
+                return 0, 1
         return 0, 1
 
-    def write(self, item, cycle, menus):
+    def write(self, item, cycle):
         addr, data, strb = item.addr, item.data, item.strb
-        if addr in (REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID) or 0x0040 <= addr <= 0x01FC:
+        read_only = {REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID} | set(self.counter_names())
+        in_menu = MENU_FIRST <= addr <= MENU_LAST
+        if addr in read_only:
+            return 1
+        if addr not in (REG_CTRL, REG_ORBIT_LENGTH, REG_FRAME_DELAY) and not in_menu:
             return 1
         if strb != 0xF:
             return 1
@@ -636,21 +633,15 @@ class GlobalCycleModel:
             if data & CTRL_COUNTER_CLEAR:
                 self.counters = {}
             return 0
-        if MENU_FIRST <= addr <= MENU_LAST:
-            if self.switch_busy(cycle):
-                return 1
-            if item.label.startswith("menu:"):
-                name = item.label[5:]
-                menu = menus[name]
-                words = dict(menu.register_writes())
-                if words.get(addr) != data:
-                    raise GlobalCaseError(f"menu {name} write {addr:04x} differs from its register list")
-                self.shadow_words[addr] = data
-                if all(self.shadow_words.get(key) == value for key, value in words.items()):
-                    self.shadow = menu
-                return 0
-            raise GlobalCaseError(f"shadow write {addr:04x} outside a whole menu, which the case cannot predict")
-        raise GlobalCaseError(f"write of {addr:04x}, which the case does not model")
+
+        # Shadow menu, through the model's own register decoding
+        if self.switch_busy(cycle):
+            return 1
+        trial = self.shadow.copy()
+        if not trial.apply_write(addr, data):
+            return 1
+        self.shadow = trial
+        return 0
 
     # Crossings
     def take_inputs(self, frame_start):
@@ -789,7 +780,7 @@ class GlobalCycleModel:
 
             # Writes change their register at the end of the access cycle
             if access is not None and access.write:
-                access.error = self.write(access, cycle, menus)
+                access.error = self.write(access, cycle)
 
         # Frames past the end are checked up to the last cycle
         for frame in self.frames:
@@ -813,6 +804,10 @@ class Beats:
             self.ids[value] = len(self.values)
             self.values.append(value)
         return self.ids[value]
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
 
 
 def build_script(case, model, menus, rng):
@@ -880,12 +875,10 @@ def build_script(case, model, menus, rng):
             elif kind == "source_menu":
                 source_menu = int(action["value"])
             elif kind == "write":
-                transfers.append(Transfer(True, int(action["addr"], 0) if isinstance(action["addr"], str)
-                                          else int(action["addr"]), int(action.get("data", 0)),
-                                          int(action.get("strb", 0xF)), at, action.get("exact", False), "write"))
+                transfers.append(Transfer(True, number(action["addr"]), number(action.get("data", 0)),
+                                          number(action.get("strb", 0xF)), at, action.get("exact", False), "write"))
             elif kind == "read":
-                transfers.append(Transfer(False, int(action["addr"], 0) if isinstance(action["addr"], str)
-                                          else int(action["addr"]), earliest=at, exact=action.get("exact", False),
+                transfers.append(Transfer(False, number(action["addr"]), earliest=at, exact=action.get("exact", False),
                                           label="read"))
             elif kind == "frame_delay":
                 transfers.append(Transfer(True, REG_FRAME_DELAY, int(action["value"]), earliest=at,
@@ -909,10 +902,10 @@ def build_script(case, model, menus, rng):
                 script.resets.append((at, length))
                 after = at + length
                 for entry in action.get("after", []):
-                    addr = int(entry["addr"], 0) if isinstance(entry["addr"], str) else int(entry["addr"])
-                    transfers.append(Transfer(entry.get("write", False), addr, int(entry.get("data", 0)),
-                                              int(entry.get("strb", 0xF)), after + int(entry.get("offset", 0)),
-                                              bool(entry.get("exact", True)), "after reset"))
+                    transfers.append(Transfer(entry.get("write", False), number(entry["addr"]),
+                                              number(entry.get("data", 0)), number(entry.get("strb", 0xF)),
+                                              after + int(entry.get("offset", 0)), bool(entry.get("exact", True)),
+                                              "after reset"))
             elif kind == "counters":
                 transfers += counter_reads(at)
             else:
