@@ -499,6 +499,8 @@ class Script:
                 continue
             if kind == "cut_sof" and beat == at:
                 sof = 1
+            if kind == "sof_only" and beat == 0:
+                valid = 0
             stream[cycle + beat] = (valid, sof, data & BEAT_MASK)
 
     def schedule(self, transfers):
@@ -571,9 +573,9 @@ class GlobalCycleModel:
     def switch_busy(self, cycle):
         return self.armed or self.in_flight(cycle) or self.switch_due
 
-    def status(self):
+    def status(self, cycle):
         return (int(self.phase_locked) | (int(self.id_locked) << 1) | (int(self.armed) << 2)
-                | (int(self.switch_due or self.busy_until is not None) << 3))
+                | (int(self.in_flight(cycle)) << 3))
 
     # Registers
     def counter_names(self):
@@ -586,8 +588,8 @@ class GlobalCycleModel:
             names[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
         return names
 
-    def read(self, addr):
-        fixed = {REG_IDENT: IDENT_VALUE, REG_VERSION: VERSION_VALUE, REG_CTRL: 0, REG_STATUS: self.status(),
+    def read(self, addr, cycle):
+        fixed = {REG_IDENT: IDENT_VALUE, REG_VERSION: VERSION_VALUE, REG_CTRL: 0, REG_STATUS: self.status(cycle),
                  REG_ORBIT_LENGTH: self.orbit_length, REG_FRAME_DELAY: self.frame_delay,
                  REG_ACTIVE_MENU_ID: self.active_menu_id}
         if addr in fixed:
@@ -675,9 +677,8 @@ class GlobalCycleModel:
         self.next_start = cycle + XING
         self.crossings_total += 1
 
-        # Menu switch at crossing ID 0
+        # Menu switch at crossing ID 0, or at the next crossing sent when that one is skipped
         if self.armed and self.id_locked and bcid == 0 and cycle > self.arm_time:
-            self.armed = False
             self.switch_due = True
 
         frame_start = cycle + self.frame_delay
@@ -691,9 +692,10 @@ class GlobalCycleModel:
         if self.switch_due:
             self.stage.switch(self.shadow)
             self.switch_due = False
+            self.armed = False
             first = True
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
-            self.events.setdefault(frame_start + GL_LATENCY + BEATS, []).append(("active", self.shadow.menu_id, 0))
+            self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
         result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
         pending = Pending(self.crossings_total - 1, cycle, frame_start, bcid, result, first)
         self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
@@ -722,8 +724,8 @@ class GlobalCycleModel:
                 if (result.accepted >> index) & 1:
                     self.apply_event(cycle, ("count", f"COND_ACCEPTED[{index}]", 1))
         elif kind == "active":
+            # Shown from the cycle after the last beat, so reads set up in that cycle see it
             self.active_menu_id = what
-            self.busy_until = None
         else:
             raise AssertionError(kind)
 
@@ -749,7 +751,7 @@ class GlobalCycleModel:
             # Reads see the state held in their setup cycle
             for item in by_setup.get(cycle, []):
                 if not item.write:
-                    item.read_value, item.error = self.read(item.addr)
+                    item.read_value, item.error = self.read(item.addr, cycle)
 
             # Effects counted in this cycle
             for event in self.events.pop(cycle, []):
@@ -806,6 +808,25 @@ class Beats:
         return self.ids[value]
 
 
+def add_junk(beats, rng):
+    """Set the fields that the global stage does not take: bad links, new menu, no score, the list counts, the
+    sequence, the spare bits of e/gamma and tau slots, and the monitor words of beat 9."""
+    beats = list(beats)
+    junk0 = ((int(rng.integers(0, 1 << 24)) << 32) | (1 << 57) | (1 << 59) | (int(rng.integers(0, 1 << 16)) << 64)
+             | (int(rng.integers(0, 1 << 8)) << 72) | (int(rng.integers(0, 16)) << 80)
+             | (int(rng.integers(0, 1 << 44)) << 84))
+    count_bits = (0xF << 64) | (0xF << 68) | (0xFF << 72) | (0xF << 80)
+    beats[0] = (beats[0] & ~count_bits & BEAT_MASK) | junk0
+    for beat in (4, 5):
+        for lane in range(4):
+            beats[beat] |= int(rng.integers(0, 32)) << (32 * lane + 27)
+    for lane in range(4):
+        beats[7] |= int(rng.integers(0, 4)) << (32 * lane + 30)
+    beats[9] |= (int(rng.integers(0, 1 << 10)) | (int(rng.integers(0, 1 << 10)) << 16)
+                 | (int(rng.integers(0, 1 << 23)) << 32) | (1 << 81) | (3 << 96))
+    return beats
+
+
 def number(value):
     return int(value, 0) if isinstance(value, str) else int(value)
 
@@ -851,7 +872,10 @@ def build_script(case, model, menus, rng):
         actions.setdefault(int(action["tick"]), []).append(action)
     faults = {}
     for fault in case.get("faults", []) + sweep_faults(case.get("fault_sweeps", [])):
-        for tick in fault.get("ticks", [fault.get("tick")]):
+        ticks_of = fault.get("ticks", [fault.get("tick")])
+        if isinstance(ticks_of, dict):
+            ticks_of = range(int(ticks_of["from"]), int(ticks_of["to"]), int(ticks_of.get("step", 1)))
+        for tick in ticks_of:
             faults.setdefault(int(tick), []).append(fault)
 
     for tick in range(ticks):
@@ -885,7 +909,8 @@ def build_script(case, model, menus, rng):
                                           exact=action.get("exact", False), label="frame delay"))
             elif kind == "load":
                 name = action["menu"]
-                for addr, value in menus[name].register_writes():
+                previous = menus[action["from"]] if "from" in action else None
+                for addr, value in menus[name].register_writes(previous):
                     transfers.append(Transfer(True, addr, value, earliest=at, label=f"menu:{name}"))
                 if action.get("arm", True):
                     transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
@@ -933,7 +958,15 @@ def build_script(case, model, menus, rng):
                 else:
                     fault = entry
             beats = instance_frame(contents[instance], bcid, inst, menu_id, tick, locked)
-            script.place_frame(instance, start + source_delay + int(skew[instance]), beats, fault)
+            shift = 0
+            for entry in faults.get(tick, []):
+                if int(entry.get("input", instance)) != instance:
+                    continue
+                if entry["kind"] == "shift":
+                    shift = int(entry["delta"])
+                elif entry["kind"] == "junk":
+                    beats = add_junk(beats, rng)
+            script.place_frame(instance, start + source_delay + int(skew[instance]) + shift, beats, fault)
 
     # Drain, then read every counter
     last = first_tick + XING * ticks + FRAME_DELAY_MAX + GL_LATENCY + 2 * BEATS
