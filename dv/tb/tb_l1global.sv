@@ -137,6 +137,7 @@ module tb_l1global;
   longint       latency_min = 64'h7fff_ffff_ffff_ffff;
   longint       latency_max = -1;
   bit           loaded = 0;
+  longint       reset_cycles_checked = 0;
   frame_t       actual_frame;
   bit           frame_bad;
   bit           request_seen;
@@ -468,13 +469,25 @@ module tb_l1global;
     end
   end
 
+  // Hold the APB outputs low in reset, after the cycle in which it starts
+  always @(posedge clk) begin
+    if (loaded && cycle <= end_cycle && cycle > 0 && in_reset(cycle) && in_reset(cycle - 1)) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0) begin
+        fail($sformatf(
+             "MISMATCH crossing=- bcid=- beat=- field=\"APB in reset\" expected=0x0 actual=pready %b pslverr %b prdata 0x%08h menu=- cycle=%0d",
+             pready, pslverr, prdata, cycle));
+      end
+      reset_cycles_checked++;
+    end
+  end
+
   // Finish after the last cycle and the last transfer
   task automatic finish_run();
     errors += u_apb.errors;
     $display("tb: %0d frames checked whole, %0d cut by a reset or the end, %0d beats, %0d idle cycles",
              frames_checked, frames_partial, beats_checked, idle_checked);
-    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads", requests_seen,
-             u_apb.writes, u_apb.refused, u_apb.reads);
+    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads, %0d reset cycles checked",
+             requests_seen, u_apb.writes, u_apb.refused, u_apb.reads, reset_cycles_checked);
     if (latency_max >= 0)
       $display("tb: latency from the first input beat to beat 0 of the global frame: %0d to %0d cycles",
                latency_min, latency_max);
