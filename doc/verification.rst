@@ -504,6 +504,148 @@ frame carries beat 9, which is zero in the cases without timing bits. Under the 
 anomaly score is off, so beat 9 bits 81:64 and beat 0 bit 58 are zero in the cases written
 before it, and they check that bit 59 stays clear.
 
+Global stage testbench
+----------------------
+
+``tb_l1global`` (``dv/tb/tb_l1global.sv``) runs the global stage ``ery_l1global`` alone. It plays
+the vectors of one global case cycle by cycle: ``rst_n``, ``bx_strobe``, ``bc0`` and the six
+input ports come from the stimulus, and every APB transfer goes through the APB master of the
+instance testbench with its exact setup cycle, its expected ``pslverr`` and, for a read, its
+expected data. The testbench compares every output cycle up to the last cycle of the case. In
+the 10 cycles of an expected frame each beat of ``gl_data``, ``gl_valid``, ``gl_sof`` and
+``gl_request`` must match, and in every other cycle ``gl_valid``, ``gl_sof``, ``gl_request``
+and ``gl_data`` must be zero. The first cycle of a reset is not compared, because the outputs of
+that cycle still come from before the reset. In the later cycles of a reset ``pready``,
+``pslverr`` and ``prdata`` must be low.
+
+A frame that differs is reported field by field, one line for each field of the frame table
+that differs, in this form::
+
+    tb: MISMATCH crossing=43 bcid=11 beat=0 field="gl_request" expected=0x0 actual=0x1 menu=0x0101 cycle=1009
+
+The run fails on any mismatch, on an APB response or read value that differs, on a transfer
+that cannot start in its cycle, on a vector line that cannot be parsed, and when its APB
+transfers are not done 2,000 cycles after the last cycle of the case. The log reports progress
+every 100 frames and closes with the number of frames checked and the latency from ``E(n)`` to
+beat 0 measured over every frame, which must be ``GL_LATENCY`` (40 cycles).
+
+Vectors
+~~~~~~~
+
+``dv/model/gen_vectors.py`` hands a case whose ``kind`` is ``global`` to
+``dv/model/gen_global.py``, which writes ``stim.txt`` and ``expect.txt`` into the case's vector
+folder. The generator builds the six input streams directly in the instance's trigger frame
+format, with the faults of the case, and plays the cycle-level rules of the global stage: phase
+and ID lock, resync, ``FRAME_DELAY`` taken at each crossing start, the send and skip rule,
+taking at ``E(n)``, cuts, the menu switch at an orbit boundary, resets and the cycle in which
+each counter counts. For every sent crossing it calls ``GlobalStage.crossing`` of the model
+for the frame content. The fields of a case file are listed in ``dv/model/README.rst``.
+
+.. list-table:: Lines of the global vector files
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Line
+     - Meaning
+   * - ``P end <c>``
+     - Last cycle compared (``stim.txt``).
+   * - ``Z <c> <n>``
+     - ``rst_n`` low for cycles ``c`` to ``c + n - 1``. The case starts with ``Z 0 16``.
+   * - ``S <c> <b>``
+     - ``bx_strobe`` high in cycle ``c``, with ``bc0`` when ``b`` is 1.
+   * - ``B <id> <hex>``
+     - A 128-bit beat, numbered from 0 in each file. Beat 0 is zero.
+   * - ``I <c> <v> <s> <id0> .. <id5>``
+     - ``in_valid`` and ``in_sof`` (hex) and the beat of each input in cycle ``c``. Cycles without
+       a line drive zero.
+   * - ``W <c> <addr> <data> <strb> <err>``
+     - Write with its setup phase in cycle ``c`` and its expected ``pslverr``.
+   * - ``R <c> <addr> <data> <mask> <err>``
+     - Read with its setup phase in cycle ``c``, its expected data and ``pslverr``.
+   * - ``X <c>``
+     - Cycle not compared (``expect.txt``), the first cycle of each reset.
+   * - ``F <c> <e> <n> <id> <r> <len> <b0> .. <b9>``
+     - Frame of crossing ``n`` (counted from the start of the run) with crossing ID ``id`` and
+       request ``r``, beat 0 in cycle ``c`` and first input beat in cycle ``e``. Only the first
+       ``len`` beats are compared, fewer than 10 when a reset or the end of the case cuts it.
+
+Global cases
+~~~~~~~~~~~~
+
+``dv/tb/tests_global.txt`` runs every global case with ``dv/tb/gl_sim.f``. Each case loads its
+first menu after the power-on reset and arms it once the crossing ID has locked, so the first
+orbit runs on the reset menu and its inputs are absent. After the last source crossing the
+stage keeps starting crossings with every input absent, and every counter is then read back.
+
+.. list-table:: Global cases (``dv/tests/cases/gl_*.json``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Purpose
+   * - ``gl_basic``
+     - Random occupancy on all six inputs, a menu with every condition type and prescales 0 to
+       5, each condition both passing and failing
+   * - ``gl_ties``
+     - Objects of equal ET across inputs and slots
+   * - ``gl_et0``
+     - Valid objects of ET 0 beside empty slots, and object conditions at threshold 0 on empty
+       crossings
+   * - ``gl_full``
+     - Full lists from every input, and every third crossing with the largest value in every
+       field
+   * - ``gl_absent_cut``
+     - Each input absent by valid low, by start low and by a start without valid, cut at each
+       beat 1 to 9 by valid low, by valid low for one beat and by a start bit, and inputs 1, 2, 5
+       and 10 cycles early or late
+   * - ``gl_wrong_ids``
+     - A wrong crossing ID, instance ID or menu ID, or the locked bit clear, on one input and on
+       several, with the fields that the stage does not take set at random
+   * - ``gl_frame_delay``
+     - ``FRAME_DELAY`` lowered and raised under traffic in both directions, writes on and one
+       cycle before a crossing start, refused values, skipped crossings counted, and an armed
+       switch whose crossing ID 0 is skipped
+   * - ``gl_windows``
+     - Eta window edges, each minimum count 1 to 4 for each object type, and the isolation and
+       H/E flags
+   * - ``gl_met_axes``
+     - MET along each axis and octant boundary and one count off it, MHT from jet pairs on the
+       same directions, ``MHT_JET_THR`` at and one above the jet ET
+   * - ``gl_saturated``
+     - Saturated sums and jets in one, some and all inputs, beside unsaturated full-scale sums
+   * - ``gl_mass``
+     - Dijet mass just below, at and above its threshold for four jet pairs with two row
+       geometries loaded in turn, and the minimum eta distance at and past the pair's distance
+   * - ``gl_prescale_switch``
+     - Prescales 0, 1, 2, 3, 7, 1000 and the largest value across four switches under traffic,
+       refused shadow writes and arms, and ``ACTIVE_MENU_ID`` read on both sides of its change
+   * - ``gl_reset``
+     - Resets under traffic, while a switch is armed and while one is in flight, transfers in
+       the first cycle after each, counters before and after, and inputs on the reset menu ID
+   * - ``gl_crossing_timing``
+     - Resyncs under traffic with a short lock, missing strobes, a ``bc0`` off the orbit
+       boundary, ``ORBIT_LENGTH`` written under traffic, and ``COUNTER_CLEAR`` and reads in the
+       cycles around the increments
+   * - ``gl_registers``
+     - Every register at its reset value, refused writes of every kind, reserved bits, and a
+       menu written register by register and switched in
+   * - ``gl_saturated_10k``
+     - 10,000 consecutive crossings with full lists, every tower-derived field saturated and
+       all 32 conditions enabled
+
+``gl_saturated_10k`` is the throughput target of the global stage: 10,000 consecutive
+crossings, none lost and every frame checked. ``make test`` runs the global cases once
+``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f`` exists the list runs without the bound
+checkers of the global units, and ``dv/tb/gl_sim_chk.f`` is the file list that adds them.
+
+To run one case, generate its vectors and run its line::
+
+    make build/vectors/gl_basic/expect.txt PYTHON=/path/to/python
+    python3 dv/run_tests.py --sim '<simulator command>' --filter gl_basic dv/tb/tests_global.txt
+
+The simulator command is ``SIM_CMD`` of ``tools/tools.mk``. The testbench also builds and runs
+with Verilator.
+
 Unit testbenches
 ----------------
 
