@@ -47,7 +47,6 @@ CTRL_COUNTER_CLEAR = 1 << 3
 COUNTER_MAX = (1 << 32) - 1
 
 # Instance frame fields
-IN_BCID_BITS = 12
 IN_INSTANCE_LSB = 12
 IN_MENU_LSB = 16
 IN_LOCKED_BIT = 56
@@ -60,7 +59,6 @@ LIST_SIZES = {"jet": 12, "eg": 8, "tau": 4, "lrj": 4}
 ET_WIDTHS = {"jet": JET_ET_W, "eg": EG_ET_W, "tau": TAU_ET_W, "lrj": LRJ_ET_W}
 
 # Global frame fields for the summary
-GL_REQUEST_BIT = 14
 GL_ABSENT_LSB = 32
 GL_CUT_LSB = 40
 
@@ -89,8 +87,6 @@ def pack_lrj(obj):
     return (1 | (obj["et"] << 1) | (obj["phi"] << 18) | (obj["eta"] << 22) | (obj.get("subjets", 1) << 27)
             | (obj.get("sat", 0) << 31))
 
-
-PACKERS = {"jet": pack_jet, "eg": pack_eg, "tau": pack_tau, "lrj": pack_lrj}
 
 
 def instance_order(objects):
@@ -522,9 +518,8 @@ class Script:
 class Pending:
     """Effects of one sent crossing, due at later cycles."""
 
-    def __init__(self, crossing, start, frame_start, bcid, result, first_of_menu):
+    def __init__(self, crossing, frame_start, bcid, result, first_of_menu):
         self.crossing = crossing
-        self.start = start
         self.frame_start = frame_start
         self.bcid = bcid
         self.result = result
@@ -697,7 +692,7 @@ class GlobalCycleModel:
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
             self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
         result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
-        pending = Pending(self.crossings_total - 1, cycle, frame_start, bcid, result, first)
+        pending = Pending(self.crossings_total - 1, frame_start, bcid, result, first)
         self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
         self.events.setdefault(frame_start + GL_LATENCY, []).append(("frame", pending, 0))
 
@@ -729,7 +724,7 @@ class GlobalCycleModel:
         else:
             raise AssertionError(kind)
 
-    def run(self, menus):
+    def run(self):
         script = self.script
         by_setup = {}
         for item in script.transfers:
@@ -831,7 +826,7 @@ def number(value):
     return int(value, 0) if isinstance(value, str) else int(value)
 
 
-def build_script(case, model, menus, rng):
+def build_script(case, menus, rng):
     script = Script()
     orbit = int(case.get("orbit_length", 64))
     orbit_start = int(case.get("orbit_start", 0))
@@ -1060,9 +1055,9 @@ def generate(case, folder, name="case"):
     pairs = case.get("traffic", {}).get("pairs")
     menus = {key: build_menu(global_stage, value, pairs) for key, value in descriptions.items()}
     reset_menu = build_reset_menu(global_stage)
-    script, first_tick = build_script(case, global_stage, menus, rng)
+    script, first_tick = build_script(case, menus, rng)
     cycle_model = GlobalCycleModel(global_stage, script, reset_menu)
-    cycle_model.run(menus)
+    cycle_model.run()
     write_files(folder, script, cycle_model)
 
     frames = cycle_model.frames

@@ -13,9 +13,9 @@ ALWAYS = {"menu_id": 10, "inst_menu_id": 3, "conds": [{"kind": 4, "thr": 0, "pre
 def play(case):
     """Build and play a case, returning the script and the cycle model."""
     menus = {name: gen_global.build_menu(global_stage, entry) for name, entry in gen_global.expand_menus(case).items()}
-    script, first_tick = gen_global.build_script(case, global_stage, menus, np.random.default_rng(case.get("seed", 1)))
+    script, first_tick = gen_global.build_script(case, menus, np.random.default_rng(case.get("seed", 1)))
     model = gen_global.GlobalCycleModel(global_stage, script, gen_global.build_reset_menu(global_stage))
-    model.run(menus)
+    model.run()
     return script, first_tick, model
 
 
