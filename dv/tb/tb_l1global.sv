@@ -140,7 +140,6 @@ module tb_l1global;
   longint       reset_cycles_checked = 0;
   frame_t       actual_frame;
   bit           frame_bad;
-  bit           request_seen;
 
   function automatic void fail(input string text);
     errors++;
@@ -365,6 +364,9 @@ module tb_l1global;
             fail($sformatf("expect.txt line %0d: bad F line", line_number));
             continue;
           end
+          if (line.cycle - line.frame_start != longint'(GL_LATENCY))
+            fail($sformatf("expect.txt line %0d: beat 0 is not GL_LATENCY after the first input beat",
+                           line_number));
           foreach (line.ids[b]) begin
             if (line.ids[b] < 0 || line.ids[b] >= out_beats.size())
               fail($sformatf("expect.txt line %0d: unknown beat %0d", line_number, line.ids[b]));
@@ -427,7 +429,6 @@ module tb_l1global;
         if (beat == 0) begin
           actual_frame = '0;
           frame_bad = 0;
-          request_seen = 0;
         end
         actual_frame[GL_BEAT_W*beat+:GL_BEAT_W] = gl_data;
         if (gl_valid !== 1'b1 || gl_sof !== (beat == 0)) begin
@@ -443,6 +444,12 @@ module tb_l1global;
                gl_request, out_beats[frames[index].ids[0]][31:16], cycle));
         end
         if (beat == 0 && gl_request === 1'b1) requests_seen++;
+
+        // Measure the latency from the first input beat to the beat 0 seen
+        if (beat == 0 && gl_sof === 1'b1) begin
+          if (cycle - frames[index].frame_start < latency_min) latency_min = cycle - frames[index].frame_start;
+          if (cycle - frames[index].frame_start > latency_max) latency_max = cycle - frames[index].frame_start;
+        end
         if (gl_data !== expected) frame_bad = 1;
         beats_checked++;
 
@@ -451,10 +458,6 @@ module tb_l1global;
           if (frame_bad) report_frame(frames[index], actual_frame);
           if (frames[index].length == GL_BEATS) frames_checked++;
           else frames_partial++;
-          if (frames[index].cycle - frames[index].frame_start < latency_min)
-            latency_min = frames[index].cycle - frames[index].frame_start;
-          if (frames[index].cycle - frames[index].frame_start > latency_max)
-            latency_max = frames[index].cycle - frames[index].frame_start;
           if (frames_checked % PROGRESS_EVERY == 0 && frames[index].length == GL_BEATS)
             $display("tb: cycle %0d, %0d frames checked, %0d errors", cycle, frames_checked, errors);
         end
