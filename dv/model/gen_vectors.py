@@ -2,7 +2,6 @@
 # Vector generator for top-level cases
 
 import argparse
-import json
 import os
 import shutil
 import sys
@@ -10,7 +9,7 @@ import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, ring, spec, stim, system  # noqa: E402
+from model import cases, gen_global, ring, spec, stim, system  # noqa: E402
 
 SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
 
@@ -56,10 +55,8 @@ def main(argv=None):
     print(f"gen_vectors: {name}: building the script")
 
     # Cases of the global stage have their own generator
-    with open(args.case) as handle:
-        raw = json.load(handle)
+    raw = cases.load(args.case)
     if raw.get("kind") == "global":
-        from model import gen_global  # noqa: PLC0415
         try:
             gen_global.generate(raw, args.out, name)
         except (gen_global.GlobalCaseError, ValueError, KeyError) as error:
