@@ -805,7 +805,7 @@ class Beats:
 
 def add_junk(beats, rng):
     """Set the fields that the global stage does not take: bad links, new menu, no score, the list counts, the
-    sequence, the spare bits of e/gamma and tau slots, and the monitor words of beat 9."""
+    sequence, the spare bits of e/gamma and tau slots and of the sum lanes, and the monitor words of beat 9."""
     beats = list(beats)
     junk0 = ((int(rng.integers(0, 1 << 24)) << 32) | (1 << 57) | (1 << 59) | (int(rng.integers(0, 1 << 16)) << 64)
              | (int(rng.integers(0, 1 << 8)) << 72) | (int(rng.integers(0, 16)) << 80)
@@ -817,6 +817,11 @@ def add_junk(beats, rng):
             beats[beat] |= int(rng.integers(0, 32)) << (32 * lane + 27)
     for lane in range(4):
         beats[7] |= int(rng.integers(0, 4)) << (32 * lane + 30)
+
+    # Sum lanes above their fields: ET 30:23, HT 30, Ex and Ey 30:24 of each lane
+    sum_lanes = (int(rng.integers(0, 1 << 8)) << 23) | (int(rng.integers(0, 2)) << 62)
+    sum_lanes |= (int(rng.integers(0, 1 << 7)) << 88) | (int(rng.integers(0, 1 << 7)) << 120)
+    beats[6] ^= sum_lanes
     beats[9] |= (int(rng.integers(0, 1 << 10)) | (int(rng.integers(0, 1 << 10)) << 16)
                  | (int(rng.integers(0, 1 << 23)) << 32) | (1 << 81) | (3 << 96))
     return beats
