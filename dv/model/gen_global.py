@@ -100,28 +100,42 @@ def signed_field(value, width):
     return value & ((1 << 31) - 1)
 
 
-def instance_frame(content, bcid, instance, menu_id, seq, locked=1):
-    """The 10 beats of one instance frame, in the format of the instance's trigger frame."""
+def out_of_order(objects, size):
+    """Smallest ET first, behind an empty slot when the list has room."""
+    listed = list(reversed(instance_order(objects)))
+    return ([None] + listed) if len(listed) < size else listed
+
+
+def instance_frame(content, bcid, instance, menu_id, seq, locked=1, disorder=()):
+    """The 10 beats of one instance frame, in the format of the instance's trigger frame. The lists named in
+    disorder break the instance's order."""
     lists = {kind: instance_order(content.get(kind, [])) for kind in LIST_SIZES}
+    for kind in disorder:
+        lists[kind] = out_of_order(lists[kind], LIST_SIZES[kind])
     for kind, size in LIST_SIZES.items():
         if len(lists[kind]) > size:
             raise GlobalCaseError(f"{len(lists[kind])} {kind} objects in one instance frame")
-        for obj in lists[kind]:
+        for obj in [entry for entry in lists[kind] if entry is not None]:
             if not 0 <= obj["et"] < (1 << ET_WIDTHS[kind]) or not 0 <= obj["phi"] < 16 or not 0 <= obj["eta"] < 32:
                 raise GlobalCaseError(f"{kind} object {obj} out of range")
     flag = content.get("flag", 0)
     beats = [0] * BEATS
+    counts = {kind: sum(1 for entry in lists[kind] if entry is not None) for kind in LIST_SIZES}
     beats[0] = ((bcid & 0xFFF) | ((instance & 7) << IN_INSTANCE_LSB) | ((menu_id & 0xFFFF) << IN_MENU_LSB)
-                | (locked << IN_LOCKED_BIT) | (flag << IN_FLAG_BIT) | (len(lists["jet"]) << 64)
-                | (len(lists["eg"]) << 68) | ((seq & 0xFF) << 72) | (len(lists["tau"]) << 80))
+                | (locked << IN_LOCKED_BIT) | (flag << IN_FLAG_BIT) | (counts["jet"] << 64)
+                | (counts["eg"] << 68) | ((seq & 0xFF) << 72) | (counts["tau"] << 80))
     for slot, obj in enumerate(lists["jet"]):
-        beats[1 + slot // 4] |= pack_jet(obj) << (32 * (slot % 4))
+        if obj is not None:
+            beats[1 + slot // 4] |= pack_jet(obj) << (32 * (slot % 4))
     for slot, obj in enumerate(lists["eg"]):
-        beats[4 + slot // 4] |= pack_eg(obj) << (32 * (slot % 4))
+        if obj is not None:
+            beats[4 + slot // 4] |= pack_eg(obj) << (32 * (slot % 4))
     for slot, obj in enumerate(lists["tau"]):
-        beats[7] |= pack_tau(obj) << (32 * slot)
+        if obj is not None:
+            beats[7] |= pack_tau(obj) << (32 * slot)
     for slot, obj in enumerate(lists["lrj"]):
-        beats[8] |= pack_lrj(obj) << (32 * slot)
+        if obj is not None:
+            beats[8] |= pack_lrj(obj) << (32 * slot)
 
     # Sums and anomaly words
     et, ht = content.get("et", 0), content.get("ht", 0)
@@ -472,6 +486,7 @@ class Script:
         self.strobes = {}
         self.streams = [dict() for _ in range(INPUTS)]
         self.transfers = []
+        self.disordered = {}
         self.end = 0
 
     def in_reset(self, cycle):
@@ -709,7 +724,8 @@ class GlobalCycleModel:
             result = what.result
             self.frames.append({"cycle": cycle, "frame_start": what.frame_start, "crossing": what.crossing, "bcid": what.bcid,
                                 "request": int(result.request), "beats": list(result.beats), "length": BEATS,
-                                "first_of_menu": what.first_of_menu})
+                                "first_of_menu": what.first_of_menu,
+                                "undefined": self.script.disordered.get(what.frame_start, set())})
             self.latencies.add(cycle - what.frame_start)
             if result.request:
                 self.apply_event(cycle, ("count", "REQUEST_COUNT", 1))
@@ -966,6 +982,11 @@ def build_script(case, menus, rng):
                     shift = int(entry["delta"])
                 elif entry["kind"] == "junk":
                     beats = add_junk(beats, rng)
+                elif entry["kind"] == "disorder":
+                    kinds = tuple(entry.get("lists", LIST_SIZES))
+                    beats = instance_frame(contents[instance], bcid, inst, menu_id, tick, locked, kinds)
+                    at = start + source_delay + int(skew[instance])
+                    script.disordered[at] = script.disordered.get(at, set()) | set(kinds)
             script.place_frame(instance, start + source_delay + int(skew[instance]) + shift, beats, fault)
 
     # Drain, then read every counter
@@ -1005,6 +1026,20 @@ def counter_reads(at):
 
 # Files
 
+UNDEFINED_FIELDS = {"jet": [(128, 408), (1189, 39)], "eg": [(536, 232)], "tau": [(768, 128)],
+                    "lrj": [(896, 136)]}
+
+
+def compare_mask(kinds):
+    """Beats of the compare mask of a frame whose used inputs break the list order of the given kinds. The
+    lists of those kinds are undefined, and MHT with the jet list."""
+    mask = (1 << (BEATS * 128)) - 1
+    for kind in kinds:
+        for lsb, width in UNDEFINED_FIELDS[kind]:
+            mask &= ~(((1 << width) - 1) << lsb)
+    return [(mask >> (128 * beat)) & BEAT_MASK for beat in range(BEATS)]
+
+
 def write_files(folder, script, cycle_model):
     os.makedirs(folder, exist_ok=True)
     beats = Beats()
@@ -1043,6 +1078,9 @@ def write_files(folder, script, cycle_model):
         frame_lines.append(f"F {frame['cycle']} {frame['frame_start']} {frame['crossing']} {frame['bcid']} "
                            f"{frame['request']} "
                            f"{frame['length']} {ids}")
+        if frame["undefined"]:
+            masks = " ".join(str(out.id(value)) for value in compare_mask(sorted(frame["undefined"])))
+            frame_lines.append(f"K {frame['cycle']} {masks}")
     with open(os.path.join(folder, "expect.txt"), "w") as handle:
         handle.write("# Global frames expected by the model, written by dv/model/gen_global.py\n")
         for index, value in enumerate(out.values):

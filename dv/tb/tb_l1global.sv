@@ -121,6 +121,7 @@ module tb_l1global;
   frame_line_t  frames       [$];
   int           frame_at     [longint];
   bit           dont_care    [longint];
+  frame_t       frame_mask   [longint];
   field_t       fields       [$];
   string        case_dir;
   longint       end_cycle = 0;
@@ -133,6 +134,7 @@ module tb_l1global;
   longint       frames_partial = 0;
   longint       beats_checked = 0;
   longint       idle_checked = 0;
+  longint       masked_frames = 0;
   longint       requests_seen = 0;
   longint       latency_min = 64'h7fff_ffff_ffff_ffff;
   longint       latency_max = -1;
@@ -219,6 +221,7 @@ module tb_l1global;
     expected = expected_frame(line);
     care = '0;
     for (int b = 0; b < line.length; b++) care[GL_BEAT_W*b+:GL_BEAT_W] = '1;
+    if (frame_mask.exists(line.cycle)) care &= frame_mask[line.cycle];
     diff = (expected ^ actual) & care;
     foreach (fields[f]) begin
       want = '0;
@@ -256,6 +259,7 @@ module tb_l1global;
     logic  [31:0] extra;
     int           error;
     frame_line_t  line;
+    int           mask_ids [GL_BEATS];
     int           line_number;
     string        word;
 
@@ -348,6 +352,22 @@ module tb_l1global;
           if (count != 2 || id != out_beats.size())
             fail($sformatf("expect.txt line %0d: bad B line", line_number));
           out_beats.push_back(value);
+        end
+        "K": begin
+          count = $sscanf(text, "K %d %d %d %d %d %d %d %d %d %d %d", at, mask_ids[0], mask_ids[1],
+                          mask_ids[2], mask_ids[3], mask_ids[4], mask_ids[5], mask_ids[6], mask_ids[7],
+                          mask_ids[8], mask_ids[9]);
+          if (count != 11) begin
+            fail($sformatf("expect.txt line %0d: bad K line", line_number));
+            continue;
+          end
+          frame_mask[at] = '0;
+          foreach (mask_ids[b]) begin
+            if (mask_ids[b] < 0 || mask_ids[b] >= out_beats.size())
+              fail($sformatf("expect.txt line %0d: unknown beat %0d", line_number, mask_ids[b]));
+            else frame_mask[at][GL_BEAT_W*b+:GL_BEAT_W] = out_beats[mask_ids[b]];
+          end
+          masked_frames++;
         end
         "X": begin
           count = $sscanf(text, "X %d", at);
@@ -450,7 +470,12 @@ module tb_l1global;
           if (cycle - frames[index].frame_start < latency_min) latency_min = cycle - frames[index].frame_start;
           if (cycle - frames[index].frame_start > latency_max) latency_max = cycle - frames[index].frame_start;
         end
-        if (gl_data !== expected) frame_bad = 1;
+        if (frame_mask.exists(frames[index].cycle)) begin
+          if (((gl_data ^ expected) & frame_mask[frames[index].cycle][GL_BEAT_W*beat+:GL_BEAT_W]) !== '0)
+            frame_bad = 1;
+        end else if (gl_data !== expected) begin
+          frame_bad = 1;
+        end
         beats_checked++;
 
         // Close the frame at its last checked beat
@@ -489,6 +514,9 @@ module tb_l1global;
     errors += u_apb.errors;
     $display("tb: %0d frames checked whole, %0d cut by a reset or the end, %0d beats, %0d idle cycles",
              frames_checked, frames_partial, beats_checked, idle_checked);
+    if (masked_frames != 0)
+      $display("tb: %0d frames compared without the fields that the specification leaves undefined",
+               masked_frames);
     $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads, %0d reset cycles checked",
              requests_seen, u_apb.writes, u_apb.refused, u_apb.reads, reset_cycles_checked);
     if (latency_max >= 0)
