@@ -14,8 +14,29 @@ the verification, or a margin, with its reason.
 Failing tests
 -------------
 
-No test of ``make test``, ``make formal`` or ``make coverage`` fails, and the mutant table
-records no survivor. ``dv/known_failures.txt`` holds no entry.
+No test of the instance in ``make test``, ``make formal`` or ``make coverage`` fails, and the
+mutant table records no survivor. Two cases of the global stage fail today, and
+``dv/known_failures.txt`` names them. Each failure is given as a short case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Failure
+   * - ``gl_registers``
+     - A read of address ``0x0006`` with its setup phase in cycle 56 completes with ``pslverr``
+       low and returns ``0x00010000``, the value of ``VERSION``. The configuration port refuses
+       an address that is not in the map, so ``pslverr`` high and zero data are expected. Every
+       other transfer and every frame of the case match.
+   * - ``gl_list_order``
+     - Menu ``0x0F00``, crossing ID 5, beat 0 in cycle 789. Input 0 sends its jets out of order,
+       slot 0 empty and slots 1 to 5 in rising ET (174651, 257709, 1334001, 1362468, 2085162),
+       while inputs 1 to 5 send 4, 6, 4, 8 and 7 jets in order. The frame carries 13 jets sent
+       where ``min(12, 34)`` = 12 is expected. In the case every count of beat 0 of a frame with
+       an input out of order misses ``min(K, valid objects)``, jets up to 15 and below it too, for
+       all four lists. The lists and MHT, which the specification leaves undefined for such a
+       frame, are not compared, and every other field matches.
 
 Implementation
 --------------
@@ -212,3 +233,38 @@ Global stage model
      - ``GlobalStage`` counts ``REQUEST_COUNT``, ``INPUT_MISSED`` and the condition counters
        once per sent crossing. The cycle in which each counter counts, and its race with
        ``COUNTER_CLEAR``, are left to the cycle-level play of the testbench.
+
+Global testbench
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Bound checkers of the global units
+     - ``dv/tb/tests_global.txt`` runs with ``dv/tb/gl_sim.f``, without the checkers, because
+       ``rtl/chk/gl_checkers.f`` does not exist yet and ``dv/tb/gl_sim_chk.f`` reads it. With
+       the checkers of ``rtl/chk/ery_gl_*_chk.sv`` bound through a list of their own, every case
+       gives the same result except ``gl_reset``: the assertion ``a_beat_order`` of
+       ``ery_gl_input_chk`` fails in cycle 2538, after the reset of one cycle in cycle 2537 that
+       falls inside a frame, while every frame and transfer of the case matches.
+   * - First cycle of a reset
+     - The outputs of the cycle in which ``rst_n`` first falls still come from before the reset,
+       so the testbench does not compare that cycle. From the next cycle of the reset every
+       output is compared with zero.
+   * - ``bc0`` without a strobe
+     - The vectors give ``bc0`` only together with a strobe, so no case plays the
+       ``BC0_ERRORS`` rule for a ``bc0`` alone.
+   * - Zero vector
+     - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
+       1136, although the specification gives it no meaning.
+   * - Unaligned addresses
+     - The vectors expect a transfer to an address that is not a multiple of 4 to be refused, as
+       the instance's model does, because the register map lists word addresses only.
+   * - Random start state
+     - The simulator option of a random start state names ``ery_l1calo`` only, so every global
+       case starts from the simulator's unknown state.
+   * - Counter saturation
+     - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.

@@ -564,6 +564,9 @@ for the frame content. The fields of a case file are listed in ``dv/model/README
      - Read with its setup phase in cycle ``c``, its expected data and ``pslverr``.
    * - ``X <c>``
      - Cycle not compared (``expect.txt``), the first cycle of each reset.
+   * - ``K <c> <m0> .. <m9>``
+     - Compare mask of the frame whose beat 0 is in cycle ``c``, one beat of the dictionary for
+       each beat. A clear bit is not compared.
    * - ``F <c> <e> <n> <id> <r> <len> <b0> .. <b9>``
      - Frame of crossing ``n`` (counted from the start of the run) with crossing ID ``id`` and
        request ``r``, beat 0 in cycle ``c`` and first input beat in cycle ``e``. Only the first
@@ -629,6 +632,9 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_registers``
      - Every register at its reset value, refused writes of every kind, reserved bits, and a
        menu written register by register and switched in
+   * - ``gl_list_order``
+     - Inputs whose lists break the instance's order. The frame is compared without the lists
+       and MHT, which the specification leaves undefined, and every other field must hold
    * - ``gl_saturated_10k``
      - 10,000 consecutive crossings with full lists, every tower-derived field saturated and
        all 32 conditions enabled
@@ -637,6 +643,10 @@ stage keeps starting crossings with every input absent, and every counter is the
 crossings, none lost and every frame checked. ``make test`` runs the global cases once
 ``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f`` exists the list runs without the bound
 checkers of the global units, and ``dv/tb/gl_sim_chk.f`` is the file list that adds them.
+
+On the global units of this release, ``dv/run_tests.py`` on ``dv/tb/tests_global.txt`` passes
+every case but ``gl_registers`` and ``gl_list_order``, whose failures are listed in
+``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the global cases.
 
 To run one case, generate its vectors and run its line::
 
