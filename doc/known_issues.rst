@@ -247,9 +247,12 @@ Global testbench
      - ``dv/tb/tests_global.txt`` runs with ``dv/tb/gl_sim.f``, without the checkers, because
        ``rtl/chk/gl_checkers.f`` does not exist yet and ``dv/tb/gl_sim_chk.f`` reads it. With
        the checkers of ``rtl/chk/ery_gl_*_chk.sv`` bound through a list of their own, every case
-       gives the same result except ``gl_reset``: the assertion ``a_beat_order`` of
-       ``ery_gl_input_chk`` fails in cycle 2538, after the reset of one cycle in cycle 2537 that
-       falls inside a frame, while every frame and transfer of the case matches.
+       gives the same result except ``gl_reset`` and ``gl_reset_sweep``. There the assertion
+       ``a_beat_order`` of ``ery_gl_input_chk`` fails in the cycle after each reset of one cycle
+       (cycle 2538 after the reset in cycle 2537 of ``gl_reset``, and cycles 844, 1447 and 2050
+       of ``gl_reset_sweep``), and ``a_latency`` of ``ery_gl_decide_chk`` fails with it in cycle
+       844. Resets of two and three cycles pass, and every frame and transfer of both cases
+       matches.
    * - First cycle of a reset
      - The outputs of the cycle in which ``rst_n`` first falls still come from before the reset,
        so the testbench does not compare that cycle. From the next cycle of the reset every

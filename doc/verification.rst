@@ -625,6 +625,9 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_reset``
      - Resets under traffic, while a switch is armed and while one is in flight, transfers in
        the first cycle after each, counters before and after, and inputs on the reset menu ID
+   * - ``gl_reset_sweep``
+     - A reset of one to three cycles at each cycle of a crossing, on the reset menu, with a
+       status read in the first cycle after each
    * - ``gl_crossing_timing``
      - Resyncs under traffic with a short lock, missing strobes, a ``bc0`` off the orbit
        boundary, ``ORBIT_LENGTH`` written under traffic, and ``COUNTER_CLEAR`` and reads in the
