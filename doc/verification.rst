@@ -618,7 +618,8 @@ stage keeps starting crossings with every input absent, and every counter is the
      - Saturated sums and jets in one, some and all inputs, beside unsaturated full-scale sums
    * - ``gl_mass``
      - Dijet mass just below, at and above its threshold for four jet pairs with two row
-       geometries loaded in turn, and the minimum eta distance at and past the pair's distance
+       geometries loaded in turn, the minimum eta distance at and past the pair's distance, and
+       tables at the ends of their ranges that clamp ``DM`` at zero and at its largest value
    * - ``gl_prescale_switch``
      - Prescales 0, 1, 2, 3, 7, 1000 and the largest value across four switches under traffic,
        refused shadow writes and arms, and ``ACTIVE_MENU_ID`` read on both sides of its change

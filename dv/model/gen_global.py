@@ -407,6 +407,12 @@ def build_menu(model, description, pairs=None):
     etas = geometry(description.get("geometry", "uniform"))
     cosh = [int(round(4096 * math.cosh(eta))) for eta in etas]
     sinh = [int(round(4096 * math.sinh(eta))) for eta in etas]
+
+    # Tables given row by row, repeated over the 32 rows
+    if "cosh" in description:
+        cosh = [number(description["cosh"][row % len(description["cosh"])]) for row in range(32)]
+    if "sinh" in description:
+        sinh = [number(description["sinh"][row % len(description["sinh"])]) for row in range(32)]
     for entry in description.get("conds", []):
         # Place a mass threshold relative to the mass of a pair of the case
         if entry is not None and "mass_near" in entry:
