@@ -591,6 +591,9 @@ stage keeps starting crossings with every input absent, and every counter is the
        5, each condition both passing and failing
    * - ``gl_ties``
      - Objects of equal ET across inputs and slots
+   * - ``gl_ranks``
+     - Rank patterns on all four lists: one input above the others, strict interleaving of the
+       inputs both ways, full ties, a single object, and every other input empty
    * - ``gl_et0``
      - Valid objects of ET 0 beside empty slots, and object conditions at threshold 0 on empty
        crossings

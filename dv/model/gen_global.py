@@ -365,6 +365,36 @@ def traffic_mass(rng, tick, style):
     return inputs
 
 
+def traffic_ranks(rng, tick, style):
+    """Rank patterns: one input above the rest, strict interleaving both ways, full ties, a single object."""
+    pattern = tick % 6
+    leader = (tick // 6) % INPUTS
+    inputs = [{} for _ in range(INPUTS)]
+    for kind, size in LIST_SIZES.items():
+        top = (1 << ET_WIDTHS[kind]) - 1
+        for index in range(INPUTS):
+            objects = []
+            for slot in range(size):
+                if pattern == 0:
+                    et = top - slot if index == leader else slot
+                elif pattern == 1:
+                    et = top - (slot * INPUTS + index)
+                elif pattern == 2:
+                    et = top - (slot * INPUTS + INPUTS - 1 - index)
+                elif pattern == 3:
+                    et = 777
+                elif pattern == 4:
+                    et = top if index == leader and slot == 0 else None
+                else:
+                    et = top - slot * INPUTS if index % 2 else None
+                if et is None:
+                    continue
+                objects.append({"et": et, "phi": (slot + index) % 16, "eta": (3 * slot + index) % 32,
+                                "iso": slot % 2, "hoe": index % 2, "subjets": 1 + slot % 15})
+            inputs[index][kind] = objects
+    return inputs
+
+
 TRAFFIC = {
     "random": traffic_random,
     "ties": traffic_ties,
@@ -375,6 +405,7 @@ TRAFFIC = {
     "met_axes": traffic_met_axes,
     "saturated_sums": traffic_saturated_sums,
     "mass": traffic_mass,
+    "ranks": traffic_ranks,
 }
 
 
