@@ -11,7 +11,6 @@ module tb_l1global;
   localparam longint PROGRESS_EVERY = 100;
   localparam int REPORT_LIMIT = 60;
   localparam int FRAME_BITS = GL_FRAME_W;
-  localparam int NO_FRAME = -1;
 
   typedef logic [GL_BEAT_W-1:0] beat_t;
   typedef logic [FRAME_BITS-1:0] frame_t;
