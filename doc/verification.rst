@@ -602,15 +602,15 @@ stage keeps starting crossings with every input absent, and every counter is the
        field
    * - ``gl_absent_cut``
      - Each input absent by valid low, by start low and by a start without valid, cut at each
-       beat 1 to 9 by valid low, by valid low for one beat and by a start bit, and inputs 1, 2, 5
-       and 10 cycles early or late
+       beat 1 to 9 by valid low, by valid low for one beat and by a start bit, inputs 1, 2, 5
+       and 10 cycles early or late, and data and start bits under valid low in idle cycles
    * - ``gl_wrong_ids``
      - A wrong crossing ID, instance ID or menu ID, or the locked bit clear, on one input and on
        several, with the fields that the stage does not take set at random
    * - ``gl_frame_delay``
      - ``FRAME_DELAY`` lowered and raised under traffic in both directions, writes on and one
-       cycle before a crossing start, refused values, skipped crossings counted, and an armed
-       switch whose crossing ID 0 is skipped
+       cycle before a crossing start, refused values, skipped crossings counted, an armed
+       switch whose crossing ID 0 is skipped, and data under valid low in the gaps
    * - ``gl_windows``
      - Eta window edges, each minimum count 1 to 4 for each object type, and the isolation and
        H/E flags

@@ -1026,6 +1026,15 @@ def build_script(case, menus, rng):
                     script.disordered[at] = script.disordered.get(at, set()) | set(kinds)
             script.place_frame(instance, start + source_delay + int(skew[instance]) + shift, beats, fault)
 
+    # Fill the idle cycles of the traffic with data, and start bits now and then, under valid low
+    if case.get("idle_junk"):
+        last_source = first_tick + XING * ticks + FRAME_DELAY_MAX + BEATS
+        for stream in script.streams:
+            for cycle in range(first_tick, last_source):
+                if cycle not in stream:
+                    stream[cycle] = (0, int(rng.random() < 0.25), int(rng.integers(0, 1 << 62)) << 64
+                                     | int(rng.integers(0, 1 << 62)))
+
     # Drain, then read every counter
     last = first_tick + XING * ticks + FRAME_DELAY_MAX + GL_LATENCY + 2 * BEATS
     final = counter_reads(last)
