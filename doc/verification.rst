@@ -642,6 +642,10 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_list_order``
      - Inputs whose lists break the instance's order. The frame is compared without the lists
        and MHT, which the specification leaves undefined, and every other field must hold
+   * - ``gl_soak``
+     - 2,000 crossings of random traffic with random input faults in 4 % of the crossings, and
+       ``FRAME_DELAY`` writes, menu loads and switches, clears, counter reads, resyncs and source
+       menu changes at random ticks
    * - ``gl_saturated_10k``
      - 10,000 consecutive crossings with full lists, every tower-derived field saturated and
        all 32 conditions enabled

@@ -921,10 +921,11 @@ def build_script(case, menus, rng):
 
     # Actions by source crossing
     actions = {}
-    for action in case.get("actions", []):
+    for action in case.get("actions", []) + random_actions(case.get("random_actions"), rng):
         actions.setdefault(int(action["tick"]), []).append(action)
     faults = {}
-    for fault in case.get("faults", []) + sweep_faults(case.get("fault_sweeps", [])):
+    for fault in (case.get("faults", []) + sweep_faults(case.get("fault_sweeps", []))
+                  + random_faults(case.get("random_faults"), ticks, rng)):
         ticks_of = fault.get("ticks", [fault.get("tick")])
         if isinstance(ticks_of, dict):
             ticks_of = range(int(ticks_of["from"]), int(ticks_of["to"]), int(ticks_of.get("step", 1)))
@@ -1058,6 +1059,60 @@ def sweep_faults(sweeps):
                     fault.update(sweep.get("extra", {}))
                     faults.append(fault)
                     tick += step
+    return faults
+
+
+def random_actions(rule, rng):
+    """Actions at random ticks: FRAME_DELAY with the sources following, menu loads, clears, reads, resyncs and
+    source menu changes."""
+    if not rule:
+        return []
+    actions = []
+    delay = int(rule.get("frame_delay", FRAME_DELAY_RESET))
+    menus = rule.get("menus", [])
+    loaded = rule.get("first_menu")
+    source_menus = rule.get("source_menus", [])
+    counters = [REG_REQUEST_COUNT, REG_FRAMES_SKIPPED, REG_STROBE_ERRORS, REG_BC0_ERRORS, REG_ACTIVE_MENU_ID]
+    counters += [REG_INPUT_MISSED + 4 * index for index in range(INPUTS)]
+    counters += [REG_COND_PASSED + 4 * index for index in range(CONDS)]
+    counters += [REG_COND_ACCEPTED + 4 * index for index in range(CONDS)]
+    for tick in range(int(rule["from"]), int(rule["to"]), int(rule["every"])):
+        kind = rule["kinds"][int(rng.integers(0, len(rule["kinds"])))]
+        offset = int(rng.integers(0, XING))
+        if kind == "frame_delay":
+            delay = int(rng.integers(FRAME_DELAY_MIN, FRAME_DELAY_MAX + 1))
+            actions.append({"tick": tick, "do": "frame_delay", "value": delay, "offset": offset})
+            actions.append({"tick": tick + 1, "do": "source_delay", "value": delay})
+        elif kind == "load" and len(menus) > 1:
+            name = menus[(menus.index(loaded) + 1) % len(menus)] if loaded in menus else menus[0]
+            actions.append({"tick": tick, "do": "load", "menu": name, "from": loaded, "offset": offset})
+            loaded = name
+        elif kind == "read":
+            for _ in range(int(rng.integers(1, 4))):
+                addr = counters[int(rng.integers(0, len(counters)))]
+                actions.append({"tick": tick, "do": "read", "addr": addr, "offset": offset})
+        elif kind == "source_menu" and source_menus:
+            value = source_menus[int(rng.integers(0, len(source_menus)))]
+            actions.append({"tick": tick, "do": "source_menu", "value": value})
+        elif kind in ("clear", "resync"):
+            actions.append({"tick": tick, "do": kind, "offset": offset})
+    return actions
+
+
+def random_faults(rule, ticks, rng):
+    """A fault of a random kind on a random input, in a share of the ticks."""
+    if not rule:
+        return []
+    faults = []
+    kinds = rule["kinds"]
+    for tick in range(int(rule.get("from", 0)), ticks):
+        while rng.random() < float(rule["rate"]):
+            kind = kinds[int(rng.integers(0, len(kinds)))]
+            fault = {"tick": tick, "input": int(rng.integers(0, INPUTS)), "kind": kind,
+                     "beat": int(rng.integers(1, BEATS)), "delta": int(rng.integers(1, 4)) * int(rng.choice([-1, 1]))}
+            if kind == "cut_valid":
+                fault["resume"] = bool(rng.integers(0, 2))
+            faults.append(fault)
     return faults
 
 
