@@ -15,7 +15,7 @@ Failing tests
 -------------
 
 No test of the instance in ``make test``, ``make formal`` or ``make coverage`` fails, and the
-mutant table records no survivor. Two cases of the global stage fail today, and
+mutant table records no survivor. Three cases of the global stage fail today, and
 ``dv/known_failures.txt`` names them. Each failure is given as a short case.
 
 .. list-table::
@@ -37,6 +37,15 @@ mutant table records no survivor. Two cases of the global stage fail today, and
        an input out of order misses ``min(K, valid objects)``, jets up to 15 and below it too, for
        all four lists. The lists and MHT, which the specification leaves undefined for such a
        frame, are not compared, and every other field matches.
+   * - ``gl_switch_edges``
+     - The switch to menu ``0x1101`` has its last frame beat in cycle 1228. A shadow write to
+       ``0x0C18`` with its access phase in cycle 1229 is refused, and so is a ``MENU_ARM`` with
+       its access phase in the cycle after the last beat of a later switch frame (cycle 1869),
+       so the switch expected at crossing 160 does not happen. The switch is in flight only until
+       that last beat, and a ``STATUS`` read set up in the cycle after it shows the switch done,
+       so both writes are expected to be taken, as the instance takes them. The same writes one
+       cycle earlier are refused as expected, and ``MENU_ARM`` in the cycle before and in the
+       cycle of the start of a crossing with ID 0 behaves as specified.
 
 Implementation
 --------------

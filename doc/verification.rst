@@ -639,6 +639,10 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_registers``
      - Every register at its reset value, refused writes of every kind, reserved bits, and a
        menu written register by register and switched in
+   * - ``gl_switch_edges``
+     - Shadow writes, ``MENU_ARM``, ``STATUS`` and ``ACTIVE_MENU_ID`` pinned to the cycles around
+       the last beat of a switch frame, and ``MENU_ARM`` in the cycle before and in the cycle of
+       the start of a crossing with ID 0
    * - ``gl_list_order``
      - Inputs whose lists break the instance's order. The frame is compared without the lists
        and MHT, which the specification leaves undefined, and every other field must hold
@@ -656,7 +660,8 @@ crossings, none lost and every frame checked. ``make test`` runs the global case
 checkers of the global units, and ``dv/tb/gl_sim_chk.f`` is the file list that adds them.
 
 On the global units of this release, ``dv/run_tests.py`` on ``dv/tb/tests_global.txt`` passes
-every case but ``gl_registers`` and ``gl_list_order``, whose failures are listed in
+every case but ``gl_registers``, ``gl_list_order`` and ``gl_switch_edges``, whose failures are
+listed in
 ``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the global cases.
 
 To run one case, generate its vectors and run its line::

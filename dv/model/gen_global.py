@@ -969,7 +969,8 @@ def build_script(case, menus, rng):
                 if action.get("arm", True):
                     transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
             elif kind == "arm":
-                transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
+                transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, exact=action.get("exact", False),
+                                          label="arm"))
             elif kind == "clear":
                 transfers.append(Transfer(True, REG_CTRL, CTRL_COUNTER_CLEAR, earliest=at,
                                           exact=action.get("exact", False), label="clear"))
