@@ -656,13 +656,14 @@ stage keeps starting crossings with every input absent, and every counter is the
 
 ``gl_saturated_10k`` is the throughput target of the global stage: 10,000 consecutive
 crossings, none lost and every frame checked. ``make test`` runs the global cases once
-``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f`` exists the list runs without the bound
-checkers of the global units, and ``dv/tb/gl_sim_chk.f`` is the file list that adds them.
+``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f``
+exists the list runs without the bound checkers of the global units, and
+``dv/tb/gl_sim_chk.f`` is the file list that adds them.
 
 On the global units of this release, ``dv/run_tests.py`` on ``dv/tb/tests_global.txt`` passes
 every case but ``gl_registers``, ``gl_list_order`` and ``gl_switch_edges``, whose failures are
-listed in
-``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the global cases.
+listed in ``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the
+global cases.
 
 To run one case, generate its vectors and run its line::
 
