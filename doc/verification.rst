@@ -636,6 +636,9 @@ stage keeps starting crossings with every input absent, and every counter is the
      - Resyncs under traffic with a short lock, missing strobes, a ``bc0`` off the orbit
        boundary, ``ORBIT_LENGTH`` written under traffic, and ``COUNTER_CLEAR`` and reads in the
        cycles around the increments
+   * - ``gl_resync_edges``
+     - ``RESYNC`` in the cycle of a crossing start, in the cycle before one, and in the cycle
+       before a stray strobe whose short lock skips its first crossing
    * - ``gl_registers``
      - Every register at its reset value, refused writes of every kind, reserved bits, and a
        menu written register by register and switched in
