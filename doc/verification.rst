@@ -639,6 +639,8 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_resync_edges``
      - ``RESYNC`` in the cycle of a crossing start, in the cycle before one, and in the cycle
        before a stray strobe whose short lock skips its first crossing
+   * - ``gl_counter_edges``
+     - Reads of each counter pinned to the cycle in which it counts and to the cycle after
    * - ``gl_registers``
      - Every register at its reset value, refused writes of every kind, reserved bits, and a
        menu written register by register and switched in
