@@ -36,7 +36,8 @@ mutant table records no survivor. Three cases of the global stage fail today, an
        where ``min(12, 34)`` = 12 is expected. In the case every count of beat 0 of a frame with
        an input out of order misses ``min(K, valid objects)``, jets up to 15 and below it too, for
        all four lists. The lists and MHT, which the specification leaves undefined for such a
-       frame, are not compared, and every other field matches.
+       frame, are not compared, and every other field matches. Bound to the run, the checker of
+       ``ery_gl_sort`` reports the same counts.
    * - ``gl_switch_edges``
      - The switch to menu ``0x1101`` has its last frame beat in cycle 1228. A shadow write to
        ``0x0C18`` with its access phase in cycle 1229 is refused, and so is a ``MENU_ARM`` with
