@@ -567,6 +567,31 @@ class Script:
 
 # Cycle model of the global stage
 
+SLOT_PLACES = {"jet": [(1 + slot // 4, slot % 4) for slot in range(12)],
+               "eg": [(4 + slot // 4, slot % 4) for slot in range(8)],
+               "tau": [(7, slot) for slot in range(4)], "lrj": [(8, slot) for slot in range(4)]}
+
+
+def out_of_order_kinds(frames, result):
+    """List kinds in which a used input breaks the instance's order: a valid slot after an empty one, or a larger
+    ET after a smaller one. A cut input counts with its used beats only."""
+    kinds = set()
+    for index, beats in enumerate(frames):
+        if beats is None or (result.absent >> index) & 1:
+            continue
+        for kind, places in SLOT_PLACES.items():
+            last = None
+            for beat, lane in places:
+                word = (beats[beat] >> (32 * lane)) & 0xFFFFFFFF if beat < len(beats) else 0
+                valid = word & 1
+                et = (word >> 1) & ((1 << ET_WIDTHS[kind]) - 1)
+                if valid and (last == "empty" or (last is not None and et > last)):
+                    kinds.add(kind)
+                    break
+                last = et if valid else "empty"
+    return kinds
+
+
 class Pending:
     """Effects of one sent crossing, due at later cycles."""
 
@@ -576,6 +601,7 @@ class Pending:
         self.bcid = bcid
         self.result = result
         self.first_of_menu = first_of_menu
+        self.undefined = set()
 
 
 class GlobalCycleModel:
@@ -743,8 +769,10 @@ class GlobalCycleModel:
             first = True
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
             self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
-        result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
+        frames = self.take_inputs(frame_start)
+        result = self.stage.crossing(frames, bcid, self.id_locked)
         pending = Pending(self.crossings_total - 1, frame_start, bcid, result, first)
+        pending.undefined = out_of_order_kinds(frames, result)
         self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
         self.events.setdefault(frame_start + GL_LATENCY, []).append(("frame", pending, 0))
 
@@ -762,7 +790,7 @@ class GlobalCycleModel:
             self.frames.append({"cycle": cycle, "frame_start": what.frame_start, "crossing": what.crossing, "bcid": what.bcid,
                                 "request": int(result.request), "beats": list(result.beats), "length": BEATS,
                                 "first_of_menu": what.first_of_menu,
-                                "undefined": self.script.disordered.get(what.frame_start, set())})
+                                "undefined": what.undefined | self.script.disordered.get(what.frame_start, set())})
             self.latencies.add(cycle - what.frame_start)
             if result.request:
                 self.apply_event(cycle, ("count", "REQUEST_COUNT", 1))
