@@ -540,8 +540,8 @@ and ID lock, resync, ``FRAME_DELAY`` taken at each crossing start, the send and 
 taking at ``E(n)``, cuts, the menu switch at an orbit boundary, resets and the cycle in which
 each counter counts. For every sent crossing it calls ``GlobalStage.crossing`` of the model
 for the frame content. Where a used input sends a list out of the instance's order, by a fault
-or because a cut leaves the next frame's header in a list beat, the generator writes a compare
-mask that leaves out that global list, and MHT with the jet list. The fields of a case file are listed in ``dv/model/README.rst``.
+or because a frame without its start bit lands inside the beats of a taken input, the generator
+writes a compare mask that leaves out that global list, and MHT with the jet list. The fields of a case file are listed in ``dv/model/README.rst``.
 
 .. list-table:: Lines of the global vector files
    :header-rows: 1
