@@ -3,6 +3,7 @@
 module ery_gl_decide_chk
   import ery_pkg::*;
   import ery_gl_pkg::*;
+  import ery_gl_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -154,6 +155,9 @@ module ery_gl_decide_chk
       obj_seen_q <= '0;
       sums_seen_q <= '0;
       active_q <= '0;
+      for (int r = 0; r < COSH_ROWS; r++) begin
+        active_q.cosh[r] <= GL_COSH_RESET;
+      end
       for (int k = 0; k < GL_CONDS; k++) begin
         passes_since[k] <= 0;
       end
@@ -315,19 +319,19 @@ module ery_gl_decide_chk
 
   a_jet_once :
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid |-> jet_fresh)
-  else $error("jets of tag %0d came twice", jet_tag);
+  else $error("jets of tag %0d came twice", $sampled(jet_tag));
 
   a_obj_once :
   assert property (@(posedge clk) disable iff (!rst_n) obj_valid |-> obj_fresh)
-  else $error("objects of tag %0d came twice", obj_tag);
+  else $error("objects of tag %0d came twice", $sampled(obj_tag));
 
   a_sums_once :
   assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> sums_fresh)
-  else $error("sums of tag %0d came twice", sums_tag);
+  else $error("sums of tag %0d came twice", $sampled(sums_tag));
 
   a_parts_in :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid |-> parts_in)
-  else $error("missing energy of tag %0d came before the other parts", miss_tag);
+  else $error("missing energy of tag %0d came before the other parts", $sampled(miss_tag));
 
   a_first_agrees :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,37 +350,53 @@ module ery_gl_decide_chk
 
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> trig_tag == head.tag)
-  else $error("trigger word tag %0d, expected %0d", trig_tag, head.tag);
+  else $error("trigger word tag %0d, expected %0d", $sampled(trig_tag), $sampled(head.tag));
 
   a_passed :
   assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> trig_passed == head.passed)
-  else $error("tag %0d passed %h, expected %h", trig_tag, trig_passed, head.passed);
+  else
+    $error(
+        "tag %0d passed %h, expected %h", $sampled(trig_tag), $sampled(trig_passed),
+        $sampled(head.passed)
+    );
 
   a_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_passed & ~head.enabled) == '0)
-  else $error("tag %0d: a disabled condition passed (%h)", trig_tag, trig_passed & ~head.enabled);
+  else
+    $error(
+        "tag %0d: a disabled condition passed (%h)", $sampled(trig_tag),
+        $sampled(trig_passed) & ~$sampled(head.enabled)
+    );
 
   // Prescales
   a_accept_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_accepted & ~trig_passed) == '0)
-  else $error("tag %0d accepted %h outside the passed %h", trig_tag, trig_accepted, trig_passed);
+  else
+    $error(
+        "tag %0d accepted %h outside the passed %h", $sampled(trig_tag), $sampled(trig_accepted),
+        $sampled(trig_passed)
+    );
 
   a_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_accepted & head.blocked) == '0)
-  else $error("tag %0d: a condition of prescale 0 accepted", trig_tag);
+  else $error("tag %0d: a condition of prescale 0 accepted", $sampled(trig_tag));
 
   a_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_accepted & head.single) == (trig_passed & head.single))
-  else $error("tag %0d: a pass of prescale 1 not accepted", trig_tag);
+  else $error("tag %0d: a pass of prescale 1 not accepted", $sampled(trig_tag));
 
   a_prescale :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> trig_accepted == head.accepted)
-  else $error("tag %0d accepted %h, expected %h", trig_tag, trig_accepted, head.accepted);
+  else
+    $error(
+        "tag %0d accepted %h, expected %h", $sampled(trig_tag), $sampled(trig_accepted),
+        $sampled(head.accepted)
+    );
 
   // Condition types passing and failing
   for (genvar type_index = 0; type_index < COND_TYPES; type_index++) begin : g_type
