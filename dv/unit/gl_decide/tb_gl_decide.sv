@@ -58,6 +58,8 @@ module tb_gl_decide;
   int passes = 0;
   int accepts = 0;
   int errors = 0;
+  int edges = 0;
+  gl_menu_t active_menu = '0;
 
   ery_gl_menu_if menu ();
   ery_gl_list_if lists ();
@@ -194,6 +196,73 @@ module tb_gl_decide;
     return value;
   endfunction
 
+  // DM of two jets from the menu's tables, as the dijet mass defines it
+  function automatic longint pair_dm(input gl_menu_t tables, input gl_jet_t jet_a,
+                                     input gl_jet_t jet_b);
+    longint ch;
+    longint cosd;
+    longint dm;
+    real angle;
+    int d;
+    ch = longint'(tables.cosh[jet_a.eta]) * longint'(tables.cosh[jet_b.eta])
+       - longint'(signed'(tables.sinh[jet_a.eta])) * longint'(signed'(tables.sinh[jet_b.eta]));
+    d = int'(jet_a.phi) - int'(jet_b.phi);
+    d = d < 0 ? -d : d;
+    d = d > 48 ? 96 - d : d;
+    angle = 16384.0 * $cos(2.0 * 3.14159265358979323846 * real'(d) / 96.0);
+    cosd = angle < 0.0 ? -longint'($floor(-angle + 0.5)) : longint'($floor(angle + 0.5));
+    dm = (ch - cosd * 1024 + 2048) >>> 12;
+    return dm < 0 ? 0 : dm > 1048575 ? 1048575 : dm;
+  endfunction
+
+  // Place jets 0 and 1 on the threshold of an enabled mass condition, just above or just below
+  task automatic place_pair(input gl_menu_t tables, inout crossing_t value);
+    for (int k = 0; k < GL_CONDS; k++) begin
+      gl_cond_t cond;
+      cond = tables.cond[(k + int'($urandom_range(GL_CONDS - 1))) % GL_CONDS];
+      if (!cond.cfg.enable || cond.cfg.kind != COND_MASS || cond.cfg.min_deta > ETA_W'(20)) begin
+        continue;
+      end
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        gl_jet_t jet_a;
+        gl_jet_t jet_b;
+        longint dm;
+        longint target;
+        longint et_a;
+        longint et_b;
+        jet_a = '0;
+        jet_b = '0;
+        jet_a.eta = ETA_W'($urandom_range(31 - int'(cond.cfg.min_deta)));
+        jet_b.eta = ETA_W'(int'(jet_a.eta) + int'(cond.cfg.min_deta)
+                         + $urandom_range(31 - int'(jet_a.eta) - int'(cond.cfg.min_deta)));
+        jet_a.phi = GL_PHI_W'($urandom_range(95));
+        jet_b.phi = GL_PHI_W'($urandom_range(95));
+        dm = pair_dm(tables, jet_a, jet_b);
+        et_a = longint'($urandom_range((1 << WSUM_W) - 1, 1 << (WSUM_W - 4)));
+        if (dm == 0 || et_a < longint'(cond.thr)) begin
+          continue;
+        end
+        target = longint'(cond.mass) <<< GL_MASS_SHIFT;
+        et_b = (target + et_a * dm - 1) / (et_a * dm) - longint'($urandom_range(1));
+        if (et_b < longint'(cond.thr) || et_b >= (longint'(1) << WSUM_W)) begin
+          continue;
+        end
+        jet_a.et = WSUM_W'(et_a);
+        jet_b.et = WSUM_W'(et_b);
+        value.jets[0] = jet_a;
+        value.jets[1] = jet_b;
+        for (int j = 2; j < GL_JETS; j++) begin
+          value.jets[j].et = '0;
+        end
+        if (value.jet_count < GL_JET_COUNT_W'(2)) begin
+          value.jet_count = GL_JET_COUNT_W'(2);
+        end
+        edges++;
+        return;
+      end
+    end
+  endtask
+
   // Schedule the crossings and their content
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -299,6 +368,12 @@ module tb_gl_decide;
         continue;
       end
       if (cycle + 1 == start_cycle[n] + jet_lag) begin
+        if (first[n]) begin
+          active_menu = menu.shadow;
+        end
+        if (test_name == "mass_edge") begin
+          place_pair(active_menu, content[n]);
+        end
         lists.jet_valid <= 1'b1;
         lists.jet_tag   <= tag;
         lists.jet_first <= first[n];
@@ -364,8 +439,15 @@ module tb_gl_decide;
       $error("no condition passed or none was accepted");
       errors++;
     end
+    if (test_name == "mass_edge" && edges == 0) begin
+      $error("no jet pair was placed on a mass threshold");
+      errors++;
+    end
     $display("tb_gl_decide: %0d trigger words, %0d switches, %0d passes, %0d accepts", words,
              switches, passes, accepts);
+    if (test_name == "mass_edge") begin
+      $display("tb_gl_decide: %0d jet pairs placed on a mass threshold", edges);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
