@@ -9,7 +9,7 @@ import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, ring, spec, stim, system  # noqa: E402
+from model import cases, gen_global, ring, spec, stim, system  # noqa: E402
 
 SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
 
@@ -53,6 +53,18 @@ def main(argv=None):
     name = os.path.splitext(os.path.basename(args.case))[0]
     began = time.time()
     print(f"gen_vectors: {name}: building the script")
+
+    # Cases of the global stage have their own generator
+    raw = cases.load(args.case)
+    if raw.get("kind") == "global":
+        try:
+            gen_global.generate(raw, args.out, name)
+        except (gen_global.GlobalCaseError, ValueError, KeyError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
+        print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
+        return 0
+
     try:
         description = cases.load(args.case)
         if "ring" in description:
