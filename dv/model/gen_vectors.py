@@ -9,7 +9,7 @@ import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, ring, spec, stim, system  # noqa: E402
+from model import cases, gen_chip, ring, spec, stim, system  # noqa: E402
 
 SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
 
@@ -57,7 +57,7 @@ def main(argv=None):
         description = cases.load(args.case)
         if "ring" in description:
             print(f"gen_vectors: {name}: playing the ring of six instances")
-            sets = ring.generate(description)
+            sets = ring.generate({key: value for key, value in description.items() if key != "global"})
         else:
             sets = None
             commands, prediction, builder = cases.generate(description)
@@ -78,6 +78,14 @@ def main(argv=None):
     for file_name in SET_FILES:
         shutil.copyfile(os.path.join(args.out, f"inst{chosen}", file_name), os.path.join(args.out, file_name))
     print(f"gen_vectors: {name}: top folder holds instance {chosen}")
+
+    # A chip case adds the global stage's script and frames
+    if "global" in description:
+        try:
+            gen_chip.write(description, sets, args.out, name)
+        except (system.CaseError, ValueError, KeyError, ImportError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
     return 0
 
 
