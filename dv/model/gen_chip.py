@@ -298,6 +298,7 @@ def write(case, sets, out, name):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "stim.txt"), "w") as handle:
         handle.write(f"P frame_delay {frame_delay}\n")
+        handle.write(f"P strobes {figures['strobes']}\n")
         handle.write(f"P crossings {len(expected)}\n")
         for _, address, value in schedule.setup:
             handle.write(f"W {address:04x} {value:08x} f 0\n")

@@ -1,0 +1,3 @@
+-f dv/tb/chip.f
+-f rtl/chk/checkers.f
+-f dv/coverage/cover_gl.f
