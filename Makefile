@@ -15,8 +15,8 @@ UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/t
 WEIGHT_SETS := anomaly_example
 CASES := $(filter-out $(WEIGHT_SETS),$(notdir $(basename $(wildcard dv/tests/cases/*.json))))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
-              dv/tb/tests_ring.txt
-LONG_LISTS := dv/tb/tests_ring_long.txt
+              dv/tb/tests_ring.txt dv/tb/tests_chip.txt
+LONG_LISTS := dv/tb/tests_ring_long.txt dv/tb/tests_chip_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants mutant-proofs \
