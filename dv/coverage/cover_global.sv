@@ -85,47 +85,84 @@ module ery_l1global_cov
 
   // Each condition type passing and failing
   for (genvar t = 0; t < COND_TYPES; t++) begin : g_type
+    int type_passes_hits = 0;
+    int type_fails_hits = 0;
+
     type_passes :
     cover property (@(posedge clk) disable iff (!rst_n)
-        trig_valid && steady && (passed & of_type[t]) != '0);
+        trig_valid && steady && (passed & of_type[t]) != '0) type_passes_hits++;
     type_fails :
     cover property (@(posedge clk) disable iff (!rst_n)
-        trig_valid && steady && (~passed & of_type[t]) != '0);
+        trig_valid && steady && (~passed & of_type[t]) != '0) type_fails_hits++;
+
+    final $display("cover: type %0d passes %0d, fails %0d", t, type_passes_hits, type_fails_hits);
   end
 
   // Each input absent and cut
   for (genvar i = 0; i < GL_INPUTS; i++) begin : g_input
+    int input_absent_hits = 0;
+    int input_cut_hits = 0;
+
     input_absent :
-    cover property (@(posedge clk) disable iff (!rst_n) xing_start && absent[i]);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        xing_start && absent[i]) input_absent_hits++;
     input_cut :
-    cover property (@(posedge clk) disable iff (!rst_n) xing_done && cut[i]);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        xing_done && cut[i]) input_cut_hits++;
+
+    final $display("cover: input %0d absent %0d, cut %0d", i, input_absent_hits, input_cut_hits);
   end
 
   // Prescale edges
+  int prescale_zero_pass_hits = 0;
+  int prescale_one_pass_hits = 0;
+  int prescale_many_accept_hits = 0;
+  int pass_without_accept_hits = 0;
+
   prescale_zero_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      trig_valid && steady && (passed & prescale_zero) != '0);
+      trig_valid && steady && (passed & prescale_zero) != '0) prescale_zero_pass_hits++;
   prescale_one_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      trig_valid && steady && (passed & prescale_one) != '0);
+      trig_valid && steady && (passed & prescale_one) != '0) prescale_one_pass_hits++;
   prescale_many_accept :
   cover property (@(posedge clk) disable iff (!rst_n)
-      trig_valid && steady && (accepted & prescale_many) != '0);
+      trig_valid && steady && (accepted & prescale_many) != '0) prescale_many_accept_hits++;
   pass_without_accept :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && (passed & ~accepted) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trig_valid && (passed & ~accepted) != '0) pass_without_accept_hits++;
 
   // A FRAME_DELAY change, the only way under steady strobes to skip a crossing
+  int frame_delay_change_hits = 0;
+
   frame_delay_change :
   cover property (@(posedge clk) disable iff (!rst_n)
-      delay_write && pwdata[FRAME_DELAY_W-1:0] != frame_delay);
+      delay_write && pwdata[FRAME_DELAY_W-1:0] != frame_delay) frame_delay_change_hits++;
 
   // Requests
+  int frame_with_request_hits = 0;
+  int frame_without_request_hits = 0;
+  int first_frame_of_menu_hits = 0;
+
   frame_with_request :
-  cover property (@(posedge clk) disable iff (!rst_n) gl_sof && gl_request);
+  cover property (@(posedge clk) disable iff (!rst_n) gl_sof && gl_request) frame_with_request_hits++;
   frame_without_request :
-  cover property (@(posedge clk) disable iff (!rst_n) gl_sof && !gl_request);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gl_sof && !gl_request) frame_without_request_hits++;
   first_frame_of_menu :
-  cover property (@(posedge clk) disable iff (!rst_n) gl_sof && gl_data[FIRST_BIT]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gl_sof && gl_data[FIRST_BIT]) first_frame_of_menu_hits++;
+
+
+  // Report the hits, because the simulator keeps no cover count
+  final begin
+    $display("cover: prescale 0 with a pass %0d, prescale 1 with a pass %0d, accept with prescale above 1 %0d, pass without accept %0d",
+             prescale_zero_pass_hits, prescale_one_pass_hits, prescale_many_accept_hits,
+             pass_without_accept_hits);
+    $display("cover: FRAME_DELAY changes %0d", frame_delay_change_hits);
+    $display("cover: frames with a request %0d, without %0d, first of a menu %0d",
+             frame_with_request_hits, frame_without_request_hits, first_frame_of_menu_hits);
+  end
 
 endmodule
 

@@ -198,9 +198,15 @@ def plan(case, sets, name):
     if not FRAME_DELAY_MIN <= frame_delay <= FRAME_DELAY_MAX:
         raise Unplayable(f"FRAME_DELAY {frame_delay} is out of range")
     orbit = case.get("orbit_length", spec.ORBIT_LENGTH_RESET)
+    actions = list(described.get("actions", []))
+    delay_writes = {action["at"]: action["frame_delay"] for action in actions if "frame_delay" in action}
+    for value in delay_writes.values():
+        if not FRAME_DELAY_MIN <= value <= FRAME_DELAY_MAX:
+            raise Unplayable(f"FRAME_DELAY {value} is out of range")
+    last_delay = delay_writes[max(delay_writes)] if delay_writes else frame_delay
 
     # Strobes shared by the ring
-    marks = [crossing_starts(commands, frame_delay) for commands, _, _ in sets]
+    marks = [crossing_starts(commands, last_delay) for commands, _, _ in sets]
     if any(other != marks[0] for other in marks):
         raise Unplayable("the instances do not share their strobes")
     marks, strobe_count = marks[0]
@@ -213,7 +219,6 @@ def plan(case, sets, name):
     switches = {}
     loaded = None
     first = described.get("menu")
-    actions = list(described.get("actions", []))
     if first is not None:
         actions.insert(0, {"at": 0, "menu": first, "arm_at": described.get("arm_at")})
     # A shadow write or an arm is refused until the first frame of the last switch is out
@@ -221,6 +226,11 @@ def plan(case, sets, name):
     last_switch = None
     for action in actions:
         index = action["at"]
+        if "frame_delay" in action:
+            if schedule.count(index) != 0:
+                raise Unplayable(f"the FRAME_DELAY write at crossing {index} shares its crossing with other writes")
+            schedule.post(index, ("W", REG_FRAME_DELAY, action["frame_delay"]))
+            continue
         if last_switch is not None and index < last_switch + busy_crossings:
             raise Unplayable(f"the global action at crossing {index} meets the switch at crossing {last_switch}")
         if "menu" in action:
@@ -249,10 +259,22 @@ def plan(case, sets, name):
     passed = [0] * GL_CONDS
     accepted = [0] * GL_CONDS
     requests = 0
+    skipped = 0
+    delay = frame_delay
+    last_sent = None
     for index, (start, _) in enumerate(marks):
         if index in switches:
             stage.switch(switches[index])
-        beat_zero = start + frame_delay
+
+        # A FRAME_DELAY write applies from the next crossing, which is skipped when its frames would overlap
+        if index - 1 in delay_writes:
+            delay = delay_writes[index - 1]
+        beat_zero = start + delay
+        if api.skip_rule(beat_zero, last_sent):
+            skipped += 1
+            note(name, f"crossing {index} is skipped")
+            continue
+        last_sent = beat_zero
         inputs = []
         for instance in range(GL_INPUTS):
             frame = frames[instance].get(beat_zero)
@@ -265,7 +287,7 @@ def plan(case, sets, name):
         request = int(bool(result.request))
         if (beats[0] >> BIT_REQUEST) & 1 != request:
             raise Unplayable(f"the model's request and frame bit 14 differ at crossing {index}")
-        expected.append((index, bcid, request, beats))
+        expected.append((index, bcid, request, delay, beats))
         requests += request
         for instance in range(GL_INPUTS):
             missed[instance] += (beats[0] >> (ABSENT_LSB + instance)) & 1 | (beats[0] >> (CUT_LSB + instance)) & 1
@@ -277,9 +299,9 @@ def plan(case, sets, name):
     if (stage.request_count, stage.input_missed, stage.cond_passed, stage.cond_accepted) != \
             (requests, missed, passed, accepted):
         raise Unplayable("the model's counters differ from its frames")
-    reads = [("R", REG_REQUEST_COUNT, stage.request_count), ("R", REG_FRAMES_SKIPPED, 0)]
+    reads = [("R", REG_REQUEST_COUNT, stage.request_count), ("R", REG_FRAMES_SKIPPED, skipped)]
     reads += [("R", REG_INPUT_MISSED + 4 * k, stage.input_missed[k]) for k in range(GL_INPUTS)]
-    last_menu = next((beats[0] >> 16 & 0xFFFF for _, _, _, beats in reversed(expected)
+    last_menu = next((beats[0] >> 16 & 0xFFFF for *_, beats in reversed(expected)
                       if (beats[0] >> BIT_FIRST) & 1), 0)
     reads.append(("R", REG_ACTIVE_MENU_ID, last_menu))
     if described.get("final_reads", True):
@@ -287,7 +309,7 @@ def plan(case, sets, name):
             if passed[cond] or any(menu.conds[cond].enable for menu in menus.values()):
                 reads += [("R", REG_COND_PASSED + 4 * cond, stage.cond_passed[cond]),
                           ("R", REG_COND_ACCEPTED + 4 * cond, stage.cond_accepted[cond])]
-    figures = {"frames": len(expected), "strobes": strobe_count, "requests": requests, "missed": missed, "passed": passed,
+    figures = {"frames": len(expected), "crossings": len(marks), "strobes": strobe_count, "skipped": skipped, "requests": requests, "missed": missed, "passed": passed,
                "accepted": accepted}
     return schedule, reads, expected, frame_delay, figures
 
@@ -299,7 +321,7 @@ def write(case, sets, out, name):
     with open(os.path.join(folder, "stim.txt"), "w") as handle:
         handle.write(f"P frame_delay {frame_delay}\n")
         handle.write(f"P strobes {figures['strobes']}\n")
-        handle.write(f"P crossings {len(expected)}\n")
+        handle.write(f"P crossings {figures['crossings']}\n")
         for _, address, value in schedule.setup:
             handle.write(f"W {address:04x} {value:08x} f 0\n")
         for index in sorted(schedule.by_crossing):
@@ -313,10 +335,12 @@ def write(case, sets, out, name):
         for _, address, value in reads:
             handle.write(f"R {address:04x} {value:08x} ffffffff 0\n")
     with open(os.path.join(folder, "expect.txt"), "w") as handle:
-        for index, bcid, request, beats in expected:
-            handle.write(f"G {index} {bcid:03x} {request} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
-    absent = sum(1 for _, _, _, beats in expected if (beats[0] >> ABSENT_LSB) & 0x3F)
-    note(name, f"{figures['frames']} global frames, {figures['requests']} requests, "
+        for index, bcid, request, delay, beats in expected:
+            handle.write(f"G {index} {bcid:03x} {request} {delay} " + " ".join(f"{beat:032x}" for beat in beats)
+                         + "\n")
+    absent = sum(1 for *_, beats in expected if (beats[0] >> ABSENT_LSB) & 0x3F)
+    note(name, f"{figures['frames']} global frames, {figures['skipped']} crossings skipped, "
+               f"{figures['requests']} requests, "
                f"{absent} with an absent input, inputs missed {figures['missed']}, "
                f"FRAME_DELAY {frame_delay}, {figures['strobes']} strobes")
     kinds_passed = sum(1 for count in figures["passed"] if count)

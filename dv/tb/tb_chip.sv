@@ -29,6 +29,7 @@ module tb_chip;
     longint index;
     int     bcid;
     bit     request;
+    int     delay;
     frame_t frame;
   } expected_t;
 
@@ -132,7 +133,7 @@ module tb_chip;
   longint     strobe_cycle[$];
   int         instance_sof[longint];
   longint     next_frame = 0;
-  longint     arms_pending[$];
+  longint     pinned[$];
   int         beat = -1;
   longint     frame_start = UNKNOWN;
   frame_t     frame_seen;
@@ -282,7 +283,9 @@ module tb_chip;
         if (at_end) final_reads.push_back(command);
         else if (section == UNKNOWN) setup.push_back(command);
         else by_crossing[section].push_back(command);
-        if (command.kind == "K") arms_pending.push_back(section);
+        if (section != UNKNOWN && (command.kind == "K" || (command.kind == "W"
+            && command.addr == GL_REG_FRAME_DELAY)))
+          pinned.push_back(section);
       end else begin
         fail($sformatf("global/stim.txt line %0d: cannot parse '%s'", n + 1, lines[n]));
         return;
@@ -322,7 +325,7 @@ module tb_chip;
     foreach (lines[n]) begin
       if (is_blank(lines[n])) continue;
       words = split(lines[n]);
-      if (words.size() != 4 + GL_BEATS || words[0] != "G" || !parse_dec(words[1], number)
+      if (words.size() != 5 + GL_BEATS || words[0] != "G" || !parse_dec(words[1], number)
           || !parse_number(words[2], value) || (words[3] != "0" && words[3] != "1")) begin
         fail($sformatf("global/expect.txt line %0d: cannot parse", n + 1));
         return;
@@ -330,23 +333,27 @@ module tb_chip;
       item.index = number;
       item.bcid = int'(value);
       item.request = words[3] == "1";
+      if (!parse_dec(words[4], number) || number < FRAME_DELAY_MIN || number > FRAME_DELAY_MAX) begin
+        fail($sformatf("global/expect.txt line %0d: bad frame delay", n + 1));
+        return;
+      end
+      item.delay = int'(number);
       for (int b = 0; b < GL_BEATS; b++) begin
-        if (!parse_hex(words[4+b], GL_BEAT_W / 4, wide, care) || care != '1) begin
+        if (!parse_hex(words[5+b], GL_BEAT_W / 4, wide, care) || care != '1) begin
           fail($sformatf("global/expect.txt line %0d: bad beat %0d", n + 1, b));
           return;
         end
         item.frame[b*GL_BEAT_W+:GL_BEAT_W] = wide;
       end
-      if (expected.size() != 0 && item.index != expected[$].index + 1) begin
-        fail($sformatf("global/expect.txt line %0d: crossing %0d does not follow %0d", n + 1,
-                       item.index, expected[$].index));
+      if ((expected.size() != 0 && item.index <= expected[$].index) || item.index >= crossings_listed)
+      begin
+        fail($sformatf("global/expect.txt line %0d: crossing %0d out of order", n + 1, item.index));
         return;
       end
       expected.push_back(item);
     end
-    if (longint'(expected.size()) != crossings_listed) begin
-      fail($sformatf("global/expect.txt lists %0d frames, global/stim.txt %0d", expected.size(),
-                     crossings_listed));
+    if (expected.size() == 0) begin
+      fail("global/expect.txt lists no frame");
       return;
     end
     ok = 1;
@@ -359,10 +366,14 @@ module tb_chip;
     return strobe_cycle[$] + XING * (index - longint'(strobe_cycle.size()) + 1);
   endfunction
 
-  function automatic longint due_cycle(input longint index);
+  function automatic longint due_cycle(input longint index, input int delay);
     longint start;
     start = crossing_start(index);
-    return (start == UNKNOWN) ? UNKNOWN : start + longint'(frame_delay) + longint'(GL_LATENCY);
+    return (start == UNKNOWN) ? UNKNOWN : start + longint'(delay) + longint'(GL_LATENCY);
+  endfunction
+
+  function automatic longint due_of(input longint position);
+    return due_cycle(expected[position].index, expected[position].delay);
   endfunction
 
   function automatic void post(input command_t command, input longint earliest);
@@ -435,18 +446,19 @@ module tb_chip;
   function automatic void take_frame(input frame_t actual, input bit request, input longint at);
     longint due;
     while (next_frame < longint'(expected.size())) begin
-      due = due_cycle(expected[next_frame].index);
+      due = due_of(next_frame);
       if (due == UNKNOWN || due >= at) break;
       fail($sformatf("missing global frame of crossing %0d, due at cycle %0d", expected[next_frame].index,
                      due));
       next_frame++;
     end
-    if (next_frame < longint'(expected.size()) && due_cycle(expected[next_frame].index) == at) begin
+    if (next_frame < longint'(expected.size()) && due_of(next_frame) == at) begin
       check_latency(expected[next_frame], at);
       judge(expected[next_frame], actual, request, at);
       next_frame++;
-    end else if (next_frame >= longint'(expected.size()) && crossings_listed > 0
-                 && due_cycle(crossings_listed) != UNKNOWN && at >= due_cycle(crossings_listed)) begin
+    end else if (next_frame >= longint'(expected.size())
+                 && due_cycle(crossings_listed, expected[$].delay) != UNKNOWN
+                 && at >= due_cycle(crossings_listed, expected[$].delay)) begin
       frames_after++;
     end else begin
       fail($sformatf("global frame at cycle %0d matches no crossing of the case", at));
@@ -481,17 +493,18 @@ module tb_chip;
       // Record beat 0 of every instance frame
       if ((in_valid & in_sof) != '0) instance_sof[cycle] = int'(in_valid & in_sof);
 
-      // Check that each arm lands in its own crossing
-      if (psel && penable && pready && pwrite && paddr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM]) begin
-        if (arms_pending.size() == 0) begin
-          fail($sformatf("menu arm at cycle %0d that the case does not hold", cycle));
+      // Check that each arm and each FRAME_DELAY write lands in its own crossing
+      if (psel && penable && pready && pwrite && strobe_cycle.size() != 0
+          && ((paddr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM]) || paddr == GL_REG_FRAME_DELAY)) begin
+        if (pinned.size() == 0) begin
+          fail($sformatf("write %04h at cycle %0d that the case does not hold", paddr, cycle));
         end else begin
           longint want;
-          want = arms_pending.pop_front();
+          want = pinned.pop_front();
           if (longint'(strobe_cycle.size()) - 1 != want)
-            fail($sformatf("menu arm of crossing %0d lands at cycle %0d in crossing %0d", want, cycle,
-                           longint'(strobe_cycle.size()) - 1));
-          arms_done++;
+            fail($sformatf("write %04h of crossing %0d lands at cycle %0d in crossing %0d", paddr, want,
+                           cycle, longint'(strobe_cycle.size()) - 1));
+          if (paddr == GL_REG_CTRL) arms_done++;
         end
       end
 
@@ -531,11 +544,10 @@ module tb_chip;
       end
 
       // Report frames that never came
-      while (next_frame < longint'(expected.size()) && due_cycle(expected[next_frame].index) != UNKNOWN
-             && cycle > due_cycle(expected[next_frame].index) && !(beat >= 0 && frame_start
-             == due_cycle(expected[next_frame].index))) begin
+      while (next_frame < longint'(expected.size()) && due_of(next_frame) != UNKNOWN
+             && cycle > due_of(next_frame) && !(beat >= 0 && frame_start == due_of(next_frame))) begin
         fail($sformatf("missing global frame of crossing %0d, due at cycle %0d",
-                       expected[next_frame].index, due_cycle(expected[next_frame].index)));
+                       expected[next_frame].index, due_of(next_frame)));
         next_frame++;
       end
 
@@ -548,8 +560,8 @@ module tb_chip;
       end
 
       // Watchdog
-      if (expected.size() != 0 && due_cycle(expected[$].index) != UNKNOWN
-          && cycle > due_cycle(expected[$].index) + WATCHDOG_MARGIN && !(reads_posted && u_apb.idle())) begin
+      if (expected.size() != 0 && due_of(expected.size() - 1) != UNKNOWN
+          && cycle > due_of(expected.size() - 1) + WATCHDOG_MARGIN && !(reads_posted && u_apb.idle())) begin
         fail($sformatf("watchdog: the global stage is not done at cycle %0d", cycle));
         stopped = 1;
         $display("TEST FAILED");
@@ -567,9 +579,9 @@ module tb_chip;
       load_stim(ok);
       if (ok) load_expect(ok);
       if (ok) begin
-        note($sformatf("case %s: FRAME_DELAY %0d, %0d strobes, %0d global frames, %0d setup writes, %0d arms, %0d final reads",
+        note($sformatf("case %s: FRAME_DELAY %0d, %0d strobes, %0d global frames, %0d setup writes, %0d arms and FRAME_DELAY writes, %0d final reads",
                        ring_dir, frame_delay, strobes_listed, expected.size(), setup.size(),
-                       arms_pending.size(), final_reads.size()));
+                       pinned.size(), final_reads.size()));
         foreach (setup[s]) post(setup[s], longint'(POWER_ON_RESET));
         loaded = 1;
       end
@@ -584,7 +596,7 @@ module tb_chip;
                        expected[next_frame].index));
       if (longint'(strobe_cycle.size()) != strobes_listed)
         fail($sformatf("%0d strobes seen, the case has %0d", strobe_cycle.size(), strobes_listed));
-      if (arms_pending.size() != 0) fail($sformatf("%0d menu arms never landed", arms_pending.size()));
+      if (pinned.size() != 0) fail($sformatf("%0d arms or FRAME_DELAY writes never landed", pinned.size()));
       if (!reads_posted || !u_apb.idle()) fail("the final counter reads did not complete");
     end
     errors += u_apb.errors - apb_errors;
