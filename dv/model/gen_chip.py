@@ -23,6 +23,7 @@ REG_COND_PASSED = 0x0100
 REG_COND_ACCEPTED = 0x0180
 COSH_RESET = 0x1000
 MENU_ARM = 1 << 2
+CTRL_RESYNC = 1 << 0
 FULL_STROBES = 0xF
 FRAME_DELAY_MIN = 10
 FRAME_DELAY_MAX = 159
@@ -141,11 +142,32 @@ def crossing_ids(marks, orbit):
     return ids
 
 
-def frames_by_cycle(prediction, instance):
+def reset_starts(commands):
+    """First cycle of every reset of a script, in the model's cycles."""
+    starts, pending, last = [], [], None
+    for cmd in commands:
+        if cmd.kind == "Z":
+            pending.append(cmd.args[1])
+        elif cmd.kind == "X":
+            last = 0 if last is None else last + spec.XING_CYCLES
+            starts += [last + phase for phase in pending]
+            pending = []
+    return starts
+
+
+def frames_by_cycle(commands, prediction):
     """Beat lists of an instance's sent frames by the cycle of beat 0."""
     frames = {}
+    resets = set(reset_starts(commands))
     for crossing in prediction.crossings:
-        if crossing.lost or crossing.frame_time is None:
+        if crossing.frame_time is None:
+            continue
+
+        # Ports follow a reset from the edge that samples it low, so a frame due in the first cycle of a reset
+        # still drives beat 0 and is cut at beat 1
+        if crossing.lost:
+            if crossing.frame_time in resets and crossing.beats is not None and not crossing.dont_care:
+                frames[crossing.frame_time] = [crossing.beats[0]]
             continue
         frames[crossing.frame_time] = "undefined" if crossing.dont_care else list(crossing.beats)
     return frames
@@ -211,7 +233,7 @@ def plan(case, sets, name):
         raise Unplayable("the instances do not share their strobes")
     marks, strobe_count = marks[0]
     ids = crossing_ids(marks, orbit)
-    frames = [frames_by_cycle(prediction, k) for k, (_, prediction, _) in enumerate(sets)]
+    frames = [frames_by_cycle(commands, prediction) for commands, prediction, _ in sets]
 
     # Global transfers: setup before traffic, then menus and arms under traffic
     schedule = Schedule(api, described.get("writes_per_crossing", 4))
@@ -251,6 +273,12 @@ def plan(case, sets, name):
         switches[switch] = loaded
         last_switch = switch
         note(name, f"global arm at crossing {index}, first crossing of the new menu {switch}")
+
+    # Stop the phase in the last crossing of the case, so that no later frame adds to the counters read at the end
+    last = len(marks) - 1
+    if schedule.count(last) != 0:
+        raise Unplayable(f"the resync at crossing {last} shares its crossing with other writes")
+    schedule.post(last, ("W", REG_CTRL, CTRL_RESYNC))
 
     # Play the global stage on the instance frames of each crossing
     stage = api.GlobalStage()

@@ -133,6 +133,7 @@ module tb_chip;
   longint     strobe_cycle[$];
   int         instance_sof[longint];
   longint     next_frame = 0;
+  longint     next_play = 0;
   longint     pinned[$];
   int         beat = -1;
   longint     frame_start = UNKNOWN;
@@ -284,7 +285,7 @@ module tb_chip;
         else if (section == UNKNOWN) setup.push_back(command);
         else by_crossing[section].push_back(command);
         if (section != UNKNOWN && (command.kind == "K" || (command.kind == "W"
-            && command.addr == GL_REG_FRAME_DELAY)))
+            && (command.addr == GL_REG_FRAME_DELAY || command.addr == GL_REG_CTRL))))
           pinned.push_back(section);
       end else begin
         fail($sformatf("global/stim.txt line %0d: cannot parse '%s'", n + 1, lines[n]));
@@ -364,6 +365,12 @@ module tb_chip;
     if (index < longint'(strobe_cycle.size())) return strobe_cycle[index];
     if (longint'(strobe_cycle.size()) < strobes_listed) return UNKNOWN;
     return strobe_cycle[$] + XING * (index - longint'(strobe_cycle.size()) + 1);
+  endfunction
+
+  // Crossing that holds a cycle, once its start is known
+  function automatic longint crossing_at(input longint at);
+    if (longint'(strobe_cycle.size()) < strobes_listed) return longint'(strobe_cycle.size()) - 1;
+    return longint'(strobe_cycle.size()) - 1 + (at - strobe_cycle[$]) / XING;
   endfunction
 
   function automatic longint due_cycle(input longint index, input int delay);
@@ -471,16 +478,21 @@ module tb_chip;
     cycle = u_ring.cycle;
     if (loaded && !stopped) begin
 
-      // Count strobes and play the global script of each crossing
+      // Count strobes
       if (u_ring.bx_strobe === 1'b1) begin
         if (strobe_cycle.size() == 0 && (!u_apb.idle() || rst_n !== 1'b1))
           fail($sformatf("the global setup is not done at the first strobe, cycle %0d", cycle));
         strobe_cycle.push_back(cycle);
         if (longint'(strobe_cycle.size()) > strobes_listed)
           fail($sformatf("strobe %0d at cycle %0d is beyond the case", strobe_cycle.size(), cycle));
-        if (by_crossing.exists(strobe_cycle.size() - 1)) begin
-          foreach (by_crossing[strobe_cycle.size()-1][c]) post(by_crossing[strobe_cycle.size()-1][c], cycle + 1);
+      end
+
+      // Play the global script from the start of each crossing, those after the last strobe included
+      while (crossing_start(next_play) != UNKNOWN && crossing_start(next_play) <= cycle) begin
+        if (by_crossing.exists(next_play)) begin
+          foreach (by_crossing[next_play][c]) post(by_crossing[next_play][c], cycle + 1);
         end
+        next_play++;
       end
 
       // Count the global master's errors with the ring's
@@ -493,18 +505,18 @@ module tb_chip;
       // Record beat 0 of every instance frame
       if ((in_valid & in_sof) != '0) instance_sof[cycle] = int'(in_valid & in_sof);
 
-      // Check that each arm and each FRAME_DELAY write lands in its own crossing
+      // Check that each control and FRAME_DELAY write lands in its own crossing
       if (psel && penable && pready && pwrite && strobe_cycle.size() != 0
-          && ((paddr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM]) || paddr == GL_REG_FRAME_DELAY)) begin
+          && (paddr == GL_REG_CTRL || paddr == GL_REG_FRAME_DELAY)) begin
         if (pinned.size() == 0) begin
           fail($sformatf("write %04h at cycle %0d that the case does not hold", paddr, cycle));
         end else begin
           longint want;
           want = pinned.pop_front();
-          if (longint'(strobe_cycle.size()) - 1 != want)
+          if (crossing_at(cycle) != want)
             fail($sformatf("write %04h of crossing %0d lands at cycle %0d in crossing %0d", paddr, want,
-                           cycle, longint'(strobe_cycle.size()) - 1));
-          if (paddr == GL_REG_CTRL) arms_done++;
+                           cycle, crossing_at(cycle)));
+          if (paddr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM]) arms_done++;
         end
       end
 
@@ -579,7 +591,7 @@ module tb_chip;
       load_stim(ok);
       if (ok) load_expect(ok);
       if (ok) begin
-        note($sformatf("case %s: FRAME_DELAY %0d, %0d strobes, %0d global frames, %0d setup writes, %0d arms and FRAME_DELAY writes, %0d final reads",
+        note($sformatf("case %s: FRAME_DELAY %0d, %0d strobes, %0d global frames, %0d setup writes, %0d control and FRAME_DELAY writes, %0d final reads",
                        ring_dir, frame_delay, strobes_listed, expected.size(), setup.size(),
                        pinned.size(), final_reads.size()));
         foreach (setup[s]) post(setup[s], longint'(POWER_ON_RESET));
@@ -596,7 +608,7 @@ module tb_chip;
                        expected[next_frame].index));
       if (longint'(strobe_cycle.size()) != strobes_listed)
         fail($sformatf("%0d strobes seen, the case has %0d", strobe_cycle.size(), strobes_listed));
-      if (pinned.size() != 0) fail($sformatf("%0d arms or FRAME_DELAY writes never landed", pinned.size()));
+      if (pinned.size() != 0) fail($sformatf("%0d control or FRAME_DELAY writes never landed", pinned.size()));
       if (!reads_posted || !u_apb.idle()) fail("the final counter reads did not complete");
     end
     errors += u_apb.errors - apb_errors;
