@@ -183,6 +183,37 @@ Verification limits
        generated with NumPy 2.4. The example separates its signal mainly by energy, because a
        narrow deposit looks much like a jet at the region level.
 
+Chip testbench
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Cut inputs
+     - The chip cases cut every input at beat 1 only, by a reset of its instance in the cycle of
+       its beat 0 (``chip_instance_reset``, ``chip_cut_inputs``). The ring model refuses a reset
+       inside a frame, so no chip case cuts an input at beats 2 to 9.
+   * - Absent inputs
+     - The chip cases make inputs absent by a missing frame, the lock bit, the menu ID and the
+       crossing ID. The ring wires instance ``i`` to input ``i`` and every instance sends beat 0
+       with ``trig_sof``, so an input absent by its instance ID or by a missing start is not
+       played on the chip testbench.
+   * - Global cover counts
+     - The hits of ``dv/coverage/cover_global.sv`` are printed at the end of each chip run.
+       ``make coverage`` builds the instance testbenches only, so it neither measures the lines
+       and branches of the global stage nor fails on a global cover point that no run hits.
+   * - Checkers of the global units
+     - ``dv/tb/chip_chk.f`` binds the instance checkers of ``rtl/chk/checkers.f`` and the global
+       cover points. No file list names the bound checkers of the global units, so the chip
+       runs do not bind them.
+   * - Files listed twice
+     - ``dv/tb/chip.f`` reads ``rtl/ery_l1global.f`` after the ring's list, so the shared
+       packages and units are listed twice. The simulator takes a file listed twice, and a tool
+       that refuses it needs a list without the repeats.
+
 Global stage model
 ------------------
 

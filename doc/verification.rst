@@ -153,6 +153,33 @@ the ring testbench in ``make test``: the straddle of all six boundaries
 menu switch (``lrm_staggered_switch``). The other ring cases are listed in
 ``dv/tb/tests_ring_long.txt``, which ``make test-long`` runs and CI does not.
 
+The chip testbench (``tb_chip``) instances the ring testbench and places one ``ery_l1global``
+beside it. Input ``i`` of the global stage takes ``trig_valid``, ``trig_sof`` and ``trig_data``
+of instance ``i``, and the global stage shares the ring's clock, strobe and ``bc0``. It has its
+own power-on reset of 16 cycles and its own APB master, and ``dv/coverage/cover_global.sv`` is
+bound into it. The ring part is checked as on the ring testbench. The global part plays the
+``global`` folder of a chip case (``dv/model/README.rst``, "Chip cases"), whose expected frames
+the global stage model computes from the ring model's instance frames. The testbench checks:
+
+* every global frame against the model field by field, with the bits that no field holds at
+  zero, and ``gl_request`` against the model's request;
+* that beat 0 of the global frame of crossing ``n`` comes in cycle
+  ``S(n) + FRAME_DELAY + GL_LATENCY``, exactly 40 cycles after beat 0 of each input that the
+  model takes for that crossing;
+* that ``gl_valid`` is high for 10 consecutive cycles from ``gl_sof``, ``gl_data`` is zero
+  without ``gl_valid``, and ``gl_request`` comes only with ``gl_sof``;
+* that every arm, ``FRAME_DELAY`` write and resync lands in the crossing of its script line;
+* ``REQUEST_COUNT``, ``FRAMES_SKIPPED``, ``INPUT_MISSED``, ``ACTIVE_MENU_ID`` and the counts of
+  the conditions in use, read once every frame of the case is out.
+
+A mismatch is reported as one line with the crossing, the beat of the field's lowest bit, the
+field, the expected and actual values and the menu ID of the expected frame. The testbench
+prints its progress every 25 frames, and a cycle watchdog stops the run when a frame or a read
+is still missing 2,000 cycles after the last frame was due. The closing summary gives the
+frames checked and the hits of the global cover points, because the simulator keeps no cover
+count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
+``dv/tb/tests_chip_long.txt`` runs the other chip cases in ``make test-long``.
+
 .. list-table:: Top-level cases (``dv/tests/cases``)
    :header-rows: 1
    :widths: 30 70
@@ -161,6 +188,16 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
      - Purpose
    * - ``basic_n3``
      - Random events at N = 3 with light pileup, overlap removal off, identification registers read at start
+   * - ``chip_basic``
+     - Random jets and e/gamma over a running ring, with the instances and the global stage switching together to a global menu of every condition type, prescales of 0 to 3 and an eta window
+   * - ``chip_cut_inputs``
+     - Instances 0, 1, 2, 4 and 5 reset one after another in the cycle of a frame's beat 0, so the global stage cuts each of those inputs at beat 1 and then shows it absent until its run menu is switched in again
+   * - ``chip_instance_reset``
+     - Instance 3 reset alone under traffic and back on the reset menu with a saturated tower that its run menu masks. The global stage takes its beat 0 in the first reset cycle and cuts it, then shows the input absent by its lock and by its menu ID until its run menu is switched in again, with no MET pass
+   * - ``chip_staggered_arm``
+     - Three instances and the global stage arm before an orbit boundary and three after, so inputs 3 to 5 are absent and counted for one orbit and no frame mixes the two menus
+   * - ``chip_random``
+     - 552 crossings of random traffic with the anomaly score on, two global menus of 22 conditions, and a raise and lowering of ``FRAME_DELAY`` that makes the inputs absent and skips one crossing
    * - ``counter_clear``
      - A strobe phase step of 3 cycles, with COUNTER_CLEAR one cycle before a STROBE_ERRORS and BC0_ERRORS increment and in its cycle, the counters read on both sides, then a resync
    * - ``egamma_cuts``
@@ -493,7 +530,8 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
      - The example weight set of ``scripts/anomaly_weights.py`` over background crossings
        with some narrow high-ET deposits, and ``ANOMALY_COUNT`` read at the end
 
-Every case runs in ``make test``. Under the reset tau menu every frame carries taus, so the
+Every case but the ``chip_`` cases runs in ``make test`` on the single-instance testbench. The
+``chip_`` cases run on the chip testbench alone, as listed above. Under the reset tau menu every frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
