@@ -267,6 +267,41 @@ testbench both count them.
      - ``ery_readout``
      - A ``SPY_TIMING`` read that returns a non-zero word
 
+Cover points of the global stage
+--------------------------------
+
+``dv/coverage/cover_global.sv`` is bound into ``ery_l1global`` through
+``dv/coverage/cover_gl.f``, which the chip testbench reads (``dv/tb/chip_chk.f``). It watches the
+top's ports and its ``trig``, ``xing`` and ``menu`` interfaces only. ``make coverage`` does not
+build the chip testbench, so each chip run prints the hits of these points at its end instead.
+The condition and prescale points use the shadow menu's fields, and count only while the shadow
+menu equals the active one: from the first frame of a switch until the next shadow write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Event
+   * - ``g_type[t].type_passes``, ``g_type[t].type_fails``
+     - A crossing in which an enabled condition of type ``t`` (0 to 9) passes, and one in which
+       one fails
+   * - ``g_input[i].input_absent``, ``g_input[i].input_cut``
+     - Input ``i`` absent at the taking of a crossing, and cut once its last beat is in
+   * - ``prescale_zero_pass``, ``prescale_one_pass``
+     - A pass of a condition with ``P`` = 0, and one with ``P`` = 1
+   * - ``prescale_many_accept``, ``pass_without_accept``
+     - An accept of a condition with ``P`` above 1, and a pass without an accept
+   * - ``frame_delay_change``
+     - A ``FRAME_DELAY`` write of a new value, which is how a crossing is skipped under steady
+       strobes
+   * - ``frame_with_request``, ``frame_without_request``, ``first_frame_of_menu``
+     - A global frame with a request, one without, and the first frame of a menu
+
+Every point is hit by at least one case of ``dv/tb/tests_chip.txt`` and
+``dv/tb/tests_chip_long.txt``. ``chip_basic`` alone, the case of ``make test``, leaves
+``frame_delay_change``, the anomaly pass (type 8) and every absent and cut input unhit.
+
 Exclusions
 ----------
 
