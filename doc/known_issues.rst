@@ -206,9 +206,9 @@ Chip testbench
        ``make coverage`` builds the instance testbenches only, so it neither measures the lines
        and branches of the global stage nor fails on a global cover point that no run hits.
    * - Checkers of the global units
-     - ``dv/tb/chip_chk.f`` binds the instance checkers of ``rtl/chk/checkers.f`` and the global
-       cover points. No file list names the bound checkers of the global units, so the chip
-       runs do not bind them.
+     - No file list names the bound checkers of the global units, so ``dv/tb/chip_chk.f`` names
+       the five of them one by one, and a checker added later is not bound until it is listed
+       there too.
    * - Files listed twice
      - ``dv/tb/chip.f`` reads ``rtl/ery_l1global.f`` after the ring's list, so the shared
        packages and units are listed twice. The simulator takes a file listed twice, and a tool

@@ -156,8 +156,9 @@ menu switch (``lrm_staggered_switch``). The other ring cases are listed in
 The chip testbench (``tb_chip``) instances the ring testbench and places one ``ery_l1global``
 beside it. Input ``i`` of the global stage takes ``trig_valid``, ``trig_sof`` and ``trig_data``
 of instance ``i``, and the global stage shares the ring's clock, strobe and ``bc0``. It has its
-own power-on reset of 16 cycles and its own APB master, and ``dv/coverage/cover_global.sv`` is
-bound into it. The ring part is checked as on the ring testbench. The global part plays the
+own power-on reset of 16 cycles and its own APB master. ``dv/tb/chip_chk.f`` binds the checkers
+of the instances and of the global units and the cover points of
+``dv/coverage/cover_global.sv``. The ring part is checked as on the ring testbench. The global part plays the
 ``global`` folder of a chip case (``dv/model/README.rst``, "Chip cases"), whose expected frames
 the global stage model computes from the ring model's instance frames. The testbench checks:
 

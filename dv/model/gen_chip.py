@@ -22,9 +22,7 @@ REG_INPUT_MISSED = 0x0080
 REG_COND_PASSED = 0x0100
 REG_COND_ACCEPTED = 0x0180
 COSH_RESET = 0x1000
-MENU_ARM = 1 << 2
 CTRL_RESYNC = 1 << 0
-FULL_STROBES = 0xF
 FRAME_DELAY_MIN = 10
 FRAME_DELAY_MAX = 159
 GL_LATENCY = 40
@@ -33,7 +31,6 @@ GL_CONDS = 32
 ROWS = 32
 
 # Frame header fields
-BIT_LOCKED = 12
 BIT_FIRST = 13
 BIT_REQUEST = 14
 ABSENT_LSB = 32
@@ -243,6 +240,7 @@ def plan(case, sets, name):
     first = described.get("menu")
     if first is not None:
         actions.insert(0, {"at": 0, "menu": first, "arm_at": described.get("arm_at")})
+
     # A shadow write or an arm is refused until the first frame of the last switch is out
     busy_crossings = (frame_delay + GL_LATENCY + spec.FRAME_BEATS) // spec.XING_CYCLES + 2
     last_switch = None

@@ -1,3 +1,8 @@
 -f dv/tb/chip.f
 -f rtl/chk/checkers.f
+rtl/chk/ery_gl_input_chk.sv
+rtl/chk/ery_gl_frame_chk.sv
+rtl/chk/ery_gl_sums_chk.sv
+rtl/chk/ery_gl_decide_chk.sv
+rtl/chk/ery_gl_regs_chk.sv
 -f dv/coverage/cover_gl.f
