@@ -207,8 +207,11 @@ Chip testbench
        and branches of the global stage nor fails on a global cover point that no run hits.
    * - Checkers of the global units
      - No file list names the bound checkers of the global units, so ``dv/tb/chip_chk.f`` names
-       the five of them one by one, and a checker added later is not bound until it is listed
-       there too.
+       them one by one, and a checker added later is not bound until it is listed there too.
+   * - Global controls under traffic
+     - No chip case resets the global stage, resyncs it, clears its counters or writes
+       ``ORBIT_LENGTH`` under traffic. The resync that ends each chip case follows the start of
+       its last crossing, and the counters are read once, at the end.
    * - Files listed twice
      - ``dv/tb/chip.f`` reads ``rtl/ery_l1global.f`` after the ring's list, so the shared
        packages and units are listed twice. The simulator takes a file listed twice, and a tool
