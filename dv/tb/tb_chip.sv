@@ -383,11 +383,11 @@ module tb_chip;
     return due_cycle(expected[position].index, expected[position].delay);
   endfunction
 
-  function automatic void post(input command_t command, input longint earliest);
+  task automatic post(input command_t command, input longint earliest);
     if (command.kind == "R")
       u_apb.post_read(command.addr, command.data, command.mask, command.error, earliest);
     else u_apb.post_write(command.addr, command.data, command.strb, command.error, earliest);
-  endfunction
+  endtask
 
   // Compare one whole global frame with the model's
   function automatic void judge(input expected_t item, input frame_t actual, input bit request,
