@@ -110,3 +110,16 @@ def test_cut_inputs_cuts_every_other_input_once():
     assert all(len(indices) == 1 for indices in cuts.values())
     assert all(absent(beats) != ALL_INPUTS for beats in frames.values())
     assert figures["skipped"] == 0
+
+
+def test_random_raises_and_lowers_frame_delay_and_skips_one_crossing():
+    case, _, frames, figures = plan("chip_random")
+    gone = [index for index, beats in frames.items() if absent(beats)]
+    print(f"absent at {gone}, {figures['skipped']} skipped, conditions passing {figures['passed']}")
+    assert figures["skipped"] == 1 and 531 not in frames and 530 in frames and 532 in frames
+    assert gone == list(range(521, 531))
+    assert all(absent(frames[index]) == ALL_INPUTS for index in gone)
+    assert [index for index, beats in frames.items() if first(beats)] == [384, 512]
+    for number, condition in case["global"]["menus"]["first"]["conditions"].items():
+        if condition.get("kind") == "anomaly":
+            assert figures["passed"][int(number)] > 0
