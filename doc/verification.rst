@@ -158,9 +158,10 @@ beside it. Input ``i`` of the global stage takes ``trig_valid``, ``trig_sof`` an
 of instance ``i``, and the global stage shares the ring's clock, strobe and ``bc0``. It has its
 own power-on reset of 16 cycles and its own APB master. ``dv/tb/chip_chk.f`` binds the checkers
 of the instances and of the global units and the cover points of
-``dv/coverage/cover_global.sv``. The ring part is checked as on the ring testbench. The global part plays the
-``global`` folder of a chip case (``dv/model/README.rst``, "Chip cases"), whose expected frames
-the global stage model computes from the ring model's instance frames. The testbench checks:
+``dv/coverage/cover_global.sv``. The ring part is checked as on the ring testbench. The global
+part plays the ``global`` folder of a chip case (``dv/model/README.rst``, "Chip cases"), whose
+expected frames the global stage model computes from the ring model's instance frames. The
+testbench checks:
 
 * every global frame against the model field by field, with the bits that no field holds at
   zero, and ``gl_request`` against the model's request;
@@ -198,7 +199,7 @@ count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
    * - ``chip_staggered_arm``
      - Three instances and the global stage arm before an orbit boundary and three after, so inputs 3 to 5 are absent and counted for one orbit and no frame mixes the two menus
    * - ``chip_random``
-     - 552 crossings of random traffic with the anomaly score on, two global menus of 22 conditions, and a raise and lowering of ``FRAME_DELAY`` that makes the inputs absent and skips one crossing
+     - 552 crossings of random traffic with the anomaly score on, two global menus of 21 enabled conditions, and a raise and lowering of ``FRAME_DELAY`` that makes the inputs absent and skips one crossing
    * - ``counter_clear``
      - A strobe phase step of 3 cycles, with COUNTER_CLEAR one cycle before a STROBE_ERRORS and BC0_ERRORS increment and in its cycle, the counters read on both sides, then a resync
    * - ``egamma_cuts``
@@ -532,7 +533,8 @@ count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
        with some narrow high-ET deposits, and ``ANOMALY_COUNT`` read at the end
 
 Every case but the ``chip_`` cases runs in ``make test`` on the single-instance testbench. The
-``chip_`` cases run on the chip testbench alone, as listed above. Under the reset tau menu every frame carries taus, so the
+``chip_`` cases run on the chip testbench alone, as listed above. Under the reset tau menu every
+frame carries taus, so the
 cases written before taus check beat 7 and the tau count of beat 0 too. Under the reset
 large-radius menu every frame carries large-radius jets (the reset tables and cut put every
 jet within R of every other), so every case checks beat 8 as well. ``long_throughput`` runs
