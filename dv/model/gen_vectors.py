@@ -74,18 +74,18 @@ def main(argv=None):
     for instance, (commands, prediction, builder) in enumerate(sets):
         write_set(os.path.join(args.out, f"inst{instance}"), commands, prediction)
         summary(f"{name}/inst{instance}", commands, prediction, builder, began)
-    chosen = description.get("instance", 0)
-    for file_name in SET_FILES:
-        shutil.copyfile(os.path.join(args.out, f"inst{chosen}", file_name), os.path.join(args.out, file_name))
-    print(f"gen_vectors: {name}: top folder holds instance {chosen}")
 
-    # A chip case adds the global stage's script and frames
+    # A chip case adds the global stage's script and frames, before the top folder's expect.txt marks the set done
     if "global" in description:
         try:
             gen_chip.write(description, sets, args.out, name)
         except (system.CaseError, ValueError, KeyError, ImportError) as error:
             print(f"gen_vectors: {name}: {error}", file=sys.stderr)
             return 1
+    chosen = description.get("instance", 0)
+    for file_name in SET_FILES:
+        shutil.copyfile(os.path.join(args.out, f"inst{chosen}", file_name), os.path.join(args.out, file_name))
+    print(f"gen_vectors: {name}: top folder holds instance {chosen}")
     return 0
 
 
