@@ -9,7 +9,7 @@ import time
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from model import cases, gen_chip, ring, spec, stim, system  # noqa: E402
+from model import cases, ring, spec, stim, system  # noqa: E402
 
 SET_FILES = ("stim.txt", "expect.txt", "neighbour.txt")
 
@@ -78,6 +78,7 @@ def main(argv=None):
     # A chip case adds the global stage's script and frames, before the top folder's expect.txt marks the set done
     if "global" in description:
         try:
+            from model import gen_chip
             gen_chip.write(description, sets, args.out, name)
         except (system.CaseError, ValueError, KeyError, ImportError) as error:
             print(f"gen_vectors: {name}: {error}", file=sys.stderr)
