@@ -69,7 +69,7 @@ def main(argv=None):
         description = cases.load(args.case)
         if "ring" in description:
             print(f"gen_vectors: {name}: playing the ring of six instances")
-            sets = ring.generate(description)
+            sets = ring.generate({key: value for key, value in description.items() if key != "global"})
         else:
             sets = None
             commands, prediction, builder = cases.generate(description)
@@ -86,6 +86,15 @@ def main(argv=None):
     for instance, (commands, prediction, builder) in enumerate(sets):
         write_set(os.path.join(args.out, f"inst{instance}"), commands, prediction)
         summary(f"{name}/inst{instance}", commands, prediction, builder, began)
+
+    # A chip case adds the global stage's script and frames, before the top folder's expect.txt marks the set done
+    if "global" in description:
+        try:
+            from model import gen_chip
+            gen_chip.write(description, sets, args.out, name)
+        except (system.CaseError, ValueError, KeyError, ImportError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
     chosen = description.get("instance", 0)
     for file_name in SET_FILES:
         shutil.copyfile(os.path.join(args.out, f"inst{chosen}", file_name), os.path.join(args.out, file_name))
