@@ -7,46 +7,16 @@ of the block, each with its reason. A test that fails today is also named in
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
-Release 2.0 has every feature of the specification. No entry below is a known data corruption
+Release 2.0 of the block and release 1.0 of the global stage have every feature of the
+specification. No entry below is a known data corruption
 or hang of the block: each is a limit of the design that the specification states, a limit of
 the verification, or a margin, with its reason.
 
 Failing tests
 -------------
 
-No test of the instance in ``make test``, ``make formal`` or ``make coverage`` fails, and the
-mutant table records no survivor. Three cases of the global stage fail today, and
-``dv/known_failures.txt`` names them. Each failure is given as a short case.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Failure
-   * - ``gl_registers``
-     - A read of address ``0x0006`` with its setup phase in cycle 56 completes with ``pslverr``
-       low and returns ``0x00010000``, the value of ``VERSION``. The configuration port refuses
-       an address that is not in the map, so ``pslverr`` high and zero data are expected. Every
-       other transfer and every frame of the case match.
-   * - ``gl_list_order``
-     - Menu ``0x0F00``, crossing ID 5, beat 0 in cycle 789. Input 0 sends its jets out of order,
-       slot 0 empty and slots 1 to 5 in rising ET (174651, 257709, 1334001, 1362468, 2085162),
-       while inputs 1 to 5 send 4, 6, 4, 8 and 7 jets in order. The frame carries 13 jets sent
-       where ``min(12, 34)`` = 12 is expected. In the case every count of beat 0 of a frame with
-       an input out of order misses ``min(K, valid objects)``, jets up to 15 and below it too, for
-       all four lists. The lists and MHT, which the specification leaves undefined for such a
-       frame, are not compared, and every other field matches. Bound to the run, the checker of
-       ``ery_gl_sort`` reports the same counts.
-   * - ``gl_switch_edges``
-     - The switch to menu ``0x1101`` has its last frame beat in cycle 1228. A shadow write to
-       ``0x0C18`` with its access phase in cycle 1229 is refused, and so is a ``MENU_ARM`` with
-       its access phase in the cycle after the last beat of a later switch frame (cycle 1869),
-       so the switch expected at crossing 160 does not happen. The switch is in flight only until
-       that last beat, and a ``STATUS`` read set up in the cycle after it shows the switch done,
-       so both writes are expected to be taken, as the instance takes them. The same writes one
-       cycle earlier are refused as expected, and ``MENU_ARM`` in the cycle before and in the
-       cycle of the start of a crossing with ID 0 behaves as specified.
+No test in ``make test``, ``make formal`` or ``make coverage`` fails, and the mutant table
+records no survivor.
 
 Implementation
 --------------

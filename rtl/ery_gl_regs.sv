@@ -136,8 +136,8 @@ module ery_gl_regs
   assign addr = {paddr[APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
   assign setup = psel && !penable;
   assign access = psel && penable;
-  // The last beat of the switch's frame ends the switch in its own cycle, so a transfer whose
-  // setup phase is in that cycle already sees it done
+  // A write set up in the cycle of the switch frame's last beat has its access phase after the
+  // switch, so it is served, while a STATUS read set up there still shows the switch in flight
   assign in_flight_now = menu_in_flight && !counts.menu_done;
   assign switch_busy = menu_armed || in_flight_now;
 
@@ -163,7 +163,7 @@ module ery_gl_regs
     status[GL_STATUS_PHASE_LOCKED] = ctrl.phase_locked;
     status[GL_STATUS_BCID_LOCKED] = ctrl.bcid_locked;
     status[GL_STATUS_MENU_ARMED] = menu_armed;
-    status[GL_STATUS_MENU_IN_FLIGHT] = in_flight_now;
+    status[GL_STATUS_MENU_IN_FLIGHT] = menu_in_flight;
   end
 
   // Decode the register and its read value

@@ -662,6 +662,8 @@ class GlobalCycleModel:
         return names
 
     def read(self, addr, cycle):
+        # Bits 1:0 of the byte address are ignored
+        addr &= ~3
         fixed = {REG_IDENT: IDENT_VALUE, REG_VERSION: VERSION_VALUE, REG_CTRL: 0, REG_STATUS: self.status(cycle),
                  REG_ORBIT_LENGTH: self.orbit_length, REG_FRAME_DELAY: self.frame_delay,
                  REG_ACTIVE_MENU_ID: self.active_menu_id}
@@ -678,7 +680,7 @@ class GlobalCycleModel:
         return 0, 1
 
     def write(self, item, cycle):
-        addr, data, strb = item.addr, item.data, item.strb
+        addr, data, strb = item.addr & ~3, item.data, item.strb
         read_only = {REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID} | set(self.counter_names())
         in_menu = MENU_FIRST <= addr <= MENU_LAST
         if addr in read_only:

@@ -1,9 +1,4 @@
 -f dv/tb/chip.f
 -f rtl/chk/checkers.f
-rtl/chk/ery_gl_input_chk.sv
-rtl/chk/ery_gl_frame_chk.sv
-rtl/chk/ery_gl_sort_chk.sv
-rtl/chk/ery_gl_sums_chk.sv
-rtl/chk/ery_gl_decide_chk.sv
-rtl/chk/ery_gl_regs_chk.sv
+-f rtl/chk/gl_checkers.f
 -f dv/coverage/cover_gl.f

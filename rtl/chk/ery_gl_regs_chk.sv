@@ -229,8 +229,7 @@ module ery_gl_regs_chk
   a_read_status :
   assert property (@(posedge clk)
                    rst_n && setup && !pwrite && addr == GL_REG_STATUS
-                   |=> prdata == APB_DATA_W'($past({menu_in_flight && !menu_done, menu_armed, bcid_locked,
-                                                   phase_locked})));
+                   |=> prdata == APB_DATA_W'($past({menu_in_flight, menu_armed, bcid_locked, phase_locked})));
 
   a_read_active_menu_id :
   assert property (@(posedge clk)

@@ -127,6 +127,7 @@ module ery_gl_sort_chk
 
   logic [RANK_W-1:0] rank[LISTS][GL_INPUTS][LIST_MAX];
   logic [LISTS-1:0] count_ok;
+  logic [LISTS-1:0] inputs_ordered;
   logic [LISTS-1:0] ordered;
   logic [LISTS-1:0] tail_zero;
   logic [LISTS-1:0] known;
@@ -232,6 +233,20 @@ module ery_gl_sort_chk
         end
       end
       count_ok[list] = count == (total < size ? total : size);
+
+      // Only the count is defined when an input sends its list out of order
+      inputs_ordered[list] = 1'b1;
+      for (int i = 0; i < GL_INPUTS; i++) begin
+        for (int s = 0; s + 1 < size; s++) begin
+          if (!seen_present[list][i][s] && seen_present[list][i][s+1]) begin
+            inputs_ordered[list] = 1'b0;
+          end
+          if (seen_present[list][i][s] && seen_present[list][i][s+1]
+              && et_of(list, seen_item[list][i][s]) < et_of(list, seen_item[list][i][s+1])) begin
+            inputs_ordered[list] = 1'b0;
+          end
+        end
+      end
       for (int k = 0; k < size; k++) begin
         if (k >= count && list_item[list][k] != '0) begin
           tail_zero[list] = 1'b0;
@@ -325,23 +340,23 @@ module ery_gl_sort_chk
     else $error("list %0d count %0d is not min(K, valid objects)", list, list_count[list]);
 
     a_ordered :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> ordered[list])
+    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] && inputs_ordered[list] |-> ordered[list])
     else $error("list %0d out of order", list);
 
     a_tail_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> tail_zero[list])
+    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] && inputs_ordered[list] |-> tail_zero[list])
     else $error("list %0d has a slot beyond its count that is not zero", list);
 
     a_known :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> known[list])
+    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] && inputs_ordered[list] |-> known[list])
     else $error("list %0d holds an object that no input sent", list);
 
     a_kept_once :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> kept_once[list])
+    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] && inputs_ordered[list] |-> kept_once[list])
     else $error("list %0d lost or repeated an object of rank below K", list);
 
     a_placed :
-    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> placed[list])
+    assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] && inputs_ordered[list] |-> placed[list])
     else $error("list %0d holds an object away from its rank", list);
   end
 

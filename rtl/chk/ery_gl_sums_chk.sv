@@ -85,6 +85,12 @@ module ery_gl_sums_chk
   function automatic longint coefficient(input bit sine, input int index);
     real angle;
     real value;
+
+    // Give zero past the ring as the table does. Such a phi comes only from a list left
+    // undefined by an input out of order.
+    if (index >= RING_PHI) begin
+      return 0;
+    end
     angle = 2.0 * PI * (real'(index) + 0.5) / real'(RING_PHI);
     value = 32768.0 * (sine ? $sin(angle) : $cos(angle));
     return value < 0.0 ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
