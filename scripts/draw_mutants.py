@@ -36,6 +36,18 @@ UNIT_FILES = {
                 "ery_ro_hold.sv", "ery_ro_wait.sv"),
 }
 
+# Units of the global stage, a block of its own
+GLOBAL_UNIT_FILES = {
+    "gl_input": ("ery_gl_input.sv",),
+    "gl_sort": ("ery_gl_sort.sv", "ery_gl_rank.sv"),
+    "gl_sums": ("ery_gl_sums.sv", "ery_gl_cordic.sv"),
+    "gl_decide": ("ery_gl_decide.sv", "ery_gl_mass.sv", "ery_gl_cos_rom.sv"),
+    "gl_frame": ("ery_gl_frame.sv",),
+    "gl_regs": ("ery_gl_regs.sv",),
+}
+
+BLOCKS = {"calo": UNIT_FILES, "global": GLOBAL_UNIT_FILES}
+
 # The test that should catch a fault in each unit. Units with their own testbench use a unit
 # test; the others use a top-level case with the bound checkers where one exists.
 UNIT_TEST = {
@@ -54,6 +66,12 @@ UNIT_TEST = {
     "sums": "basic_n3_chk",
     "anomaly": "anomaly_seed1",
     "readout": "readout_all_1",
+    "gl_input": "gl_soak",
+    "gl_sort": "gl_sort_random",
+    "gl_sums": "gl_sums_random",
+    "gl_decide": "gl_soak",
+    "gl_frame": "gl_soak",
+    "gl_regs": "gl_soak",
 }
 
 CONTROL_WORDS = {
@@ -340,7 +358,7 @@ def shuffled(candidates, seed):
     return sorted(candidates, key=lambda c: order[f"{c['file']}:{c['line']}"])
 
 
-def draw(candidates, taken, per_class, first_id):
+def draw(candidates, taken, per_class, first_id, units):
     rows = []
     counts = {}
     for cap in range(1, per_class + 1):
@@ -367,7 +385,7 @@ def draw(candidates, taken, per_class, first_id):
             break
     if len(rows) < 2 * per_class:
         raise SystemExit(f"only {len(rows)} lines could carry a fault, {2 * per_class} wanted")
-    rows.sort(key=lambda row: (list(UNIT_FILES).index(row["unit"]), row["file"], int(row["line"])))
+    rows.sort(key=lambda row: (list(units).index(row["unit"]), row["file"], int(row["line"])))
     for number, row in enumerate(rows, first_id):
         row["id"] = f"M{number:02d}"
     return rows
@@ -412,12 +430,15 @@ def main():
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--since", help="draw only from lines added or changed since this revision")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="calo",
+                        help="block whose units are drawn from")
     args = parser.parse_args()
     table = Path(args.table)
 
     # Collect the lines that can carry a fault
+    units = BLOCKS[args.block]
     candidates = []
-    for unit, names in UNIT_FILES.items():
+    for unit, names in units.items():
         for name in names:
             lines = list(unit_lines(unit, name))
             if args.since:
@@ -425,7 +446,8 @@ def main():
                 lines = [line for line in lines if line["line"] in changed]
             candidates += lines
     since = f" changed since {args.since}" if args.since else ""
-    print(f"draw: {len(candidates)} candidate lines{since} in {len(UNIT_FILES)} units", flush=True)
+    print(f"draw: {len(candidates)} candidate lines{since} in {len(units)} units of the {args.block} block",
+          flush=True)
     if args.list:
         for candidate in candidates:
             kind = classify(candidate["text"], candidate["reset"])
@@ -450,7 +472,7 @@ def main():
     order = shuffled(candidates, args.seed)
     # Number new rows after the highest id, as rows whose line is gone leave gaps
     first_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    new_rows = draw(order, taken, args.per_class, first_id)
+    new_rows = draw(order, taken, args.per_class, first_id, units)
     write_table(table, rows + new_rows, seeds + [args.seed])
     for row in new_rows:
         print(f"draw: {row['id']} {row['unit']:9s} {row['class']:8s} {row['operator']:16s} "
