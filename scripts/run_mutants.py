@@ -22,7 +22,7 @@ PROOF_KINDS = (".eqy", ".cut")
 WORK = "build/mutants"
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status")
 DEFAULT_LISTS = ("dv/tests.txt", "dv/unit/*/tests.txt", "dv/tb/tests.txt",
-                 "dv/tests/extra_mutant_tests.txt")
+                 "dv/tb/tests_global.txt", "dv/tests/extra_mutant_tests.txt")
 MAX_WAIVERS = 2
 COPIED = ("rtl", "dv")
 
@@ -108,8 +108,16 @@ def read_tests(path, tests, seen):
                            "seed": words[3], "args": words[4:]}
 
 
+# Vector folder of a case: +case for the instance, +glcase for the global stage
 def case_of(test):
-    return next((arg.split("=", 1)[1] for arg in test["args"] if arg.startswith("+case=")), None)
+    return next((arg.split("=", 1)[1] for arg in test["args"]
+                 if arg.startswith(("+case=", "+glcase="))), None)
+
+
+# Global testbenches compare with the expected frames themselves, so only instance cases go to
+# the model's comparison
+def compared(test):
+    return any(arg.startswith("+case=") for arg in test["args"])
 
 
 def option_text(option, seed):
@@ -203,7 +211,7 @@ def run_one(folder, test, template, timeout):
     # Compare a case run with the model
     case = case_of(test)
     compare_text = ""
-    if case and verdict == "survived":
+    if case and compared(test) and verdict == "survived":
         compare = subprocess.run([sys.executable, "dv/model/compare.py", case], cwd=folder,
                                  capture_output=True, text=True, timeout=timeout)
         compare_text = compare.stdout + compare.stderr
