@@ -40,7 +40,7 @@ for box in "${boxes[@]}"; do
   unset_params+="setparam -unset DEPTH -unset WIDTH -unset ADDR_W t:$box"$'\n'
 done
 cat > "$work/gate.ys" <<SCRIPT
-read_slang --top $top$slang_boxes $(grep -v '^\s*$' "$gate_list" | tr '\n' ' ')
+read_slang --top $top --unroll-limit 1000000$slang_boxes $(grep -v '^\s*$' "$gate_list" | tr '\n' ' ')
 prep -flatten -top $top
 $unset_params
 memory_map
