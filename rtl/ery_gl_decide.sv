@@ -5,6 +5,7 @@ module ery_gl_decide
   import ery_gl_pkg::*;
   import ery_gl_regs_pkg::*;
 #(
+    // The prescale proof narrows the counters; every build keeps PRESCALE_W
     parameter int PRESCALER_W = PRESCALE_W
 ) (
     input logic clk,
@@ -50,10 +51,10 @@ module ery_gl_decide
   } sum_cond_t;
 
   typedef struct packed {
-    logic                enable;
-    cond_type_e          kind;
-    logic [GL_THR_W-1:0] thr;
-    logic [PRESCALER_W-1:0]  prescale;
+    logic                   enable;
+    cond_type_e             kind;
+    logic [GL_THR_W-1:0]    thr;
+    logic [PRESCALER_W-1:0] prescale;
   } miss_cond_t;
 
   function automatic logic in_window(input logic [ETA_W-1:0] eta, input logic [ETA_W-1:0] low,
@@ -70,6 +71,10 @@ module ery_gl_decide
     end
     return total > HITS_W'(count);
   endfunction
+
+  // Each stage keeps its own copy of the menu fields it reads and loads it when the crossing
+  // marked first reaches it. A later stage can still be working on the last crossing of the old
+  // menu while an earlier one already runs the new menu.
 
   // Jet stage: input register and menu copy
   logic jet_in_valid;

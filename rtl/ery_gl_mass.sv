@@ -34,12 +34,14 @@ module ery_gl_mass
   localparam int COSD_FRAC = 14;
   localparam int DM_FRAC = 12;
   localparam int CH_FRAC = 2 * COSH_FRAC;
-  localparam int PRODUCT_W = 2 * COSH_W;
-  localparam int DIFF_W = PRODUCT_W + 2;
+  localparam int DIFF_W = 2 * COSH_W + 2;
   localparam int DM_SHIFT = CH_FRAC - DM_FRAC;
   localparam int ETET_W = 2 * WSUM_W;
-  localparam int LOW_W = GL_MASS_SHIFT + DM_W;
-  localparam int HIGH_W = ETET_W - GL_MASS_SHIFT + DM_W;
+  localparam int COSH_LOW_W = COSH_W / 2;
+  localparam int ET_LOW_W = (WSUM_W + 1) / 2;
+  localparam int DM_LOW_W = DM_W / 2;
+  localparam int PARTIAL_W = GL_MASS_SHIFT + DM_W - DM_LOW_W;
+  localparam int Q_W = ETET_W + DM_W;
   localparam logic [DM_W-1:0] DM_MAX = '1;
 
   // Number the pairs (0,1), (0,2), ... (2,3)
@@ -102,12 +104,15 @@ module ery_gl_mass
     end
   end
 
-  // Stage 2: cosh and sinh products, cosine of the phi distance, product of the ETs
+  // Stage 2: partial products of cosh, sinh and ET, cosine of the phi distance
   logic [PAIRS-1:0][COSD_W-1:0] cosd_1;
-  logic [PAIRS-1:0][PRODUCT_W-1:0] cc_2;
-  logic [PAIRS-1:0][PRODUCT_W-1:0] ss_2;
+  logic [PAIRS-1:0][COSH_W+COSH_LOW_W-1:0] cc_low_2;
+  logic [PAIRS-1:0][COSH_W+COSH_LOW_W-1:0] cc_high_2;
+  logic [PAIRS-1:0][COSH_W+COSH_LOW_W:0] ss_low_2;
+  logic [PAIRS-1:0][COSH_W+COSH_LOW_W-1:0] ss_high_2;
+  logic [PAIRS-1:0][WSUM_W+ET_LOW_W-1:0] et_low_2;
+  logic [PAIRS-1:0][WSUM_W+ET_LOW_W-1:0] et_high_2;
   logic [PAIRS-1:0][COSD_W-1:0] cosd_2;
-  logic [PAIRS-1:0][ETET_W-1:0] etet_2;
   logic [PAIRS-1:0] valid_2;
   logic [PAIRS-1:0][ETA_W-1:0] deta_2;
   logic [PAIRS-1:0][WSUM_W-1:0] et_2;
@@ -119,15 +124,25 @@ module ery_gl_mass
     );
   end
 
+  // Split the second factor so that every product is about 20 by 10 bits. The high part of a
+  // sinh keeps the sign, and the low part is unsigned.
   always_ff @(posedge clk) begin
     for (int p = 0; p < PAIRS; p++) begin
       int a;
       int b;
       a = pair_jet(p, 1'b0);
       b = pair_jet(p, 1'b1);
-      cc_2[p] <= PRODUCT_W'(row_cosh[a]) * PRODUCT_W'(row_cosh[b]);
-      ss_2[p] <= PRODUCT_W'(signed'(row_sinh[a])) * PRODUCT_W'(signed'(row_sinh[b]));
-      etet_2[p] <= ETET_W'(jet_et[a]) * ETET_W'(jet_et[b]);
+      cc_low_2[p] <= (COSH_W + COSH_LOW_W)'(row_cosh[a])
+                   * (COSH_W + COSH_LOW_W)'(row_cosh[b][COSH_LOW_W-1:0]);
+      cc_high_2[p] <= (COSH_W + COSH_LOW_W)'(row_cosh[a])
+                    * (COSH_W + COSH_LOW_W)'(row_cosh[b][COSH_W-1:COSH_LOW_W]);
+      ss_low_2[p] <= (COSH_W + COSH_LOW_W + 1)'(signed'(row_sinh[a]))
+                   * (COSH_W + COSH_LOW_W + 1)'(row_sinh[b][COSH_LOW_W-1:0]);
+      ss_high_2[p] <= (COSH_W + COSH_LOW_W)'(signed'(row_sinh[a]))
+                    * (COSH_W + COSH_LOW_W)'(signed'(row_sinh[b][COSH_W-1:COSH_LOW_W]));
+      et_low_2[p] <= (WSUM_W + ET_LOW_W)'(jet_et[a]) * (WSUM_W + ET_LOW_W)'(jet_et[b][ET_LOW_W-1:0]);
+      et_high_2[p] <= (WSUM_W + ET_LOW_W)'(jet_et[a])
+                    * (WSUM_W + ET_LOW_W)'(jet_et[b][WSUM_W-1:ET_LOW_W]);
     end
     cosd_2  <= cosd_1;
     valid_2 <= valid_1;
@@ -135,7 +150,7 @@ module ery_gl_mass
     et_2    <= et_1;
   end
 
-  // Stage 3: CH - COSD * 2^10 + 2^11 in one carry-save sum
+  // Stage 3: CH - COSD * 2^10 + 2^11 in one carry-save sum, and ETa * ETb
   logic [PAIRS-1:0][DIFF_W-1:0] diff_3;
   logic [PAIRS-1:0][ETET_W-1:0] etet_3;
   logic [PAIRS-1:0] valid_3;
@@ -144,11 +159,12 @@ module ery_gl_mass
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PAIRS; p++) begin
-      diff_3[p] <= DIFF_W'(cc_2[p]) - DIFF_W'(signed'(ss_2[p]))
+      diff_3[p] <= (DIFF_W'(cc_high_2[p]) << COSH_LOW_W) + DIFF_W'(cc_low_2[p])
+                 - (DIFF_W'(signed'(ss_high_2[p])) << COSH_LOW_W) - DIFF_W'(signed'(ss_low_2[p]))
                  - (DIFF_W'(signed'(cosd_2[p])) << (CH_FRAC - COSD_FRAC))
                  + (DIFF_W'(1) << (DM_SHIFT - 1));
+      etet_3[p] <= (ETET_W'(et_high_2[p]) << ET_LOW_W) + ETET_W'(et_low_2[p]);
     end
-    etet_3  <= etet_2;
     valid_3 <= valid_2;
     deta_3  <= deta_2;
     et_3    <= et_2;
@@ -177,29 +193,40 @@ module ery_gl_mass
     et_4    <= et_3;
   end
 
-  // Stage 5: multiply DM by each half of ETa * ETb
-  logic [PAIRS-1:0][LOW_W-1:0] low_5;
-  logic [PAIRS-1:0][HIGH_W-1:0] high_5;
+  // Stage 5: four partial products of ETa * ETb by DM, split at 2^21 and 2^10
+  logic [PAIRS-1:0][3:0][PARTIAL_W-1:0] partial_5;
   logic [PAIRS-1:0] valid_5;
   logic [PAIRS-1:0][ETA_W-1:0] deta_5;
   logic [PAIRS-1:0][WSUM_W-1:0] et_5;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PAIRS; p++) begin
-      low_5[p]  <= LOW_W'(etet_4[p][GL_MASS_SHIFT-1:0]) * LOW_W'(dm_4[p]);
-      high_5[p] <= HIGH_W'(etet_4[p][ETET_W-1:GL_MASS_SHIFT]) * HIGH_W'(dm_4[p]);
+      logic [PARTIAL_W-1:0] etet_low;
+      logic [PARTIAL_W-1:0] etet_high;
+      logic [PARTIAL_W-1:0] dm_low;
+      logic [PARTIAL_W-1:0] dm_high;
+      etet_low = PARTIAL_W'(etet_4[p][GL_MASS_SHIFT-1:0]);
+      etet_high = PARTIAL_W'(etet_4[p][ETET_W-1:GL_MASS_SHIFT]);
+      dm_low = PARTIAL_W'(dm_4[p][DM_LOW_W-1:0]);
+      dm_high = PARTIAL_W'(dm_4[p][DM_W-1:DM_LOW_W]);
+      partial_5[p][0] <= etet_low * dm_low;
+      partial_5[p][1] <= etet_low * dm_high;
+      partial_5[p][2] <= etet_high * dm_low;
+      partial_5[p][3] <= etet_high * dm_high;
     end
     valid_5 <= valid_4;
     deta_5  <= deta_4;
     et_5    <= et_4;
   end
 
-  // Stage 6: ETa * ETb * DM / 2^21
-  // Add only the top of the low half. The high half already stands at 2^21, so the quotient is
-  // exact and the full 62-bit sum is never formed.
+  // Stage 6: ETa * ETb * DM in one carry-save sum, divided by 2^21
   always_ff @(posedge clk) begin
     for (int p = 0; p < PAIRS; p++) begin
-      pair_mass[p] <= MASS_Q_W'(high_5[p]) + MASS_Q_W'(low_5[p][LOW_W-1:GL_MASS_SHIFT]);
+      logic [Q_W-1:0] q;
+      q = Q_W'(partial_5[p][0]) + (Q_W'(partial_5[p][1]) << DM_LOW_W)
+        + (Q_W'(partial_5[p][2]) << GL_MASS_SHIFT)
+        + (Q_W'(partial_5[p][3]) << (GL_MASS_SHIFT + DM_LOW_W));
+      pair_mass[p] <= MASS_Q_W'(q >> GL_MASS_SHIFT);
     end
     pair_valid <= valid_5;
     pair_deta  <= deta_5;
