@@ -182,3 +182,14 @@ Verification limits
        ``test_anomaly_example.py`` then fail. The set was
        generated with NumPy 2.4. The example separates its signal mainly by energy, because a
        narrow deposit looks much like a jet at the region level.
+   * - Width of the global prescale proof
+     - The proof of ``dv/formal/gl_prescale`` narrows the prescale counter and factor of
+       ``ery_gl_decide`` to 4 bits and leaves the unit's pass vector free. The 24-bit counters
+       of the product are checked only by the bound checker in simulation, where the unit tests
+       draw a factor above 5 for one condition in ten.
+   * - Reference of the condition unit tests
+     - The unit tests of ``ery_gl_decide`` (``dv/unit/gl_decide``) take their expected trigger
+       words from the reference in its bound checker, which was written beside the unit. It
+       computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
+       generated table. The model of the global stage is the independent reference only in the
+       top-level tests.

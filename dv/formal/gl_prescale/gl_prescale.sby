@@ -1,4 +1,7 @@
 # Prescale counters of the condition unit at a 4-bit factor
+# The unit's pass vector is cut free, so the proof holds for any sequence of passes, enables and
+# restarts. run.sh proves each condition on its own with PDR, which needs no depth bound, and
+# searches the cover goals to a depth of 40 cycles.
 [tasks]
 prove
 cover
