@@ -76,7 +76,7 @@ module ery_gl_decide
   // marked first reaches it. A later stage can still be working on the last crossing of the old
   // menu while an earlier one already runs the new menu.
 
-  // Jet stage: input register and menu copy
+  // Take the jets and their menu
   logic jet_in_valid;
   logic [GL_TAG_W-1:0] jet_in_tag;
   gl_jet_t [GL_JETS-1:0] jet_in;
@@ -123,7 +123,7 @@ module ery_gl_decide
     end
   end
 
-  // Jet stage: listed jets that pass each condition
+  // Mark the passing jets
   logic jet_hit_valid;
   logic [GL_TAG_W-1:0] jet_hit_tag;
   logic [GL_CONDS-1:0][GL_JETS-1:0] jet_hits;
@@ -147,7 +147,7 @@ module ery_gl_decide
     end
   end
 
-  // Jet stage: count against each jet condition and keep the result by tag
+  // Count jets, keep by tag
   cond_bits_t jet_store[TAGS];
 
   always_ff @(posedge clk) begin
@@ -159,7 +159,7 @@ module ery_gl_decide
     end
   end
 
-  // Dijet pairs of the leading jets
+  // Pair the leading jets
   logic mass_valid;
   logic [GL_TAG_W-1:0] mass_tag;
   logic [PAIRS-1:0] pair_valid;
@@ -188,7 +188,7 @@ module ery_gl_decide
       .pair_mass (pair_mass)
   );
 
-  // Compare each pair with each mass condition and keep the result by tag
+  // Judge pairs, keep by tag
   cond_bits_t mass_store[TAGS];
 
   always_ff @(posedge clk) begin
@@ -206,7 +206,7 @@ module ery_gl_decide
     end
   end
 
-  // Object stage: input register and menu copy
+  // Take the objects and their menu
   logic obj_in_valid;
   logic [GL_TAG_W-1:0] obj_in_tag;
   gl_eg_t [GL_EGS-1:0] eg_in;
@@ -255,7 +255,7 @@ module ery_gl_decide
     end
   end
 
-  // Object stage: listed objects of the condition's list that pass it
+  // Mark the passing objects
   logic obj_hit_valid;
   logic [GL_TAG_W-1:0] obj_hit_tag;
   logic [GL_CONDS-1:0][OBJECTS-1:0] obj_hits;
@@ -300,7 +300,7 @@ module ery_gl_decide
     end
   end
 
-  // Object stage: count against each condition and keep the result by tag
+  // Count objects, keep by tag
   cond_bits_t obj_store[TAGS];
 
   always_ff @(posedge clk) begin
@@ -311,7 +311,7 @@ module ery_gl_decide
     end
   end
 
-  // Sums stage: input register and menu copy
+  // Take the sums and their menu
   logic sum_in_valid;
   logic [GL_TAG_W-1:0] sum_in_tag;
   logic [GL_ET_W-1:0] et_in;
@@ -356,7 +356,7 @@ module ery_gl_decide
     end
   end
 
-  // Sums stage: ring ET, ring HT and anomaly conditions, kept by tag
+  // Judge sums, keep by tag
   cond_bits_t sum_store[TAGS];
 
   always_ff @(posedge clk) begin
@@ -376,8 +376,8 @@ module ery_gl_decide
     end
   end
 
-  // Missing energy stage: the menu of a first crossing comes straight from the shadow menu,
-  // which is held from the arm until its first frame is sent, and is kept for the crossings after it
+  // Read the menu of a first crossing straight from the shadow menu, which is held from the arm
+  // until that crossing's frame is sent. The copy then serves the crossings after it.
   miss_cond_t [GL_CONDS-1:0] miss_menu;
   miss_cond_t [GL_CONDS-1:0] miss_now;
 
@@ -404,7 +404,7 @@ module ery_gl_decide
     end
   end
 
-  // Combine the parts of the crossing
+  // Combine the parts
   cond_bits_t pass_now;
 
   always_comb begin
@@ -421,7 +421,7 @@ module ery_gl_decide
     end
   end
 
-  // Prescale the passing conditions; a first crossing counts from zero
+  // Prescale from zero at a first crossing
   logic [GL_CONDS-1:0][PRESCALER_W-1:0] prescale_count;
   cond_bits_t accept_now;
 
@@ -452,7 +452,7 @@ module ery_gl_decide
     end
   end
 
-  // Trigger word
+  // Register the trigger word
   logic trig_valid;
   logic [GL_TAG_W-1:0] trig_tag;
   cond_bits_t trig_passed;

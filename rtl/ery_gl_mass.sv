@@ -11,7 +11,7 @@ module ery_gl_mass
     input logic clk,
     input logic rst_n,
 
-    // Leading jets of a crossing and the eta tables of its menu
+    // Leading jets and eta tables
     input logic                                   in_valid,
     input logic    [         TAG_W-1:0]             in_tag,
     input gl_jet_t [     MASS_JETS-1:0]             jets,
@@ -59,7 +59,7 @@ module ery_gl_mass
     return 0;
   endfunction
 
-  // Carry valid and tag down the pipeline
+  // Carry valid and tag
   logic [DEPTH:1] valid_pipe;
   logic [DEPTH:1][TAG_W-1:0] tag_pipe;
 
@@ -75,7 +75,7 @@ module ery_gl_mass
     tag_pipe <= {tag_pipe[DEPTH-1:1], in_tag};
   end
 
-  // Stage 1: table rows of each jet, distances and smaller ET of each pair
+  // Look up rows and distances
   logic [MASS_JETS-1:0][COSH_W-1:0] row_cosh;
   logic [MASS_JETS-1:0][COSH_W-1:0] row_sinh;
   logic [MASS_JETS-1:0][WSUM_W-1:0] jet_et;
@@ -104,7 +104,7 @@ module ery_gl_mass
     end
   end
 
-  // Stage 2: partial products of cosh, sinh and ET, cosine of the phi distance
+  // Multiply partial products
   logic [PAIRS-1:0][COSD_W-1:0] cosd_1;
   logic [PAIRS-1:0][COSH_W+COSH_LOW_W-1:0] cc_low_2;
   logic [PAIRS-1:0][COSH_W+COSH_LOW_W-1:0] cc_high_2;
@@ -150,7 +150,7 @@ module ery_gl_mass
     et_2    <= et_1;
   end
 
-  // Stage 3: CH - COSD * 2^10 + 2^11 in one carry-save sum, and ETa * ETb
+  // Sum CH - COSD * 2^10 + 2^11 and ETa * ETb
   logic [PAIRS-1:0][DIFF_W-1:0] diff_3;
   logic [PAIRS-1:0][ETET_W-1:0] etet_3;
   logic [PAIRS-1:0] valid_3;
@@ -170,7 +170,7 @@ module ery_gl_mass
     et_3    <= et_2;
   end
 
-  // Stage 4: shift and clamp DM to 0 .. 2^20 - 1
+  // Shift and clamp DM
   logic [PAIRS-1:0][DM_W-1:0] dm_4;
   logic [PAIRS-1:0][ETET_W-1:0] etet_4;
   logic [PAIRS-1:0] valid_4;
@@ -193,7 +193,7 @@ module ery_gl_mass
     et_4    <= et_3;
   end
 
-  // Stage 5: four partial products of ETa * ETb by DM, split at 2^21 and 2^10
+  // Multiply ETa * ETb by DM in parts
   logic [PAIRS-1:0][3:0][PARTIAL_W-1:0] partial_5;
   logic [PAIRS-1:0] valid_5;
   logic [PAIRS-1:0][ETA_W-1:0] deta_5;
@@ -219,7 +219,7 @@ module ery_gl_mass
     et_5    <= et_4;
   end
 
-  // Stage 6: ETa * ETb * DM in one carry-save sum, divided by 2^21
+  // Sum the parts and drop 21 bits
   always_ff @(posedge clk) begin
     for (int p = 0; p < PAIRS; p++) begin
       logic [Q_W-1:0] q;

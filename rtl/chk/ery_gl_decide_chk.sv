@@ -68,7 +68,7 @@ module ery_gl_decide_chk
     logic [COND_TYPES-1:0][GL_CONDS-1:0] of_type;
   } expected_t;
 
-  // COSD entry, round half away from zero
+  // Round COSD half away from zero
   function automatic longint cosd(input int d);
     real value;
     value = 16384.0 * $cos(2.0 * PI * real'(d) / 96.0);
@@ -79,7 +79,7 @@ module ery_gl_decide_chk
     return eta >= cfg.eta_low && eta <= cfg.eta_high;
   endfunction
 
-  // Dijet mass of one condition; close reports a pair that passes all but the mass
+  // Judge the dijet mass of one condition; close marks a pair that fails on the mass alone
   function automatic logic mass_pass(input gl_cond_t cond, input gl_menu_t tables,
                                      input gl_jet_t [GL_JETS-1:0] list,
                                      input logic [GL_JET_COUNT_W-1:0] count, output logic close);
@@ -121,7 +121,7 @@ module ery_gl_decide_chk
     return pass;
   endfunction
 
-  // Crossing records by tag
+  // Keep crossing records by tag
   logic [TAGS-1:0] open_q;
   logic [TAGS-1:0] first_q;
   logic [TAGS-1:0] jet_seen_q;
@@ -171,7 +171,7 @@ module ery_gl_decide_chk
       automatic logic [2:0][GL_TAG_W-1:0] part_tag = {jet_tag, obj_tag, sums_tag};
       automatic logic [2:0] part_first = {jet_first, obj_first, sums_first};
 
-      // Open a record on the first part of a crossing, and take the menu there for a first one
+      // Open a record at the first part, with the menu of a first crossing
       for (int part = 0; part < 3; part++) begin
         if (part_valid[part] && !open_now[part_tag[part]]) begin
           if (part_first[part]) begin
@@ -184,7 +184,7 @@ module ery_gl_decide_chk
       end
       active_q <= active_now;
 
-      // Take the data of each part
+      // Take each part
       if (jet_valid) begin
         jets_q[jet_tag] <= jets;
         jet_count_q[jet_tag] <= jet_count;
@@ -209,7 +209,7 @@ module ery_gl_decide_chk
         sums_seen_q[sums_tag] <= 1'b1;
       end
 
-      // Evaluate the crossing when its missing energy comes in
+      // Evaluate at the missing energy
       if (miss_valid) begin
         automatic expected_t entry = '0;
         automatic gl_menu_t menu_now = menu_q[miss_tag];
@@ -273,7 +273,7 @@ module ery_gl_decide_chk
             entry.of_type[cond.cfg.kind][k] = cond.cfg.enable;
           end
 
-          // Shadow count of the passes since the restart
+          // Count passes since the restart
           if (pass) begin
             since++;
           end
@@ -289,7 +289,7 @@ module ery_gl_decide_chk
       open_q  <= open_now;
       first_q <= first_now;
 
-      // Present the oldest expected word
+      // Present the oldest word
       if (trig_valid && expected_queue.size() > 0) begin
         void'(expected_queue.pop_front());
       end
@@ -298,7 +298,7 @@ module ery_gl_decide_chk
     end
   end
 
-  // Part bookkeeping
+  // Track the parts
   logic jet_fresh;
   logic obj_fresh;
   logic sums_fresh;
@@ -339,7 +339,7 @@ module ery_gl_decide_chk
       and (sums_valid |-> sums_first_agrees) and (miss_valid |-> miss_first_agrees))
   else $error("parts of one crossing disagree on the first flag");
 
-  // Trigger word
+  // Check the trigger word
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid, TRIG_LAG))
   else $error("trigger word not %0d cycle after the missing energy", TRIG_LAG);
@@ -369,7 +369,7 @@ module ery_gl_decide_chk
         $sampled(trig_passed) & ~$sampled(head.enabled)
     );
 
-  // Prescales
+  // Check the prescales
   a_accept_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_accepted & ~trig_passed) == '0)
@@ -398,7 +398,7 @@ module ery_gl_decide_chk
         $sampled(head.accepted)
     );
 
-  // Condition types passing and failing
+  // Cover each type
   for (genvar type_index = 0; type_index < COND_TYPES; type_index++) begin : g_type
     c_pass :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -409,7 +409,7 @@ module ery_gl_decide_chk
         trig_valid && |(~trig_passed & head.of_type[type_index]));
   end
 
-  // Prescale edges
+  // Cover the prescale edges
   c_blocked_pass :
   cover property (@(posedge clk) disable iff (!rst_n) trig_valid && |(trig_passed & head.blocked));
 
@@ -427,7 +427,7 @@ module ery_gl_decide_chk
   c_restart_pending :
   cover property (@(posedge clk) disable iff (!rst_n) trig_valid && head.first && |head.pending);
 
-  // Dijet mass
+  // Cover the dijet mass
   c_mass_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
       trig_valid && |(trig_passed & head.of_type[COND_MASS]));

@@ -48,14 +48,14 @@ module fv_gl_prescale #(
     end
   end
 
-  // Keep every prescale factor within the counter's width
+  // Bound the factors
   always_comb begin
     for (int k = 0; k < GL_CONDS; k++) begin
       assume (shadow.cond[k].prescale < PRESCALE_W'(1 << PRESCALER_W));
     end
   end
 
-  // Drive the unit; the passes themselves are cut free in the proof script
+  // Drive the unit
   assign menu.shadow = shadow;
   assign lists.jet_valid = 1'b0;
   assign lists.jet_tag = '0;
@@ -105,7 +105,7 @@ module fv_gl_prescale #(
       .trig (trig)
   );
 
-  // Take the factor of the menu at each restart, and of each crossing as it goes in
+  // Take the factor of each crossing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_due_q <= 1'b0;
@@ -122,7 +122,7 @@ module fv_gl_prescale #(
     end
   end
 
-  // Count the passes since the last restart, and the passes left until the next multiple of P
+  // Count passes since the restart
   assign passed = trig.passed[CHECKED];
   assign accepted = trig.accepted[CHECKED];
   assign passes_now = (restart_q ? '0 : passes_q) + PASSES_W'(passed);
@@ -152,7 +152,7 @@ module fv_gl_prescale #(
     end
   end
 
-  // Accepts are exactly the P-th, 2P-th and so on passes since the restart, and P = 0 never accepts
+  // Check the accepts
   always_comb begin
     if (armed_q && rst_n) begin
       assert (trig.valid == word_due_q);
@@ -162,8 +162,7 @@ module fv_gl_prescale #(
     end
   end
 
-  // Show a second accept at the largest factor, a pass blocked by P = 0, a pass at P = 1 and a
-  // restart with a count pending
+  // Cover the prescale edges
   always_comb begin
     if (armed_q && rst_n) begin
       cover (trig.valid && accepted && prescale_q == '1

@@ -85,7 +85,7 @@ module tb_gl_decide;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Draw a value of a random bit length, so that small and large values both come up
+  // Draw values of random bit length so that small and large values both come up
   function automatic longint spread(input int width);
     longint value;
     int bits;
@@ -137,7 +137,7 @@ module tb_gl_decide;
     return cond;
   endfunction
 
-  // Take cosh and sinh of row centres of a chosen pitch, or random tables
+  // Draw cosh and sinh tables
   task automatic draw_tables(output logic [COSH_ROWS-1:0][COSH_W-1:0] cosh_table,
                              output logic [COSH_ROWS-1:0][COSH_W-1:0] sinh_table);
     real pitch;
@@ -196,7 +196,7 @@ module tb_gl_decide;
     return value;
   endfunction
 
-  // DM of two jets from the menu's tables, as the dijet mass defines it
+  // Compute DM of two jets
   function automatic longint pair_dm(input gl_menu_t tables, input gl_jet_t jet_a,
                                      input gl_jet_t jet_b);
     longint ch;
@@ -215,7 +215,7 @@ module tb_gl_decide;
     return dm < 0 ? 0 : dm > 1048575 ? 1048575 : dm;
   endfunction
 
-  // Place jets 0 and 1 on the threshold of an enabled mass condition, just above or just below
+  // Place jets 0 and 1 just above or just below a mass threshold
   task automatic place_pair(input gl_menu_t tables, inout crossing_t value);
     for (int k = 0; k < GL_CONDS; k++) begin
       gl_cond_t cond;
@@ -263,7 +263,7 @@ module tb_gl_decide;
     end
   endtask
 
-  // Schedule the crossings and their content
+  // Schedule the crossings
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 400;
@@ -300,7 +300,7 @@ module tb_gl_decide;
     end
   end
 
-  // Hold reset at the start and once in mid-traffic when asked
+  // Drive reset
   always @(posedge clk) begin
     rst_n <= cycle >= 4 && !(cycle >= reset_start && cycle < reset_end);
   end
@@ -339,7 +339,7 @@ module tb_gl_decide;
       end
       @(posedge clk);
 
-      // Arm: the first crossing to start after this cycle, or one or two later
+      // Mark a first crossing
       target = -1;
       for (int n = 0; n < crossings; n++) begin
         if (start_cycle[n] - FRAME_DELAY_MIN > cycle && !dropped[n]) begin
@@ -356,7 +356,7 @@ module tb_gl_decide;
     end
   end
 
-  // Drive the four parts of every crossing at its own lag
+  // Drive the four parts
   always @(posedge clk) begin
     lists.jet_valid <= 1'b0;
     lists.obj_valid <= 1'b0;
@@ -415,7 +415,7 @@ module tb_gl_decide;
     end
   end
 
-  // Count trigger words; the bound checker compares each with its reference
+  // Count trigger words
   always @(posedge clk) begin
     if (rst_n && trig.valid) begin
       words++;
@@ -427,7 +427,7 @@ module tb_gl_decide;
     end
   end
 
-  // Finish once the last crossing is out
+  // Finish after the last crossing
   initial begin
     wait (crossings > 0);
     while (cycle < start_cycle[crossings-1] + last_lag + 10) @(posedge clk);
