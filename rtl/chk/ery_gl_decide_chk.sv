@@ -341,7 +341,7 @@ module ery_gl_decide_chk
 
   // Check the trigger word
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid, TRIG_LAG))
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid && rst_n, TRIG_LAG))
   else $error("trigger word not %0d cycle after the missing energy", TRIG_LAG);
 
   a_expected :
