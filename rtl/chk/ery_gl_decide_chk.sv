@@ -51,6 +51,11 @@ module ery_gl_decide_chk
 
   localparam int TAGS = 2 ** GL_TAG_W;
   localparam int TRIG_LAG = 1;
+
+  // Cycles that each part must lead the missing energy by, so that the unit has stored its result
+  localparam longint JET_LEAD = 8;
+  localparam longint OBJ_LEAD = 3;
+  localparam longint SUMS_LEAD = 2;
   localparam real PI = 3.14159265358979323846;
 
   typedef logic [GL_CONDS-1:0] cond_bits_t;
@@ -127,6 +132,10 @@ module ery_gl_decide_chk
   logic [TAGS-1:0] jet_seen_q;
   logic [TAGS-1:0] obj_seen_q;
   logic [TAGS-1:0] sums_seen_q;
+  longint cycle_q;
+  longint jet_at_q[TAGS];
+  longint obj_at_q[TAGS];
+  longint sums_at_q[TAGS];
   gl_menu_t menu_q[TAGS];
   gl_menu_t active_q;
   gl_jet_t [GL_JETS-1:0] jets_q[TAGS];
@@ -154,6 +163,7 @@ module ery_gl_decide_chk
       jet_seen_q <= '0;
       obj_seen_q <= '0;
       sums_seen_q <= '0;
+      cycle_q <= 0;
       active_q <= '0;
       for (int r = 0; r < COSH_ROWS; r++) begin
         active_q.cosh[r] <= GL_COSH_RESET;
@@ -185,10 +195,12 @@ module ery_gl_decide_chk
       active_q <= active_now;
 
       // Take each part
+      cycle_q <= cycle_q + 1;
       if (jet_valid) begin
         jets_q[jet_tag] <= jets;
         jet_count_q[jet_tag] <= jet_count;
         jet_seen_q[jet_tag] <= 1'b1;
+        jet_at_q[jet_tag] <= cycle_q;
       end
       if (obj_valid) begin
         egs_q[obj_tag] <= egs;
@@ -198,6 +210,7 @@ module ery_gl_decide_chk
         lrjs_q[obj_tag] <= lrjs;
         lrj_count_q[obj_tag] <= lrj_count;
         obj_seen_q[obj_tag] <= 1'b1;
+        obj_at_q[obj_tag] <= cycle_q;
       end
       if (sums_valid) begin
         et_q[sums_tag] <= et;
@@ -207,6 +220,7 @@ module ery_gl_decide_chk
         score_q[sums_tag] <= score;
         anomaly_q[sums_tag] <= anomaly_flag;
         sums_seen_q[sums_tag] <= 1'b1;
+        sums_at_q[sums_tag] <= cycle_q;
       end
 
       // Evaluate at the missing energy
@@ -311,7 +325,9 @@ module ery_gl_decide_chk
   assign jet_fresh = !jet_seen_q[jet_tag];
   assign obj_fresh = !obj_seen_q[obj_tag];
   assign sums_fresh = !sums_seen_q[sums_tag];
-  assign parts_in = jet_seen_q[miss_tag] && obj_seen_q[miss_tag] && sums_seen_q[miss_tag];
+  assign parts_in = jet_seen_q[miss_tag] && obj_seen_q[miss_tag] && sums_seen_q[miss_tag]
+      && cycle_q - jet_at_q[miss_tag] >= JET_LEAD && cycle_q - obj_at_q[miss_tag] >= OBJ_LEAD
+      && cycle_q - sums_at_q[miss_tag] >= SUMS_LEAD;
   assign jet_first_agrees = !open_q[jet_tag] || first_q[jet_tag] == jet_first;
   assign obj_first_agrees = !open_q[obj_tag] || first_q[obj_tag] == obj_first;
   assign sums_first_agrees = !open_q[sums_tag] || first_q[sums_tag] == sums_first;
@@ -331,7 +347,10 @@ module ery_gl_decide_chk
 
   a_parts_in :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid |-> parts_in)
-  else $error("missing energy of tag %0d came before the other parts", $sampled(miss_tag));
+  else
+    $error(
+        "missing energy of tag %0d came before the other parts were stored", $sampled(miss_tag)
+    );
 
   a_first_agrees :
   assert property (@(posedge clk) disable iff (!rst_n)
