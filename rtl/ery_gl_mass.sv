@@ -12,7 +12,7 @@ module ery_gl_mass
     input logic rst_n,
 
     // Leading jets and eta tables
-    input logic                                   in_valid,
+    input logic                                     in_valid,
     input logic    [         TAG_W-1:0]             in_tag,
     input gl_jet_t [     MASS_JETS-1:0]             jets,
     input logic    [GL_JET_COUNT_W-1:0]             jet_count,
@@ -20,9 +20,9 @@ module ery_gl_mass
     input logic    [     COSH_ROWS-1:0][COSH_W-1:0] sinh,
 
     // Pairs of the crossing
-    output logic                            out_valid,
-    output logic [TAG_W-1:0]                out_tag,
-    output logic [PAIRS-1:0]                pair_valid,
+    output logic                           out_valid,
+    output logic [TAG_W-1:0]               out_tag,
+    output logic [PAIRS-1:0]               pair_valid,
     output logic [PAIRS-1:0][   ETA_W-1:0] pair_deta,
     output logic [PAIRS-1:0][  WSUM_W-1:0] pair_et,
     output logic [PAIRS-1:0][MASS_Q_W-1:0] pair_mass
