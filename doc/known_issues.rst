@@ -206,9 +206,6 @@ Chip testbench
      - The hits of ``dv/coverage/cover_global.sv`` are printed at the end of each chip run.
        ``make coverage`` builds the instance testbenches only, so it neither measures the lines
        and branches of the global stage nor fails on a global cover point that no run hits.
-   * - Checkers of the global units
-     - No file list names the bound checkers of the global units, so ``dv/tb/chip_chk.f`` names
-       them one by one, and a checker added later is not bound until it is listed there too.
    * - Global controls under traffic
      - No chip case resets the global stage, resyncs it, clears its counters or writes
        ``ORBIT_LENGTH`` under traffic. The resync that ends each chip case follows the start of
@@ -227,18 +224,6 @@ Global stage model
 
    * - Item
      - Reason
-   * - Dijet mass error against the exact cosine
-     - The *Algorithm specification* bounds the error of ``DM`` by 2^-13, which holds against
-       the values of the ``COSD`` table. Against the exact cosine the rounding of ``COSD`` adds
-       up to 2^-15, and ``test_global_mass.py`` measures 1.245 x 2^-13 over every row pair and
-       phi distance of its two geometries (``make test``). Its checks against the exact cosine
-       therefore leave out crossings whose float mass squared is within
-       ``2 ETa ETb (2^-13 + 2^-15)`` GeV squared of ``COND_MASS``, ET in GeV.
-   * - Float mass squared below zero
-     - Rounded ``COSH`` and ``SINH`` values can give ``cosh^2 - sinh^2`` just under 1 for a
-       row paired with itself, so the float ``cosh - cos`` at phi distance 0 is slightly
-       negative while ``DM`` is clamped to 0. The model and its tests take such a float mass
-       squared as zero, so ``COND_MASS`` 0 passes every qualifying pair in both.
    * - Lists of inputs out of order
      - The global lists are undefined when an input sends a list out of its order. The model
        then keeps the first object that reaches a slot and leaves a slot below the count that
@@ -257,16 +242,6 @@ Global testbench
 
    * - Item
      - Reason
-   * - Bound checkers of the global units
-     - ``dv/tb/tests_global.txt`` runs with ``dv/tb/gl_sim.f``, without the checkers, because
-       ``rtl/chk/gl_checkers.f`` does not exist yet and ``dv/tb/gl_sim_chk.f`` reads it. With
-       the checkers of ``rtl/chk/ery_gl_*_chk.sv`` bound through a list of their own, every case
-       gives the same result except ``gl_reset`` and ``gl_reset_sweep``. There the assertion
-       ``a_beat_order`` of ``ery_gl_input_chk`` fails in the cycle after each reset of one cycle
-       (cycle 2538 after the reset in cycle 2537 of ``gl_reset``, and cycles 844, 1447 and 2050
-       of ``gl_reset_sweep``), and ``a_latency`` of ``ery_gl_decide_chk`` fails with it in cycle
-       844. Resets of two and three cycles pass, and every frame and transfer of both cases
-       matches.
    * - First cycle of a reset
      - The outputs of the cycle in which ``rst_n`` first falls still come from before the reset,
        so the testbench does not compare that cycle. From the next cycle of the reset every
@@ -277,11 +252,29 @@ Global testbench
    * - Zero vector
      - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
        1136, although the specification gives it no meaning.
-   * - Unaligned addresses
-     - The vectors expect a transfer to an address that is not a multiple of 4 to be refused, as
-       the instance's model does, because the register map lists word addresses only.
    * - Random start state
      - The simulator option of a random start state names ``ery_l1calo`` only, so every global
        case starts from the simulator's unknown state.
    * - Counter saturation
      - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.
+
+Condition unit
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Width of the global prescale proof
+     - The proof of ``dv/formal/gl_prescale`` narrows the prescale counter and factor of
+       ``ery_gl_decide`` to 4 bits and leaves the unit's pass vector free. The 24-bit counters
+       of the product are checked only by the bound checker in simulation, where the unit tests
+       draw a factor above 5 for one condition in ten.
+   * - Reference of the condition unit tests
+     - The unit tests of ``ery_gl_decide`` (``dv/unit/gl_decide``) take their expected trigger
+       words from the reference in its bound checker, which was written beside the unit. It
+       computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
+       generated table. The model of the global stage is the independent reference only in the
+       top-level tests.

@@ -51,6 +51,11 @@ module ery_gl_decide_chk
 
   localparam int TAGS = 2 ** GL_TAG_W;
   localparam int TRIG_LAG = 1;
+
+  // Cycles that each part must lead the missing energy by, so that the unit has stored its result
+  localparam longint JET_LEAD = 8;
+  localparam longint OBJ_LEAD = 3;
+  localparam longint SUMS_LEAD = 2;
   localparam real PI = 3.14159265358979323846;
 
   typedef logic [GL_CONDS-1:0] cond_bits_t;
@@ -68,7 +73,7 @@ module ery_gl_decide_chk
     logic [COND_TYPES-1:0][GL_CONDS-1:0] of_type;
   } expected_t;
 
-  // COSD entry, round half away from zero
+  // Round COSD half away from zero
   function automatic longint cosd(input int d);
     real value;
     value = 16384.0 * $cos(2.0 * PI * real'(d) / 96.0);
@@ -79,7 +84,7 @@ module ery_gl_decide_chk
     return eta >= cfg.eta_low && eta <= cfg.eta_high;
   endfunction
 
-  // Dijet mass of one condition; close reports a pair that passes all but the mass
+  // Judge the dijet mass of one condition; close marks a pair that fails on the mass alone
   function automatic logic mass_pass(input gl_cond_t cond, input gl_menu_t tables,
                                      input gl_jet_t [GL_JETS-1:0] list,
                                      input logic [GL_JET_COUNT_W-1:0] count, output logic close);
@@ -121,12 +126,16 @@ module ery_gl_decide_chk
     return pass;
   endfunction
 
-  // Crossing records by tag
+  // Keep crossing records by tag
   logic [TAGS-1:0] open_q;
   logic [TAGS-1:0] first_q;
   logic [TAGS-1:0] jet_seen_q;
   logic [TAGS-1:0] obj_seen_q;
   logic [TAGS-1:0] sums_seen_q;
+  longint cycle_q;
+  longint jet_at_q[TAGS];
+  longint obj_at_q[TAGS];
+  longint sums_at_q[TAGS];
   gl_menu_t menu_q[TAGS];
   gl_menu_t active_q;
   gl_jet_t [GL_JETS-1:0] jets_q[TAGS];
@@ -154,6 +163,7 @@ module ery_gl_decide_chk
       jet_seen_q <= '0;
       obj_seen_q <= '0;
       sums_seen_q <= '0;
+      cycle_q <= 0;
       active_q <= '0;
       for (int r = 0; r < COSH_ROWS; r++) begin
         active_q.cosh[r] <= GL_COSH_RESET;
@@ -171,7 +181,7 @@ module ery_gl_decide_chk
       automatic logic [2:0][GL_TAG_W-1:0] part_tag = {jet_tag, obj_tag, sums_tag};
       automatic logic [2:0] part_first = {jet_first, obj_first, sums_first};
 
-      // Open a record on the first part of a crossing, and take the menu there for a first one
+      // Open a record at the first part, with the menu of a first crossing
       for (int part = 0; part < 3; part++) begin
         if (part_valid[part] && !open_now[part_tag[part]]) begin
           if (part_first[part]) begin
@@ -184,11 +194,13 @@ module ery_gl_decide_chk
       end
       active_q <= active_now;
 
-      // Take the data of each part
+      // Take each part
+      cycle_q <= cycle_q + 1;
       if (jet_valid) begin
         jets_q[jet_tag] <= jets;
         jet_count_q[jet_tag] <= jet_count;
         jet_seen_q[jet_tag] <= 1'b1;
+        jet_at_q[jet_tag] <= cycle_q;
       end
       if (obj_valid) begin
         egs_q[obj_tag] <= egs;
@@ -198,6 +210,7 @@ module ery_gl_decide_chk
         lrjs_q[obj_tag] <= lrjs;
         lrj_count_q[obj_tag] <= lrj_count;
         obj_seen_q[obj_tag] <= 1'b1;
+        obj_at_q[obj_tag] <= cycle_q;
       end
       if (sums_valid) begin
         et_q[sums_tag] <= et;
@@ -207,9 +220,10 @@ module ery_gl_decide_chk
         score_q[sums_tag] <= score;
         anomaly_q[sums_tag] <= anomaly_flag;
         sums_seen_q[sums_tag] <= 1'b1;
+        sums_at_q[sums_tag] <= cycle_q;
       end
 
-      // Evaluate the crossing when its missing energy comes in
+      // Evaluate at the missing energy
       if (miss_valid) begin
         automatic expected_t entry = '0;
         automatic gl_menu_t menu_now = menu_q[miss_tag];
@@ -273,7 +287,7 @@ module ery_gl_decide_chk
             entry.of_type[cond.cfg.kind][k] = cond.cfg.enable;
           end
 
-          // Shadow count of the passes since the restart
+          // Count passes since the restart
           if (pass) begin
             since++;
           end
@@ -289,7 +303,7 @@ module ery_gl_decide_chk
       open_q  <= open_now;
       first_q <= first_now;
 
-      // Present the oldest expected word
+      // Present the oldest word
       if (trig_valid && expected_queue.size() > 0) begin
         void'(expected_queue.pop_front());
       end
@@ -298,7 +312,7 @@ module ery_gl_decide_chk
     end
   end
 
-  // Part bookkeeping
+  // Track the parts
   logic jet_fresh;
   logic obj_fresh;
   logic sums_fresh;
@@ -311,7 +325,9 @@ module ery_gl_decide_chk
   assign jet_fresh = !jet_seen_q[jet_tag];
   assign obj_fresh = !obj_seen_q[obj_tag];
   assign sums_fresh = !sums_seen_q[sums_tag];
-  assign parts_in = jet_seen_q[miss_tag] && obj_seen_q[miss_tag] && sums_seen_q[miss_tag];
+  assign parts_in = jet_seen_q[miss_tag] && obj_seen_q[miss_tag] && sums_seen_q[miss_tag]
+      && cycle_q - jet_at_q[miss_tag] >= JET_LEAD && cycle_q - obj_at_q[miss_tag] >= OBJ_LEAD
+      && cycle_q - sums_at_q[miss_tag] >= SUMS_LEAD;
   assign jet_first_agrees = !open_q[jet_tag] || first_q[jet_tag] == jet_first;
   assign obj_first_agrees = !open_q[obj_tag] || first_q[obj_tag] == obj_first;
   assign sums_first_agrees = !open_q[sums_tag] || first_q[sums_tag] == sums_first;
@@ -331,7 +347,10 @@ module ery_gl_decide_chk
 
   a_parts_in :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid |-> parts_in)
-  else $error("missing energy of tag %0d came before the other parts", $sampled(miss_tag));
+  else
+    $error(
+        "missing energy of tag %0d came before the other parts were stored", $sampled(miss_tag)
+    );
 
   a_first_agrees :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -339,9 +358,9 @@ module ery_gl_decide_chk
       and (sums_valid |-> sums_first_agrees) and (miss_valid |-> miss_first_agrees))
   else $error("parts of one crossing disagree on the first flag");
 
-  // Trigger word
+  // Check the trigger word
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid, TRIG_LAG))
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid && rst_n, TRIG_LAG))
   else $error("trigger word not %0d cycle after the missing energy", TRIG_LAG);
 
   a_expected :
@@ -369,7 +388,7 @@ module ery_gl_decide_chk
         $sampled(trig_passed) & ~$sampled(head.enabled)
     );
 
-  // Prescales
+  // Check the prescales
   a_accept_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       trig_valid |-> (trig_accepted & ~trig_passed) == '0)
@@ -398,7 +417,7 @@ module ery_gl_decide_chk
         $sampled(head.accepted)
     );
 
-  // Condition types passing and failing
+  // Cover each type
   for (genvar type_index = 0; type_index < COND_TYPES; type_index++) begin : g_type
     c_pass :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -409,7 +428,7 @@ module ery_gl_decide_chk
         trig_valid && |(~trig_passed & head.of_type[type_index]));
   end
 
-  // Prescale edges
+  // Cover the prescale edges
   c_blocked_pass :
   cover property (@(posedge clk) disable iff (!rst_n) trig_valid && |(trig_passed & head.blocked));
 
@@ -427,7 +446,7 @@ module ery_gl_decide_chk
   c_restart_pending :
   cover property (@(posedge clk) disable iff (!rst_n) trig_valid && head.first && |head.pending);
 
-  // Dijet mass
+  // Cover the dijet mass
   c_mass_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
       trig_valid && |(trig_passed & head.of_type[COND_MASS]));
