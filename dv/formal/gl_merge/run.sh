@@ -9,14 +9,16 @@ tasks="${*:-lanes_bmc group_bmc lanes_cover group_cover}"
 cd "$root"
 mkdir -p "$out"
 echo "gl_merge proofs: $tasks"
-status=0
+# Run the tasks side by side, because the two bounded proofs take minutes each
 for task in $tasks; do
   echo "gl_merge proof $task: running"
-  if ! sby -f --prefix "$out/gl_merge" dv/formal/gl_merge/gl_merge.sby "$task" > "$out/$task.log" 2>&1; then
-    status=1
-  fi
+  sby -f --prefix "$out/gl_merge" dv/formal/gl_merge/gl_merge.sby "$task" > "$out/$task.log" 2>&1 &
+done
+wait
 
-  # Count only a proof that finished with PASS
+# Count only a proof that finished with PASS
+status=0
+for task in $tasks; do
   result=$(cat "$out/gl_merge_$task/status" 2>/dev/null || echo "no status")
   echo "gl_merge proof $task: $result"
   case "$result" in
