@@ -703,15 +703,9 @@ stage keeps starting crossings with every input absent, and every counter is the
        all 32 conditions enabled
 
 ``gl_saturated_10k`` is the throughput target of the global stage: 10,000 consecutive
-crossings, none lost and every frame checked. ``make test`` runs the global cases once
-``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f``
-exists the list runs without the bound checkers of the global units, and
-``dv/tb/gl_sim_chk.f`` is the file list that adds them.
-
-On the global units of this release, ``dv/run_tests.py`` on ``dv/tb/tests_global.txt`` passes
-every case but ``gl_registers``, ``gl_list_order`` and ``gl_switch_edges``, whose failures are
-listed in ``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the
-global cases.
+crossings, none lost and every frame checked. ``make test`` runs every global case with the
+bound checkers of the global units (``dv/tb/gl_sim_chk.f``), and three of them again from a
+random start state of the global stage (``@gl-random-init``).
 
 To run one case, generate its vectors and run its line::
 
@@ -854,6 +848,20 @@ in each byte written since the start of the run.
        exactly when the derandomizer is full or another accept was taken in its crossing
      - Bounded, 24 cycles from reset. With the sink always ready, one latency and reset only
        at the start, 52 cycles from reset. The accept rule, 12 cycles from reset
+   * - ``dv/formal/gl_merge``
+     - The global merge's list is ordered, its count is ``min(K, valid objects)``, and every
+       object of rank below K is listed exactly once, 3 inputs of 3 slots into 4, with the
+       slots arriving one per beat over three beats and all in one beat
+     - Bounded, 24 and 20 cycles from reset
+   * - ``dv/formal/gl_prescale``
+     - For any sequence of passes, enables and menu restarts, a condition's bit after prescale
+       is set exactly on the ``P``-th, ``2P``-th and so on pass since the restart, and never
+       with ``P`` = 0, at a 4-bit factor, each of the 32 conditions on its own
+     - Unbounded, by PDR. Cover goals to 40 cycles
+   * - ``dv/formal/gl_input``
+     - For any ``FRAME_DELAY`` sequence of legal values, the queue of sent crossings never
+       overflows, its entries are due at least 10 cycles apart and at most 159 cycles ahead
+     - Unbounded, by induction
 
 Coverage and mutants
 --------------------
