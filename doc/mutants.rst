@@ -9,8 +9,10 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 56 mutants, one a row, from seven draws of
-``scripts/draw_mutants.py`` and five rows that carry earlier faults again. The first draw gave
+The table ``dv/mutants/mutants.tsv`` holds 86 mutants, one a row, from eight draws of
+``scripts/draw_mutants.py`` and five rows that carry earlier faults again. The first seven
+draws cover the units of ``ery_l1calo``, and the eighth covers the global stage
+``ery_l1global`` (see The global stage, below). The first draw gave
 M01 to M30 and was committed before any mutant was run. When the seed finder, the e/gamma
 finder and the pileup were rebuilt with fewer pipeline stages, the lines of M11 to M15 were
 gone, so those rows left the table. Their faults came back later as M57 to M61 (below). A
@@ -97,7 +99,7 @@ class, on the line that now does the old line's job. Their test is the one the o
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M61``, without M11 to M15, whose faults M57 to M61
+     - Name of the mutant (``M01`` to ``M91``, without M11 to M15, whose faults M57 to M61
        carry)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
@@ -120,12 +122,12 @@ The draw works as follows:
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
    ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third,
    ``erinys-jet-mutants-4`` for the fourth, ``erinys-jet-mutants-5`` for the fifth,
-   ``erinys-jet-mutants-6`` for the sixth and ``erinys-jet-mutants-7`` for the seventh), so
-   each draw can be repeated exactly.
-3. The shuffled lines are taken in order, at most one per unit and class in the first pass and
-   two in the second, until the draw has its number of control and datapath lines: 15 of
-   each in the first draw, 3 of each in the second (``--per-class 3``) and 2 of each in the
-   third to seventh. Lines that carry a row already are skipped, and new rows are numbered
+   ``erinys-jet-mutants-6`` for the sixth, ``erinys-jet-mutants-7`` for the seventh and
+   ``erinys-jet-mutants-8`` for the eighth), so each draw can be repeated exactly.
+3. The shuffled lines are taken in order, at most one per unit and class in the first pass,
+   two in the second and so on, until the draw has its number of control and datapath lines:
+   15 of each in the first and eighth draws, 3 of each in the second (``--per-class 3``) and
+   2 of each in the third to seventh. Lines that carry a row already are skipped, and new rows are numbered
    after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
 
@@ -242,7 +244,7 @@ failed nor as a waiver. A row is set to ``equivalent`` only after its proof has 
 Run the proofs from the repository root with ``make mutant-proofs``, which calls
 ``dv/mutants/proofs/run.sh``::
 
-    make mutant-proofs                  # M03, M17, M28, M33, M43, M52 and M57
+    make mutant-proofs                  # M03, M17, M28, M33, M43, M52, M57, M66, M68 and M80
     make mutant-proofs PROOFS="M28 M57" # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
@@ -338,28 +340,29 @@ equivalent, in under 30 s.
 Proofs with eqy
 ~~~~~~~~~~~~~~~
 
-M03, M33 and M57 are proved with eqy. The equivalence checker, run by hand on M03 and M33 with
-the claim of the proofs at a cut and at the same ports as their eqy proofs, gave no answer
-within its 900 s budget on either. Each eqy proof is set up as follows:
+M03, M33, M57 and M80 are proved with eqy. The equivalence checker, run by hand on M03 and
+M33 with the claim of the proofs at a cut and at the same ports as their eqy proofs, gave no
+answer within its 900 s budget on either, nor did it on M80 (below). Each eqy proof is set up as follows:
 
 1. The gold design is the product source and the gate design is the mutant copy in
    ``build/mutants/<id>/``. A unit with interface ports is read through a wrapper with plain
-   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_pileup_seed_ports.sv``).
+   ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_pileup_seed_ports.sv``,
+   ``ery_gl_decide_ports.sv``).
    Both designs are flattened, and memories are mapped to registers.
 2. Registers without a reset start at zero in both designs (``setundef -init -zero``), and
    X propagation is off. Both designs therefore start in the same state, and the proof
    covers every input sequence from there, with a reset in any cycle. It does not cover
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
-   so they fall into one partition with their reset logic. M25 leaves them out with
-   ``gold-nomatch``. M03, M33 and M57 match only the ports and the registers outside that
+   so they fall into one partition with their reset logic. M25 and M80 leave them out with
+   ``gold-nomatch`` and match every other net by name. M03, M33 and M57 match only the ports and the registers outside that
    group (``nodefault``). Every matched net is a cut point, and each is proved in one
    partition.
 4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
    multipliers and the M57 partitions of the candidate items and keys are given k-induction
    with an SMT solver instead.
 
-M03, M33 and M57 leave the following registers out of matching:
+M03, M33, M57 and M80 leave the following registers out of matching:
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +380,9 @@ M03, M33 and M57 leave the following registers out of matching:
        finder every register but ``seed``, ``tower_et``, ``window_size``, ``seed_thr``,
        ``jet_thr`` and ``row_equal``, so the quad pipeline and the sideband delay line stay in
        the partitions of the outputs
+   * - M80
+     - ``sum_menu`` in the condition unit, which then lies in the partition of each stored
+       pass bit ``sum_store``
 
 M33 keeps the whole step control in the partition of ``acc_x`` and ``acc_y``, because the
 mutant's ``acc_base`` differs from the product's after a reset until the first step of the
@@ -624,3 +630,208 @@ Five of them (M01, M04, M08, M14, M15) were killed by other existing tests, and 
 are named in the table. The units without their own testbench (tower_cal, line_buf, win_sum,
 pileup, seed, egamma, sums) are tested by top-level cases, with the bound checkers where a
 ``_chk`` case exists.
+
+The global stage
+----------------
+
+The eighth draw added M62 to M91 over the units of the global stage. Run it with::
+
+    python3 scripts/draw_mutants.py --add --block global --seed erinys-jet-mutants-8 --per-class 15
+
+``--block global`` takes the candidate lines from the global units alone. The top
+``ery_l1global`` only connects its units and has no candidate line. The units, their files and
+the test that the draw names for each are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test named by the draw
+   * - ``gl_input``
+     - ``ery_gl_input.sv``
+     - ``gl_soak``
+   * - ``gl_sort``
+     - ``ery_gl_sort.sv``, ``ery_gl_rank.sv``
+     - ``gl_sort_random``
+   * - ``gl_sums``
+     - ``ery_gl_sums.sv``, ``ery_gl_cordic.sv``
+     - ``gl_sums_random``
+   * - ``gl_decide``
+     - ``ery_gl_decide.sv``, ``ery_gl_mass.sv``, ``ery_gl_cos_rom.sv``
+     - ``gl_soak``
+   * - ``gl_frame``
+     - ``ery_gl_frame.sv``
+     - ``gl_soak``
+   * - ``gl_regs``
+     - ``ery_gl_regs.sv``
+     - ``gl_soak``
+
+``gl_soak`` is the longest global case with the bound checkers. It runs 2,000 crossings of
+random traffic with input faults, menu loads and switches, counter reads and clears, resyncs
+and changes of ``FRAME_DELAY``, so it reaches the input queue, the conditions, the frame builder
+and the registers in most of their states. The merge and the ring sums have unit testbenches
+that compare every list and every sum with a reference over a wider range of values, so their
+rows name ``gl_sort_random`` and ``gl_sums_random``.
+
+Size of the draw
+~~~~~~~~~~~~~~~~
+
+The global units have 781 candidate lines. At the first draw's density of 30 rows on about
+1,650 lines they would get 14 rows. The feature draws used that density because each feature
+added lines to a block that had its draw already. The global stage is a second top, with its
+own ports, test lists and checkers, so the block rule applies to it: 30 rows, 15 of each
+class, as in the first draw. The block rule also gives more rows than the density, so the
+global stage is drawn at least as densely as ``ery_l1calo``. The candidates include the
+49 lines of the generated cosine table ``ery_gl_cos_rom.sv``, as the first draw included
+``ery_trig_rom.sv``.
+
+Results of the global draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every row of the draw was run against the test that the draw named, with
+``scripts/run_mutants.py --only M62 ... M91 --jobs 3``. That run closed with 22 killed and
+8 survived: M66, M68, M71, M77, M78, M80, M82 and M83. Five of the survivors are killed by
+other tests, and the other three are proved equivalent. Fixes of the condition unit then
+moved the lines of M79, M80 and M81 down ``ery_gl_decide.sv`` and ``ery_gl_mass.sv``, and the
+rows followed them.
+
+With the tests named in the table, ``scripts/run_mutants.py --only M62 ... M91 --jobs 1
+--record`` closed with 27 killed, M66 and M68 proved equivalent and M80 surviving before its
+proof, in 395 s with the baselines. That is what the global rows add to ``make mutants`` on one
+core, or about a minute at 8 jobs. A whole run of ``make mutants`` with the global rows has not
+been made. No row of the global draw is waived, and the two waivers of the table stay M17 and
+M25.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Killed
+     - Proved equivalent
+     - Survived
+   * - gl_input
+     - M62, M63, M64, M65, M67
+     - M66
+     -
+   * - gl_sort
+     - M69, M70, M71
+     - M68
+     -
+   * - gl_sums
+     - M72, M73, M74, M75, M76
+     -
+     -
+   * - gl_decide
+     - M77, M78, M79, M81
+     - M80
+     -
+   * - gl_frame
+     - M82, M83, M84, M85
+     -
+     -
+   * - gl_regs
+     - M86, M87, M88, M89, M90, M91
+     -
+     -
+
+The survivors of the named test are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Why the named test missed it
+     - Outcome
+   * - M71
+     - The total of the objects present starts at all ones, so the count is one low, and
+       ``K`` when no object is present. ``gl_sort_random`` always has more than ``K``
+       objects, and the count saturates at ``K``.
+     - Killed by ``gl_sort_few``, whose lists are not full.
+   * - M77, M78
+     - Each changes one ``COSD`` entry by one (distance 29 and 46). That moves ``DIFF`` by
+       2^10, which changes ``DM`` only where ``DIFF`` lies within 2^10 of a rounding step, and
+       the pass bit only where the pair is on the mass threshold. No existing case has such a
+       pair at those distances.
+     - Killed by ``gl_mass_cosine`` (below).
+   * - M82, M83
+     - The frame builder clears the jet and e/gamma slots from the count on, and the mutants
+       keep the slot at the count. For inputs in their order the merge leaves every slot from
+       the count on empty, so the clear is seen only when an input breaks its order and the
+       merge places an object on the slot at the count. In ``gl_soak`` and ``gl_list_order``
+       the lists are too full for that.
+     - Killed by the frame checker (``ery_gl_frame_chk``) in ``gl_list_order_sparse``
+       (below).
+   * - M66, M68, M80
+     - No port of the global stage shows them.
+     - Proved equivalent (below).
+
+``gl_mass_cosine`` is written by ``scripts/gen_gl_mass_cosine_case.py``. For every phi
+distance from 0 to 48 it places two jet pairs, one with ``DIFF`` 2^10 below a rounding step of
+``DM`` and one 2^10 above it. The ``COSH`` and ``SINH`` tables of the menu step ``CH`` by 2^10
+from row to row, so one of rows 1 to 4, paired with row 0, puts each distance on either side
+of a step. The ETs put each pair on the threshold of one mass condition, failing at its
+``DM`` and passing at ``DM + 1``, or passing at its ``DM`` and failing at ``DM - 1``. A
+``COSD`` entry one away from its value therefore flips the pass bit of one of the two pairs
+of its distance. The generator computes ``COSD`` from the formula of the specification, and
+the expected pass bits come from the model.
+
+``gl_list_order_sparse`` sends few objects per crossing (occupancy 0.12) while inputs break
+the list order: the jets of one input, then the e/gamma list of another, then every list of
+every input. With few objects the count stays below ``K``, and the merge can rank an object
+out of order at the count. The list fields of those crossings are undefined, so the
+testbench does not compare them with the model. The frame checker rebuilds each beat from the
+lists at the frame builder's inputs and requires every slot from the count on to be zero,
+and it stops both mutants.
+
+The conditions of ``gl_list_order_sparse`` are taken from the ring sums alone, as in
+``gl_list_order``. A jet or e/gamma condition would read lists that are undefined for those
+crossings.
+
+Proofs of the global draw
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M66 and M68 are proved at a cut with the equivalence checker, set up as under Proofs at a cut.
+M80 is proved with eqy, set up as under Proofs with eqy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Cut and wrapper
+     - Readers inside the cut
+   * - M66
+     - ``ery_gl_input`` and ``ery_gl_frame`` (``ery_gl_input_frame_ports.sv``)
+     - ``xing.first`` is read only by the frame builder, and only together with
+       ``xing.start``, which resets to zero. The mutant sets it in reset and the first cycle
+       after it, where the product clears it.
+   * - M68
+     - The four merges of ``ery_gl_sort``, with the merge's parameters
+       (``ery_gl_rank_ports.sv``)
+     - The compare ``i < j`` lies in the branch where ``j`` differs from ``i``, so ``i <= j``
+       gives the same value. The merges have plain ports, and the wrapper sets the parameters
+       of the jet, e/gamma, tau and large-radius merges.
+   * - M80
+     - ``ery_gl_decide`` (``ery_gl_decide_ports.sv``), with ``ery_gl_mass`` as a box
+     - ``sum_menu`` is read only by the sums stage. Its reset value in the product has the
+       type ``COND_JET`` and in the mutant the type 15. The sums stage passes neither, so both
+       give a zero pass bit until the first crossing of a menu loads it. The ring sums'
+       ``ex`` and ``ey`` and the vectors' phi are tied to zero in the wrapper, because the
+       condition unit does not read them. The dijet mass does not read ``sum_menu`` either.
+
+``make mutant-proofs PROOFS="M66"`` proved M66 in 476 s, and ``make mutant-proofs
+PROOFS="M68"`` proved M68 in 63 s, each run beside one other job.
+
+The equivalence checker gave no answer on M80 at the ports of ``ery_gl_decide`` within its
+900 s budget, because it found no relation between the two designs' ``sum_menu``, which
+differ from reset until the first load. ``M80.eqy`` therefore proves it with eqy at the same
+ports. ``sum_menu`` is left out of matching (above), and the dijet mass, which does not read
+it, is read as a black box and everted, as the link buffers of M03 are. The proof passed, 134
+of 134 partitions, in 318 s with 2 parallel jobs, and again in 281 s by ``make mutant-proofs
+PROOFS="M80" ERY_PROOF_JOBS=2``. A first run with the dijet mass as logic
+proved 185 of 186 partitions and failed on the product register ``et_high_2`` of the mass,
+although both designs read the same mass source. The partition gave the undefined bits of
+its cone a free value on each side, so the failure says nothing about the mutant. The checker was also run by
+hand with the same script on two mutants that tests kill, M71 at the cut of M68 and M64 (the
+reset value of the input queue's next tag) at the cut of M66. It found M71 not equivalent in
+48 s and M64 in 117 s.
