@@ -4,6 +4,8 @@ SHELL := /bin/bash
 
 TOP ?= ery_l1calo
 TOP_LIST ?= rtl/ery_l1calo.f
+GL_TOP := ery_l1global
+GL_LIST := rtl/ery_l1global.f
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -11,15 +13,15 @@ PYTHON ?= python3
 include tools/tools.mk
 include syn/flow.mk
 
-UNIT_LISTS := $(filter-out $(TOP_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
+UNIT_LISTS := $(filter-out $(TOP_LIST) $(GL_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
 WEIGHT_SETS := anomaly_example
 CASES := $(filter-out $(WEIGHT_SETS),$(notdir $(basename $(wildcard dv/tests/cases/*.json))))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
-              dv/tb/tests_ring.txt
-LONG_LISTS := dv/tb/tests_ring_long.txt
+              dv/tb/tests_ring.txt dv/tb/tests_global.txt dv/tb/tests_chip.txt
+LONG_LISTS := dv/tb/tests_ring_long.txt dv/tb/tests_chip_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint elab test test-long vectors synth pnr formal coverage mutants mutant-proofs \
+.PHONY: all lint elab elab-one test test-long vectors synth pnr formal coverage mutants mutant-proofs \
 	anomaly-scores clean
 
 all: lint elab formal coverage mutants test
@@ -31,6 +33,11 @@ lint:
 	@echo "lint: $(TOP_LIST) with the bound checkers"
 	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint/checkers.vlt -f $(TOP_LIST) -f rtl/chk/checkers.f --top-module $(TOP)
 	slang --quiet -f $(TOP_LIST) --top $(TOP)
+	@echo "lint: $(GL_LIST)"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(GL_LIST) --top-module $(GL_TOP)
+	@echo "lint: $(GL_LIST) with the bound checkers"
+	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint/checkers.vlt -f $(GL_LIST) -f rtl/chk/gl_checkers.f --top-module $(GL_TOP)
+	slang --quiet -f $(GL_LIST) --top $(GL_TOP)
 	@set -e; for list in $(UNIT_LISTS); do \
 	  unit=$$(basename $$list .f); \
 	  echo "lint: $$list"; \
@@ -38,11 +45,16 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Read the whole design with the rules that refuse latches, loops and bad nets
+# Read both tops with the rules that refuse latches, loops and bad nets
 elab:
 	@echo "elab: $(TOP)"
 	$(ELAB_CMD)
+	@echo "elab: $(GL_TOP)"
+	$(MAKE) --no-print-directory TOP=$(GL_TOP) TOP_LIST=$(GL_LIST) elab-one
 	@echo "elab: clean"
+
+elab-one:
+	$(ELAB_CMD)
 
 # Generate the vectors of every case, one job per case
 VECTORS := build/vectors
@@ -62,8 +74,9 @@ test: vectors
 test-long: vectors
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --logs $(BUILD)/test-long $(LONG_LISTS)
 
-# Prove the sorter, the overlap matrix and the readout path at small sizes
-FORMAL_PROOFS := sort olr readout
+# Prove the sorter, the overlap matrix, the readout path, the global merge and the prescale
+# counter at small sizes
+FORMAL_PROOFS := sort olr readout gl_merge gl_prescale
 
 formal:
 	@mkdir -p $(BUILD)
