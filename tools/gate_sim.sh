@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# Simulation of the synthesized block netlist from unknown state
+# Simulation of a synthesized top netlist from unknown state
 #
 # tools/gate_sim.sh NETLIST BUILD_DIR TEST [CASE_DIR]
 #   TEST is reset_x (syn/sim/ery_reset_x_tb.sv) or top (dv/tb/tb_l1calo.sv with +case=CASE_DIR)
+#   on the block, or gl_reset_x (syn/sim/ery_gl_reset_x_tb.sv) or gl_top (dv/tb/tb_l1global.sv
+#   with +glcase=CASE_DIR) on the global stage
 set -euo pipefail
 
 netlist=$(realpath "$1")
@@ -19,6 +21,10 @@ list="$build/$test.f"
 {
   echo rtl/ery_pkg.sv
   echo rtl/ery_regs_pkg.sv
+  if [[ $test == gl_* ]]; then
+    echo rtl/ery_gl_pkg.sv
+    echo rtl/ery_gl_regs_pkg.sv
+  fi
   ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v"
   ls "$root"/syn/sim/fake*.sv
   echo "$netlist"
@@ -34,6 +40,16 @@ case $test in
     grep -v '^-f rtl/ery_l1calo.f' "$root/dv/tb/sim.f" >> "$list"
     top=tb_l1calo
     plusargs=("+case=$case_dir")
+    ;;
+  gl_reset_x)
+    echo syn/sim/ery_gl_reset_x_tb.sv >> "$list"
+    top=ery_gl_reset_x_tb
+    plusargs=()
+    ;;
+  gl_top)
+    grep -v '^-f rtl/ery_l1global.f' "$root/dv/tb/gl_sim.f" >> "$list"
+    top=tb_l1global
+    plusargs=("+glcase=$case_dir")
     ;;
   *)
     echo "gate_sim: unknown test $test" >&2
