@@ -4,6 +4,7 @@ IMPL ?= $(BUILD)/impl
 IMPL_CORES ?= $(JOBS)
 SDC ?= syn/ery_l1calo.sdc
 GATE_CASE ?= basic_n3
+GL_GATE_CASE ?= gl_basic
 EQ_BUDGET_S ?= 3600
 
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -25,6 +26,10 @@ PNR_TOPS := ery_seed ery_sort ery_egamma ery_tau ery_tower_cal ery_win_sum ery_w
 	ery_readout ery_link_rx ery_sort_eg ery_sort_tau ery_sums ery_pileup ery_olr ery_lrjet \
 	ery_lrmerge ery_line_buf ery_anomaly
 PNR_WRAPPERS := ery_sort_eg ery_sort_tau ery_win_sum_cone
+
+# Global stage units, each read from the file list of the global top
+GL_PNR_TOPS := ery_gl_sort ery_gl_sums ery_gl_decide ery_gl_input ery_gl_frame ery_gl_regs
+PNR_TOPS += $(GL_PNR_TOPS)
 PNR_UNITS ?= $(PNR_TOPS)
 
 # Layouts side by side in make pnr, sharing IMPL_CORES
@@ -35,9 +40,9 @@ PNR_JOBS ?= 3
 PNR_CORES ?= $(shell echo $$(( $(IMPL_CORES) / $(PNR_JOBS) > 0 ? $(IMPL_CORES) / $(PNR_JOBS) : 1 )))
 
 # File list of one top
-top_list = $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,rtl/$(1).f)
+top_list = $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,$(if $(filter $(1),$(GL_PNR_TOPS)),$(GL_LIST),rtl/$(1).f))
 
-.PHONY: synth pnr gate-sim $(addprefix pnr-,$(PNR_TOPS))
+.PHONY: synth synth-l1calo synth-global pnr gate-sim gate-sim-global $(addprefix pnr-,$(PNR_TOPS))
 
 # Synthesize one top: name, file list, folder
 define synth_one
@@ -47,13 +52,23 @@ define synth_one
 	$(PYTHON) tools/synth_summary.py $(3)/synth.log | tee $(3)/summary.txt; exit $${PIPESTATUS[0]}
 endef
 
-# Synthesize the whole block at the slow corner
-synth: TOP = ery_l1calo
-synth: TOP_LIST = rtl/ery_l1calo.f
-synth: SYNTH_DIR = $(IMPL)/ery_l1calo/synth
-synth:
+# Synthesize both tops at the slow corner
+synth: synth-l1calo synth-global
+
+synth-l1calo: TOP = ery_l1calo
+synth-l1calo: TOP_LIST = rtl/ery_l1calo.f
+synth-l1calo: SYNTH_DIR = $(IMPL)/ery_l1calo/synth
+synth-l1calo:
 	$(call synth_one,$(TOP),$(TOP_LIST),$(SYNTH_DIR))
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/ery_l1calo.v --top ery_l1calo \
+	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
+
+synth-global: TOP = $(GL_TOP)
+synth-global: TOP_LIST = $(GL_LIST)
+synth-global: SYNTH_DIR = $(IMPL)/$(GL_TOP)/synth
+synth-global:
+	$(call synth_one,$(TOP),$(TOP_LIST),$(SYNTH_DIR))
+	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(GL_TOP).v --top $(GL_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
 # Lay out, check and prove every top, simulate the block netlist, then summarize
@@ -62,7 +77,7 @@ pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	@mkdir -p $(IMPL); start=$$(date +%s); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(PNR_JOBS) IMPL_CORES=$(PNR_CORES) \
-	  gate-sim $(addprefix pnr-,$(PNR_UNITS)); \
+	  gate-sim gate-sim-global $(addprefix pnr-,$(PNR_UNITS)); \
 	echo $$? > $(IMPL)/pnr_make_status; \
 	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"
 	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
@@ -84,7 +99,7 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%:
 	  $(IMPL)/$*/synth/stages $(IMPL)/$*/eq $(EQ_BUDGET_S) $(SYNTH_LIBS)
 	@echo equivalent > $(IMPL)/$*/eq/verdict
 
-gate-sim: synth
+gate-sim: synth-l1calo
 	@rm -rf $(IMPL)/gate_sim
 	$(GATE_SIM_CMD) $(IMPL)/ery_l1calo/synth/ery_l1calo.v $(IMPL)/gate_sim reset_x
 	$(PYTHON) dv/model/gen_vectors.py --case dv/tests/cases/$(GATE_CASE).json \
@@ -92,3 +107,12 @@ gate-sim: synth
 	$(GATE_SIM_CMD) $(IMPL)/ery_l1calo/synth/ery_l1calo.v $(IMPL)/gate_sim top \
 	  $(BUILD)/vectors/$(GATE_CASE)
 	@echo passed > $(IMPL)/gate_sim/verdict
+
+gate-sim-global: synth-global
+	@rm -rf $(IMPL)/gate_sim_global
+	$(GATE_SIM_CMD) $(IMPL)/$(GL_TOP)/synth/$(GL_TOP).v $(IMPL)/gate_sim_global gl_reset_x
+	$(PYTHON) dv/model/gen_vectors.py --case dv/tests/cases/$(GL_GATE_CASE).json \
+	  --out $(BUILD)/vectors/$(GL_GATE_CASE)
+	$(GATE_SIM_CMD) $(IMPL)/$(GL_TOP)/synth/$(GL_TOP).v $(IMPL)/gate_sim_global gl_top \
+	  $(BUILD)/vectors/$(GL_GATE_CASE)
+	@echo passed > $(IMPL)/gate_sim_global/verdict

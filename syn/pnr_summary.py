@@ -102,11 +102,15 @@ def main():
         failures += [f"{top}: {problem}" for problem in problems]
         passed += not problems
 
-    # Netlist tests
-    gate_sim = read_lines(f"{args.impl}/gate_sim/verdict")
-    gate_result = "passed" if gate_sim == ["passed"] else "failed or not run"
-    if gate_result != "passed":
-        failures.append(f"netlist tests {gate_result}")
+    # Netlist tests of both tops
+    gate_results = []
+    for folder, name in (("gate_sim", "block"), ("gate_sim_global", "global")):
+        verdict = read_lines(f"{args.impl}/{folder}/verdict")
+        result = "passed" if verdict == ["passed"] else "failed or not run"
+        gate_results.append(f"{name} {result}")
+        if result != "passed":
+            failures.append(f"{name} netlist tests {result}")
+    gate_result = ", ".join(gate_results)
 
     widths = [max(len(row[column]) for row in rows) for column in range(len(COLUMNS))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
