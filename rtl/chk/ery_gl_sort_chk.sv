@@ -10,26 +10,26 @@ module ery_gl_sort_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                beat_valid,
-    input logic [GL_BEAT_IDX_W-1:0]            beat_index,
-    input logic [     GL_TAG_W-1:0]            beat_tag,
-    input logic                                beat_first,
+    input logic                                    beat_valid,
+    input logic [GL_BEAT_IDX_W-1:0]                beat_index,
+    input logic [     GL_TAG_W-1:0]                beat_tag,
+    input logic                                    beat_first,
     input logic [    GL_INPUTS-1:0][GL_BEAT_W-1:0] beat_data,
 
-    input logic                                jet_valid,
-    input logic [     GL_TAG_W-1:0]            jet_tag,
-    input logic                                jet_first,
-    input gl_jet_t [      GL_JETS-1:0]         jets,
-    input logic [GL_JET_COUNT_W-1:0]           jet_count,
-    input logic                                obj_valid,
-    input logic [     GL_TAG_W-1:0]            obj_tag,
-    input logic                                obj_first,
-    input gl_eg_t [       GL_EGS-1:0]          egs,
-    input logic [ GL_EG_COUNT_W-1:0]           eg_count,
-    input gl_tau_t [      GL_TAUS-1:0]         taus,
-    input logic [GL_TAU_COUNT_W-1:0]           tau_count,
-    input gl_lrj_t [      GL_LRJS-1:0]         lrjs,
-    input logic [GL_LRJ_COUNT_W-1:0]           lrj_count
+    input logic                         jet_valid,
+    input logic    [      GL_TAG_W-1:0] jet_tag,
+    input logic                         jet_first,
+    input gl_jet_t [       GL_JETS-1:0] jets,
+    input logic    [GL_JET_COUNT_W-1:0] jet_count,
+    input logic                         obj_valid,
+    input logic    [      GL_TAG_W-1:0] obj_tag,
+    input logic                         obj_first,
+    input gl_eg_t  [        GL_EGS-1:0] egs,
+    input logic    [ GL_EG_COUNT_W-1:0] eg_count,
+    input gl_tau_t [       GL_TAUS-1:0] taus,
+    input logic    [GL_TAU_COUNT_W-1:0] tau_count,
+    input gl_lrj_t [       GL_LRJS-1:0] lrjs,
+    input logic    [GL_LRJ_COUNT_W-1:0] lrj_count
 );
 
   // Jets, e/gamma, taus and large-radius jets
@@ -299,9 +299,7 @@ module ery_gl_sort_chk
   a_jet_timing :
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid == jet_due[JET_DELAY])
   else
-    $error(
-        "jet list valid %0b, expected %0b", $sampled(jet_valid), $sampled(jet_due[JET_DELAY])
-    );
+    $error("jet list valid %0b, expected %0b", $sampled(jet_valid), $sampled(jet_due[JET_DELAY]));
 
   a_obj_timing :
   assert property (@(posedge clk) disable iff (!rst_n) obj_valid == obj_due[OBJ_DELAY])
@@ -345,21 +343,56 @@ module ery_gl_sort_chk
     a_placed :
     assert property (@(posedge clk) disable iff (!rst_n) list_valid[list] |-> placed[list])
     else $error("list %0d holds an object away from its rank", list);
-
-    c_full :
-    cover property (@(posedge clk) disable iff (!rst_n) list_valid[list] && all_full[list]);
-
-    c_tie :
-    cover property (@(posedge clk) disable iff (!rst_n) list_valid[list] && tie_listed[list]);
-
-    c_zero_et :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      list_valid[list] && zero_beside_empty[list]);
-
-    c_empty :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      list_valid[list] && list_count[list] == '0);
   end
+
+  // Cover points of each list
+  c_jet_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && all_full[0]);
+
+  c_jet_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && tie_listed[0]);
+
+  c_jet_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && zero_beside_empty[0]);
+
+  c_jet_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[0] && list_count[0] == '0);
+
+  c_eg_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && all_full[1]);
+
+  c_eg_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && tie_listed[1]);
+
+  c_eg_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && zero_beside_empty[1]);
+
+  c_eg_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[1] && list_count[1] == '0);
+
+  c_tau_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && all_full[2]);
+
+  c_tau_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && tie_listed[2]);
+
+  c_tau_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && zero_beside_empty[2]);
+
+  c_tau_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[2] && list_count[2] == '0);
+
+  c_lrj_full :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && all_full[3]);
+
+  c_lrj_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && tie_listed[3]);
+
+  c_lrj_zero_et :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && zero_beside_empty[3]);
+
+  c_lrj_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) list_valid[3] && list_count[3] == '0);
 
 endmodule
 
