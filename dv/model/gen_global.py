@@ -47,7 +47,6 @@ CTRL_COUNTER_CLEAR = 1 << 3
 COUNTER_MAX = (1 << 32) - 1
 
 # Instance frame fields
-IN_BCID_BITS = 12
 IN_INSTANCE_LSB = 12
 IN_MENU_LSB = 16
 IN_LOCKED_BIT = 56
@@ -60,7 +59,6 @@ LIST_SIZES = {"jet": 12, "eg": 8, "tau": 4, "lrj": 4}
 ET_WIDTHS = {"jet": JET_ET_W, "eg": EG_ET_W, "tau": TAU_ET_W, "lrj": LRJ_ET_W}
 
 # Global frame fields for the summary
-GL_REQUEST_BIT = 14
 GL_ABSENT_LSB = 32
 GL_CUT_LSB = 40
 
@@ -90,8 +88,6 @@ def pack_lrj(obj):
             | (obj.get("sat", 0) << 31))
 
 
-PACKERS = {"jet": pack_jet, "eg": pack_eg, "tau": pack_tau, "lrj": pack_lrj}
-
 
 def instance_order(objects):
     """Valid slots first, never a larger ET after a smaller one; equal ETs keep their order."""
@@ -104,28 +100,42 @@ def signed_field(value, width):
     return value & ((1 << 31) - 1)
 
 
-def instance_frame(content, bcid, instance, menu_id, seq, locked=1):
-    """The 10 beats of one instance frame, in the format of the instance's trigger frame."""
+def out_of_order(objects, size):
+    """Smallest ET first, behind an empty slot when the list has room."""
+    listed = list(reversed(instance_order(objects)))
+    return ([None] + listed) if len(listed) < size else listed
+
+
+def instance_frame(content, bcid, instance, menu_id, seq, locked=1, disorder=()):
+    """The 10 beats of one instance frame, in the format of the instance's trigger frame. The lists named in
+    disorder break the instance's order."""
     lists = {kind: instance_order(content.get(kind, [])) for kind in LIST_SIZES}
+    for kind in disorder:
+        lists[kind] = out_of_order(lists[kind], LIST_SIZES[kind])
     for kind, size in LIST_SIZES.items():
         if len(lists[kind]) > size:
             raise GlobalCaseError(f"{len(lists[kind])} {kind} objects in one instance frame")
-        for obj in lists[kind]:
+        for obj in [entry for entry in lists[kind] if entry is not None]:
             if not 0 <= obj["et"] < (1 << ET_WIDTHS[kind]) or not 0 <= obj["phi"] < 16 or not 0 <= obj["eta"] < 32:
                 raise GlobalCaseError(f"{kind} object {obj} out of range")
     flag = content.get("flag", 0)
     beats = [0] * BEATS
+    counts = {kind: sum(1 for entry in lists[kind] if entry is not None) for kind in LIST_SIZES}
     beats[0] = ((bcid & 0xFFF) | ((instance & 7) << IN_INSTANCE_LSB) | ((menu_id & 0xFFFF) << IN_MENU_LSB)
-                | (locked << IN_LOCKED_BIT) | (flag << IN_FLAG_BIT) | (len(lists["jet"]) << 64)
-                | (len(lists["eg"]) << 68) | ((seq & 0xFF) << 72) | (len(lists["tau"]) << 80))
+                | (locked << IN_LOCKED_BIT) | (flag << IN_FLAG_BIT) | (counts["jet"] << 64)
+                | (counts["eg"] << 68) | ((seq & 0xFF) << 72) | (counts["tau"] << 80))
     for slot, obj in enumerate(lists["jet"]):
-        beats[1 + slot // 4] |= pack_jet(obj) << (32 * (slot % 4))
+        if obj is not None:
+            beats[1 + slot // 4] |= pack_jet(obj) << (32 * (slot % 4))
     for slot, obj in enumerate(lists["eg"]):
-        beats[4 + slot // 4] |= pack_eg(obj) << (32 * (slot % 4))
+        if obj is not None:
+            beats[4 + slot // 4] |= pack_eg(obj) << (32 * (slot % 4))
     for slot, obj in enumerate(lists["tau"]):
-        beats[7] |= pack_tau(obj) << (32 * slot)
+        if obj is not None:
+            beats[7] |= pack_tau(obj) << (32 * slot)
     for slot, obj in enumerate(lists["lrj"]):
-        beats[8] |= pack_lrj(obj) << (32 * slot)
+        if obj is not None:
+            beats[8] |= pack_lrj(obj) << (32 * slot)
 
     # Sums and anomaly words
     et, ht = content.get("et", 0), content.get("ht", 0)
@@ -476,6 +486,7 @@ class Script:
         self.strobes = {}
         self.streams = [dict() for _ in range(INPUTS)]
         self.transfers = []
+        self.disordered = {}
         self.end = 0
 
     def in_reset(self, cycle):
@@ -499,6 +510,8 @@ class Script:
                 continue
             if kind == "cut_sof" and beat == at:
                 sof = 1
+            if kind == "sof_only" and beat == 0:
+                valid = 0
             stream[cycle + beat] = (valid, sof, data & BEAT_MASK)
 
     def schedule(self, transfers):
@@ -520,9 +533,8 @@ class Script:
 class Pending:
     """Effects of one sent crossing, due at later cycles."""
 
-    def __init__(self, crossing, start, frame_start, bcid, result, first_of_menu):
+    def __init__(self, crossing, frame_start, bcid, result, first_of_menu):
         self.crossing = crossing
-        self.start = start
         self.frame_start = frame_start
         self.bcid = bcid
         self.result = result
@@ -551,8 +563,7 @@ class GlobalCycleModel:
         self.last_frame_start = None
         self.orbit_length = ORBIT_LENGTH_RESET
         self.frame_delay = FRAME_DELAY_RESET
-        self.shadow = self.reset_menu
-        self.shadow_words = dict(self.reset_menu.register_writes())
+        self.shadow = self.reset_menu.copy()
         self.stage = self.model.GlobalStage()
         self.active_menu_id = self.reset_menu.menu_id
         self.armed = False
@@ -572,46 +583,44 @@ class GlobalCycleModel:
     def switch_busy(self, cycle):
         return self.armed or self.in_flight(cycle) or self.switch_due
 
-    def status(self):
+    def status(self, cycle):
         return (int(self.phase_locked) | (int(self.id_locked) << 1) | (int(self.armed) << 2)
-                | (int(self.switch_due or self.busy_until is not None) << 3))
+                | (int(self.in_flight(cycle)) << 3))
 
     # Registers
-    def read(self, addr):
-        if addr == REG_IDENT:
-            return IDENT_VALUE, 0
-        if addr == REG_VERSION:
-            return VERSION_VALUE, 0
-        if addr == REG_CTRL:
-            return 0, 0
-        if addr == REG_STATUS:
-            return self.status(), 0
-        if addr == REG_ORBIT_LENGTH:
-            return self.orbit_length, 0
-        if addr == REG_FRAME_DELAY:
-            return self.frame_delay, 0
-        if addr == REG_ACTIVE_MENU_ID:
-            return self.active_menu_id, 0
-        counters = {REG_REQUEST_COUNT: "REQUEST_COUNT", REG_FRAMES_SKIPPED: "FRAMES_SKIPPED",
-                    REG_STROBE_ERRORS: "STROBE_ERRORS", REG_BC0_ERRORS: "BC0_ERRORS"}
+    def counter_names(self):
+        names = {REG_REQUEST_COUNT: "REQUEST_COUNT", REG_FRAMES_SKIPPED: "FRAMES_SKIPPED",
+                 REG_STROBE_ERRORS: "STROBE_ERRORS", REG_BC0_ERRORS: "BC0_ERRORS"}
         for index in range(INPUTS):
-            counters[REG_INPUT_MISSED + 4 * index] = f"INPUT_MISSED[{index}]"
+            names[REG_INPUT_MISSED + 4 * index] = f"INPUT_MISSED[{index}]"
         for index in range(CONDS):
-            counters[REG_COND_PASSED + 4 * index] = f"COND_PASSED[{index}]"
-            counters[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
+            names[REG_COND_PASSED + 4 * index] = f"COND_PASSED[{index}]"
+            names[REG_COND_ACCEPTED + 4 * index] = f"COND_ACCEPTED[{index}]"
+        return names
+
+    def read(self, addr, cycle):
+        fixed = {REG_IDENT: IDENT_VALUE, REG_VERSION: VERSION_VALUE, REG_CTRL: 0, REG_STATUS: self.status(cycle),
+                 REG_ORBIT_LENGTH: self.orbit_length, REG_FRAME_DELAY: self.frame_delay,
+                 REG_ACTIVE_MENU_ID: self.active_menu_id}
+        if addr in fixed:
+            return fixed[addr], 0
+        counters = self.counter_names()
         if addr in counters:
             return self.counters.get(counters[addr], 0), 0
         if MENU_FIRST <= addr <= MENU_LAST:
-            if addr in self.shadow_words:
-                return self.shadow_words[addr], 0
-            raise GlobalCaseError(f"read of shadow menu address {addr:04x}, which the case cannot predict")
-        if addr % 4 == 0 and addr < 0x0800:
-            raise GlobalCaseError(f"read of {addr:04x}, which the case does not model")
+            try:
+                return self.shadow.read_word(addr), 0
+            except KeyError:
+                return 0, 1
         return 0, 1
 
-    def write(self, item, cycle, menus):
+    def write(self, item, cycle):
         addr, data, strb = item.addr, item.data, item.strb
-        if addr in (REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID) or 0x0040 <= addr <= 0x01FC:
+        read_only = {REG_IDENT, REG_VERSION, REG_STATUS, REG_ACTIVE_MENU_ID} | set(self.counter_names())
+        in_menu = MENU_FIRST <= addr <= MENU_LAST
+        if addr in read_only:
+            return 1
+        if addr not in (REG_CTRL, REG_ORBIT_LENGTH, REG_FRAME_DELAY) and not in_menu:
             return 1
         if strb != 0xF:
             return 1
@@ -636,21 +645,15 @@ class GlobalCycleModel:
             if data & CTRL_COUNTER_CLEAR:
                 self.counters = {}
             return 0
-        if MENU_FIRST <= addr <= MENU_LAST:
-            if self.switch_busy(cycle):
-                return 1
-            if item.label.startswith("menu:"):
-                name = item.label[5:]
-                menu = menus[name]
-                words = dict(menu.register_writes())
-                if words.get(addr) != data:
-                    raise GlobalCaseError(f"menu {name} write {addr:04x} differs from its register list")
-                self.shadow_words[addr] = data
-                if all(self.shadow_words.get(key) == value for key, value in words.items()):
-                    self.shadow = menu
-                return 0
-            raise GlobalCaseError(f"shadow write {addr:04x} outside a whole menu, which the case cannot predict")
-        raise GlobalCaseError(f"write of {addr:04x}, which the case does not model")
+
+        # Shadow menu, through the model's own register decoding
+        if self.switch_busy(cycle):
+            return 1
+        trial = self.shadow.copy()
+        if not trial.apply_write(addr, data):
+            return 1
+        self.shadow = trial
+        return 0
 
     # Crossings
     def take_inputs(self, frame_start):
@@ -684,9 +687,8 @@ class GlobalCycleModel:
         self.next_start = cycle + XING
         self.crossings_total += 1
 
-        # Menu switch at crossing ID 0
+        # Menu switch at crossing ID 0, or at the next crossing sent when that one is skipped
         if self.armed and self.id_locked and bcid == 0 and cycle > self.arm_time:
-            self.armed = False
             self.switch_due = True
 
         frame_start = cycle + self.frame_delay
@@ -700,11 +702,12 @@ class GlobalCycleModel:
         if self.switch_due:
             self.stage.switch(self.shadow)
             self.switch_due = False
+            self.armed = False
             first = True
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
-            self.events.setdefault(frame_start + GL_LATENCY + BEATS, []).append(("active", self.shadow.menu_id, 0))
+            self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
         result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
-        pending = Pending(self.crossings_total - 1, cycle, frame_start, bcid, result, first)
+        pending = Pending(self.crossings_total - 1, frame_start, bcid, result, first)
         self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
         self.events.setdefault(frame_start + GL_LATENCY, []).append(("frame", pending, 0))
 
@@ -721,7 +724,8 @@ class GlobalCycleModel:
             result = what.result
             self.frames.append({"cycle": cycle, "frame_start": what.frame_start, "crossing": what.crossing, "bcid": what.bcid,
                                 "request": int(result.request), "beats": list(result.beats), "length": BEATS,
-                                "first_of_menu": what.first_of_menu})
+                                "first_of_menu": what.first_of_menu,
+                                "undefined": self.script.disordered.get(what.frame_start, set())})
             self.latencies.add(cycle - what.frame_start)
             if result.request:
                 self.apply_event(cycle, ("count", "REQUEST_COUNT", 1))
@@ -731,12 +735,12 @@ class GlobalCycleModel:
                 if (result.accepted >> index) & 1:
                     self.apply_event(cycle, ("count", f"COND_ACCEPTED[{index}]", 1))
         elif kind == "active":
+            # Shown from the cycle after the last beat, so reads set up in that cycle see it
             self.active_menu_id = what
-            self.busy_until = None
         else:
             raise AssertionError(kind)
 
-    def run(self, menus):
+    def run(self):
         script = self.script
         by_setup = {}
         for item in script.transfers:
@@ -758,7 +762,7 @@ class GlobalCycleModel:
             # Reads see the state held in their setup cycle
             for item in by_setup.get(cycle, []):
                 if not item.write:
-                    item.read_value, item.error = self.read(item.addr)
+                    item.read_value, item.error = self.read(item.addr, cycle)
 
             # Effects counted in this cycle
             for event in self.events.pop(cycle, []):
@@ -789,7 +793,7 @@ class GlobalCycleModel:
 
             # Writes change their register at the end of the access cycle
             if access is not None and access.write:
-                access.error = self.write(access, cycle, menus)
+                access.error = self.write(access, cycle)
 
         # Frames past the end are checked up to the last cycle
         for frame in self.frames:
@@ -815,7 +819,35 @@ class Beats:
         return self.ids[value]
 
 
-def build_script(case, model, menus, rng):
+def add_junk(beats, rng):
+    """Set the fields that the global stage does not take: bad links, new menu, no score, the list counts, the
+    sequence, the spare bits of e/gamma and tau slots and of the sum lanes, and the monitor words of beat 9."""
+    beats = list(beats)
+    junk0 = ((int(rng.integers(0, 1 << 24)) << 32) | (1 << 57) | (1 << 59) | (int(rng.integers(0, 1 << 16)) << 64)
+             | (int(rng.integers(0, 1 << 8)) << 72) | (int(rng.integers(0, 16)) << 80)
+             | (int(rng.integers(0, 1 << 44)) << 84))
+    count_bits = (0xF << 64) | (0xF << 68) | (0xFF << 72) | (0xF << 80)
+    beats[0] = (beats[0] & ~count_bits & BEAT_MASK) | junk0
+    for beat in (4, 5):
+        for lane in range(4):
+            beats[beat] |= int(rng.integers(0, 32)) << (32 * lane + 27)
+    for lane in range(4):
+        beats[7] |= int(rng.integers(0, 4)) << (32 * lane + 30)
+
+    # Sum lanes above their fields: ET 30:23, HT 30, Ex and Ey 30:24 of each lane
+    sum_lanes = (int(rng.integers(0, 1 << 8)) << 23) | (int(rng.integers(0, 2)) << 62)
+    sum_lanes |= (int(rng.integers(0, 1 << 7)) << 88) | (int(rng.integers(0, 1 << 7)) << 120)
+    beats[6] ^= sum_lanes
+    beats[9] |= (int(rng.integers(0, 1 << 10)) | (int(rng.integers(0, 1 << 10)) << 16)
+                 | (int(rng.integers(0, 1 << 23)) << 32) | (1 << 81) | (3 << 96))
+    return beats
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def build_script(case, menus, rng):
     script = Script()
     orbit = int(case.get("orbit_length", 64))
     orbit_start = int(case.get("orbit_start", 0))
@@ -856,7 +888,10 @@ def build_script(case, model, menus, rng):
         actions.setdefault(int(action["tick"]), []).append(action)
     faults = {}
     for fault in case.get("faults", []) + sweep_faults(case.get("fault_sweeps", [])):
-        for tick in fault.get("ticks", [fault.get("tick")]):
+        ticks_of = fault.get("ticks", [fault.get("tick")])
+        if isinstance(ticks_of, dict):
+            ticks_of = range(int(ticks_of["from"]), int(ticks_of["to"]), int(ticks_of.get("step", 1)))
+        for tick in ticks_of:
             faults.setdefault(int(tick), []).append(fault)
 
     for tick in range(ticks):
@@ -880,19 +915,18 @@ def build_script(case, model, menus, rng):
             elif kind == "source_menu":
                 source_menu = int(action["value"])
             elif kind == "write":
-                transfers.append(Transfer(True, int(action["addr"], 0) if isinstance(action["addr"], str)
-                                          else int(action["addr"]), int(action.get("data", 0)),
-                                          int(action.get("strb", 0xF)), at, action.get("exact", False), "write"))
+                transfers.append(Transfer(True, number(action["addr"]), number(action.get("data", 0)),
+                                          number(action.get("strb", 0xF)), at, action.get("exact", False), "write"))
             elif kind == "read":
-                transfers.append(Transfer(False, int(action["addr"], 0) if isinstance(action["addr"], str)
-                                          else int(action["addr"]), earliest=at, exact=action.get("exact", False),
+                transfers.append(Transfer(False, number(action["addr"]), earliest=at, exact=action.get("exact", False),
                                           label="read"))
             elif kind == "frame_delay":
                 transfers.append(Transfer(True, REG_FRAME_DELAY, int(action["value"]), earliest=at,
                                           exact=action.get("exact", False), label="frame delay"))
             elif kind == "load":
                 name = action["menu"]
-                for addr, value in menus[name].register_writes():
+                previous = menus[action["from"]] if "from" in action else None
+                for addr, value in menus[name].register_writes(previous):
                     transfers.append(Transfer(True, addr, value, earliest=at, label=f"menu:{name}"))
                 if action.get("arm", True):
                     transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
@@ -909,10 +943,10 @@ def build_script(case, model, menus, rng):
                 script.resets.append((at, length))
                 after = at + length
                 for entry in action.get("after", []):
-                    addr = int(entry["addr"], 0) if isinstance(entry["addr"], str) else int(entry["addr"])
-                    transfers.append(Transfer(entry.get("write", False), addr, int(entry.get("data", 0)),
-                                              int(entry.get("strb", 0xF)), after + int(entry.get("offset", 0)),
-                                              bool(entry.get("exact", True)), "after reset"))
+                    transfers.append(Transfer(entry.get("write", False), number(entry["addr"]),
+                                              number(entry.get("data", 0)), number(entry.get("strb", 0xF)),
+                                              after + int(entry.get("offset", 0)), bool(entry.get("exact", True)),
+                                              "after reset"))
             elif kind == "counters":
                 transfers += counter_reads(at)
             else:
@@ -940,7 +974,20 @@ def build_script(case, model, menus, rng):
                 else:
                     fault = entry
             beats = instance_frame(contents[instance], bcid, inst, menu_id, tick, locked)
-            script.place_frame(instance, start + source_delay + int(skew[instance]), beats, fault)
+            shift = 0
+            for entry in faults.get(tick, []):
+                if int(entry.get("input", instance)) != instance:
+                    continue
+                if entry["kind"] == "shift":
+                    shift = int(entry["delta"])
+                elif entry["kind"] == "junk":
+                    beats = add_junk(beats, rng)
+                elif entry["kind"] == "disorder":
+                    kinds = tuple(entry.get("lists", LIST_SIZES))
+                    beats = instance_frame(contents[instance], bcid, inst, menu_id, tick, locked, kinds)
+                    at = start + source_delay + int(skew[instance])
+                    script.disordered[at] = script.disordered.get(at, set()) | set(kinds)
+            script.place_frame(instance, start + source_delay + int(skew[instance]) + shift, beats, fault)
 
     # Drain, then read every counter
     last = first_tick + XING * ticks + FRAME_DELAY_MAX + GL_LATENCY + 2 * BEATS
@@ -978,6 +1025,20 @@ def counter_reads(at):
 
 
 # Files
+
+UNDEFINED_FIELDS = {"jet": [(128, 408), (1189, 39)], "eg": [(536, 232)], "tau": [(768, 128)],
+                    "lrj": [(896, 136)]}
+
+
+def compare_mask(kinds):
+    """Beats of the compare mask of a frame whose used inputs break the list order of the given kinds. The
+    lists of those kinds are undefined, and MHT with the jet list."""
+    mask = (1 << (BEATS * 128)) - 1
+    for kind in kinds:
+        for lsb, width in UNDEFINED_FIELDS[kind]:
+            mask &= ~(((1 << width) - 1) << lsb)
+    return [(mask >> (128 * beat)) & BEAT_MASK for beat in range(BEATS)]
+
 
 def write_files(folder, script, cycle_model):
     os.makedirs(folder, exist_ok=True)
@@ -1017,6 +1078,9 @@ def write_files(folder, script, cycle_model):
         frame_lines.append(f"F {frame['cycle']} {frame['frame_start']} {frame['crossing']} {frame['bcid']} "
                            f"{frame['request']} "
                            f"{frame['length']} {ids}")
+        if frame["undefined"]:
+            masks = " ".join(str(out.id(value)) for value in compare_mask(sorted(frame["undefined"])))
+            frame_lines.append(f"K {frame['cycle']} {masks}")
     with open(os.path.join(folder, "expect.txt"), "w") as handle:
         handle.write("# Global frames expected by the model, written by dv/model/gen_global.py\n")
         for index, value in enumerate(out.values):
@@ -1034,9 +1098,9 @@ def generate(case, folder, name="case"):
     pairs = case.get("traffic", {}).get("pairs")
     menus = {key: build_menu(global_stage, value, pairs) for key, value in descriptions.items()}
     reset_menu = build_reset_menu(global_stage)
-    script, first_tick = build_script(case, global_stage, menus, rng)
+    script, first_tick = build_script(case, menus, rng)
     cycle_model = GlobalCycleModel(global_stage, script, reset_menu)
-    cycle_model.run(menus)
+    cycle_model.run()
     write_files(folder, script, cycle_model)
 
     frames = cycle_model.frames

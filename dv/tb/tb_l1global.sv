@@ -121,6 +121,7 @@ module tb_l1global;
   frame_line_t  frames       [$];
   int           frame_at     [longint];
   bit           dont_care    [longint];
+  frame_t       frame_mask   [longint];
   field_t       fields       [$];
   string        case_dir;
   longint       end_cycle = 0;
@@ -133,13 +134,14 @@ module tb_l1global;
   longint       frames_partial = 0;
   longint       beats_checked = 0;
   longint       idle_checked = 0;
+  longint       masked_frames = 0;
   longint       requests_seen = 0;
   longint       latency_min = 64'h7fff_ffff_ffff_ffff;
   longint       latency_max = -1;
   bit           loaded = 0;
+  longint       reset_cycles_checked = 0;
   frame_t       actual_frame;
   bit           frame_bad;
-  bit           request_seen;
 
   function automatic void fail(input string text);
     errors++;
@@ -219,6 +221,7 @@ module tb_l1global;
     expected = expected_frame(line);
     care = '0;
     for (int b = 0; b < line.length; b++) care[GL_BEAT_W*b+:GL_BEAT_W] = '1;
+    if (frame_mask.exists(line.cycle)) care &= frame_mask[line.cycle];
     diff = (expected ^ actual) & care;
     foreach (fields[f]) begin
       want = '0;
@@ -256,6 +259,7 @@ module tb_l1global;
     logic  [31:0] extra;
     int           error;
     frame_line_t  line;
+    int           mask_ids [GL_BEATS];
     int           line_number;
     string        word;
 
@@ -349,6 +353,22 @@ module tb_l1global;
             fail($sformatf("expect.txt line %0d: bad B line", line_number));
           out_beats.push_back(value);
         end
+        "K": begin
+          count = $sscanf(text, "K %d %d %d %d %d %d %d %d %d %d %d", at, mask_ids[0], mask_ids[1],
+                          mask_ids[2], mask_ids[3], mask_ids[4], mask_ids[5], mask_ids[6], mask_ids[7],
+                          mask_ids[8], mask_ids[9]);
+          if (count != 11) begin
+            fail($sformatf("expect.txt line %0d: bad K line", line_number));
+            continue;
+          end
+          frame_mask[at] = '0;
+          foreach (mask_ids[b]) begin
+            if (mask_ids[b] < 0 || mask_ids[b] >= out_beats.size())
+              fail($sformatf("expect.txt line %0d: unknown beat %0d", line_number, mask_ids[b]));
+            else frame_mask[at][GL_BEAT_W*b+:GL_BEAT_W] = out_beats[mask_ids[b]];
+          end
+          masked_frames++;
+        end
         "X": begin
           count = $sscanf(text, "X %d", at);
           if (count != 1) fail($sformatf("expect.txt line %0d: bad X line", line_number));
@@ -364,6 +384,9 @@ module tb_l1global;
             fail($sformatf("expect.txt line %0d: bad F line", line_number));
             continue;
           end
+          if (line.cycle - line.frame_start != longint'(GL_LATENCY))
+            fail($sformatf("expect.txt line %0d: beat 0 is not GL_LATENCY after the first input beat",
+                           line_number));
           foreach (line.ids[b]) begin
             if (line.ids[b] < 0 || line.ids[b] >= out_beats.size())
               fail($sformatf("expect.txt line %0d: unknown beat %0d", line_number, line.ids[b]));
@@ -426,7 +449,6 @@ module tb_l1global;
         if (beat == 0) begin
           actual_frame = '0;
           frame_bad = 0;
-          request_seen = 0;
         end
         actual_frame[GL_BEAT_W*beat+:GL_BEAT_W] = gl_data;
         if (gl_valid !== 1'b1 || gl_sof !== (beat == 0)) begin
@@ -442,7 +464,18 @@ module tb_l1global;
                gl_request, out_beats[frames[index].ids[0]][31:16], cycle));
         end
         if (beat == 0 && gl_request === 1'b1) requests_seen++;
-        if (gl_data !== expected) frame_bad = 1;
+
+        // Measure the latency from the first input beat to the beat 0 seen
+        if (beat == 0 && gl_sof === 1'b1) begin
+          if (cycle - frames[index].frame_start < latency_min) latency_min = cycle - frames[index].frame_start;
+          if (cycle - frames[index].frame_start > latency_max) latency_max = cycle - frames[index].frame_start;
+        end
+        if (frame_mask.exists(frames[index].cycle)) begin
+          if (((gl_data ^ expected) & frame_mask[frames[index].cycle][GL_BEAT_W*beat+:GL_BEAT_W]) !== '0)
+            frame_bad = 1;
+        end else if (gl_data !== expected) begin
+          frame_bad = 1;
+        end
         beats_checked++;
 
         // Close the frame at its last checked beat
@@ -450,10 +483,6 @@ module tb_l1global;
           if (frame_bad) report_frame(frames[index], actual_frame);
           if (frames[index].length == GL_BEATS) frames_checked++;
           else frames_partial++;
-          if (frames[index].cycle - frames[index].frame_start < latency_min)
-            latency_min = frames[index].cycle - frames[index].frame_start;
-          if (frames[index].cycle - frames[index].frame_start > latency_max)
-            latency_max = frames[index].cycle - frames[index].frame_start;
           if (frames_checked % PROGRESS_EVERY == 0 && frames[index].length == GL_BEATS)
             $display("tb: cycle %0d, %0d frames checked, %0d errors", cycle, frames_checked, errors);
         end
@@ -468,13 +497,28 @@ module tb_l1global;
     end
   end
 
+  // Hold the APB outputs low in reset, after the cycle in which it starts
+  always @(posedge clk) begin
+    if (loaded && cycle <= end_cycle && cycle > 0 && in_reset(cycle) && in_reset(cycle - 1)) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0) begin
+        fail($sformatf(
+             "MISMATCH crossing=- bcid=- beat=- field=\"APB in reset\" expected=0x0 actual=pready %b pslverr %b prdata 0x%08h menu=- cycle=%0d",
+             pready, pslverr, prdata, cycle));
+      end
+      reset_cycles_checked++;
+    end
+  end
+
   // Finish after the last cycle and the last transfer
   task automatic finish_run();
     errors += u_apb.errors;
     $display("tb: %0d frames checked whole, %0d cut by a reset or the end, %0d beats, %0d idle cycles",
              frames_checked, frames_partial, beats_checked, idle_checked);
-    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads", requests_seen,
-             u_apb.writes, u_apb.refused, u_apb.reads);
+    if (masked_frames != 0)
+      $display("tb: %0d frames compared without the fields that the specification leaves undefined",
+               masked_frames);
+    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads, %0d reset cycles checked",
+             requests_seen, u_apb.writes, u_apb.refused, u_apb.reads, reset_cycles_checked);
     if (latency_max >= 0)
       $display("tb: latency from the first input beat to beat 0 of the global frame: %0d to %0d cycles",
                latency_min, latency_max);
