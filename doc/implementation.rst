@@ -5,7 +5,8 @@ Implementation
 of ``rtl/ery_l1calo.sv`` is its own top in layout, with the one constraint file
 ``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The e/gamma and tau
 instances of ``ery_sort`` and the cone instance of ``ery_win_sum`` are laid out through
-wrappers (see Sorter instances). The tools behind each
+wrappers (see Sorter instances). The global stage ``ery_l1global`` is built the same way,
+from the same constraint file and flow configuration (see Global stage). The tools behind each
 step, and their versions, are listed in ``tools/README.rst``.
 
 Targets
@@ -17,28 +18,38 @@ Targets
    * - Target
      - What it does
    * - ``make synth``
+     - Runs ``synth-l1calo`` and ``synth-global``.
+   * - ``make synth-l1calo``
      - Synthesizes the whole block at the slow corner (ASAP7 RVT SS) with ``ERY_USE_MACROS``,
        so the RAM wrappers become ``fakeram7_64x256``, ``fakeram7_256x256`` and
        ``fakeregfile_64x64`` macros. It fails on an error, on a memory over 4,096 bits built
        from registers, or on a clock that the layout estimate misses. It then counts the
        registers of the netlist per unit and fails if their total differs from that of
        synthesis.
+   * - ``make synth-global``
+     - Synthesizes ``ery_l1global`` whole in the same way, into
+       ``build/impl/ery_l1global/synth``.
    * - ``make pnr-<unit>``
      - Synthesizes one unit, runs it from an empty folder through the stock OpenROAD flow to
        a routed, filled layout, times it at both corners and proves the routed netlist equal
        to the RTL of the unit. ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
        pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
-       sums.
+       sums, and ``make pnr-ery_gl_<unit>`` for the units of the global stage.
    * - ``make pnr``
-     - Runs ``gate-sim`` and ``pnr-<unit>`` for every unit and for the three wrappers, three
-       at a time, then prints the summary table. It fails if any of them fails.
+     - Runs ``gate-sim``, ``gate-sim-global`` and ``pnr-<unit>`` for every unit of both
+       tops and for the three wrappers, three at a time, then prints the summary table. It
+       fails if any of them fails.
    * - ``make gate-sim``
-     - Synthesizes the block as ``make synth`` does, simulates the netlist from an unknown
-       state through reset and runs the top-level case ``basic_n3`` on it.
+     - Synthesizes the block as ``make synth-l1calo`` does, simulates the netlist from an
+       unknown state through reset and runs the top-level case ``basic_n3`` on it.
+   * - ``make gate-sim-global``
+     - Synthesizes the global stage as ``make synth-global`` does, simulates the netlist from
+       an unknown state through reset and runs the global case ``gl_basic`` on it.
 
 Build outputs are written to ``build/impl/<top>``. Use ``IMPL_CORES`` to limit the cores of
 one run, and ``PNR_UNITS`` to lay out fewer units. To simulate a netlist that ``make synth``
-has already written, run ``make -o synth gate-sim``.
+has already written, run ``make -o synth-l1calo gate-sim`` or ``make -o synth-global
+gate-sim-global``.
 
 Laying out the whole block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,6 +1304,234 @@ starts unknown.
    * - ``tb_l1calo`` with the case ``basic_n3`` (90 crossings, 76 APB writes, 13 reads)
      - Passed
 
+Global stage
+------------
+
+``ery_l1global`` is synthesized whole at the slow corner by ``make synth-global``, with the
+libraries, options and constraint file of the block. It has about 308,000 cells, so it is laid
+out unit by unit. Each of its six units is a layout top of ``make pnr``: ``ery_gl_input``,
+``ery_gl_sort``, ``ery_gl_sums``, ``ery_gl_decide``, ``ery_gl_frame`` and ``ery_gl_regs``.
+Each is read from ``rtl/ery_l1global.f`` with the unit as the top, so no unit file list is
+needed. The interfaces of the global stage have no parameters, so a unit with interface
+ports is its own top without a wrapper. ``ery_gl_rank``, ``ery_gl_cordic``,
+``ery_gl_mass`` and ``ery_gl_cos_rom`` are laid out inside the unit that instantiates them.
+The global stage has no RAM, so its netlist has no macro.
+
+The constraints are those of the block (see Constraints), and no timing exception was added
+for the global stage.
+
+Global synthesis
+~~~~~~~~~~~~~~~~
+
+``make synth-global`` passes. The latest paths of the layout estimate are the one-stage
+multiplies of the dijet mass in ``ery_gl_decide``: the product of two jet ETs
+(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.etet_2``, 7 ps to spare) and the products of
+the cosh and sinh rows (``row_sinh`` to ``ss_2``, 17 ps, and ``row_cosh`` to ``cc_2``,
+26 ps). Between them lies a path between two units, from the beat registers of
+``ery_gl_input`` through the pair sums of ``ery_gl_sums`` (``u_input.beats.data`` to
+``u_sums.pair_ht``, 15 ps), which the unit layouts see only as a port budget. The worst path
+with ideal clocks and unbuffered nets is the ET product as well. The routed ``ery_gl_decide``
+and ``ery_gl_sums`` meet the clock at both corners (see Global layout).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make synth-global``)
+     - ``ery_l1global``
+   * - Cells
+     - 308,621
+   * - Registers
+     - 55,679
+   * - Area
+     - 45,386 um2
+   * - Worst setup slack, layout estimate
+     - 7 ps
+   * - Worst setup slack, ideal clock and unbuffered nets
+     - -301 ps (total -20,310 ps)
+   * - Peak memory of synthesis
+     - 1,942 MB
+
+``make synth-global`` counts the registers of the flat netlist per unit, as ``make
+synth-l1calo`` does for the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (``make synth-global``)
+     - Registers
+   * - ``u_decide``
+     - 15,538
+   * - ``u_sort``
+     - 14,218
+   * - ``u_frame``
+     - 10,288
+   * - ``u_regs``
+     - 7,393
+   * - ``u_sums``
+     - 6,143
+   * - ``u_input``
+     - 2,099
+   * - Total
+     - 55,679
+
+Global layout
+~~~~~~~~~~~~~
+
+Each row was measured by its own ``make pnr-<unit>`` with ``IMPL_CORES=2``, at most two
+side by side and beside other work on the machine, on the RTL of this revision. The whole
+``make pnr`` was not run over these tops (see Not run). The cells, area and registers are those
+of the synthesis of each unit, and the routed cells those of the routed netlist without fill,
+decap and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top (``make pnr-<unit>``)
+     - Cells
+     - Area um2
+     - Registers
+     - Cells routed
+     - Core area um2
+     - Unrouted nets
+     - Router DRC
+     - Flow time s
+     - Equivalence
+   * - ery_gl_sort
+     - 76,915
+     - 11,291
+     - 14,218
+     - 92,023
+     - 25,230
+     - 0
+     - 0
+     - 343
+     - equivalent
+   * - ery_gl_decide
+     - 121,666
+     - 16,911
+     - 15,541
+     - 140,624
+     - 37,540
+     - 0
+     - 0
+     - 487
+     - equivalent
+   * - ery_gl_frame
+     - 35,569
+     - 5,324
+     - 10,288
+     - 40,838
+     - 34,147
+     - 0
+     - 0
+     - 199
+     - equivalent
+   * - ery_gl_regs
+     - 30,448
+     - 4,268
+     - 7,393
+     - 39,878
+     - 22,157
+     - 0
+     - 0
+     - 144
+     - equivalent
+   * - ery_gl_sums
+     - 42,047
+     - 6,296
+     - 6,143
+     - 45,949
+     - 39,533
+     - 0
+     - 0
+     - 258
+     - equivalent
+   * - ery_gl_input
+     - 5,433
+     - 880
+     - 2,085
+     - 8,486
+     - 36,048
+     - 0
+     - 0
+     - 75
+     - equivalent
+
+.. list-table:: Slow corner (WC), ps
+   :header-rows: 1
+
+   * - Top (``make pnr-<unit>``)
+     - Setup WNS / TNS
+     - Hold WNS / TNS
+   * - ery_gl_sort
+     - 802.8 / 0.0
+     - 40.9 / 0.0
+   * - ery_gl_decide
+     - 213.1 / 0.0
+     - 35.8 / 0.0
+   * - ery_gl_frame
+     - 1093.0 / 0.0
+     - 49.3 / 0.0
+   * - ery_gl_regs
+     - 580.6 / 0.0
+     - 37.8 / 0.0
+   * - ery_gl_sums
+     - 282.0 / 0.0
+     - 41.9 / 0.0
+   * - ery_gl_input
+     - 1279.2 / 0.0
+     - 15.2 / 0.0
+
+.. list-table:: Fast corner (BC), ps
+   :header-rows: 1
+
+   * - Top (``make pnr-<unit>``)
+     - Setup WNS / TNS
+     - Hold WNS / TNS
+   * - ery_gl_sort
+     - 1386.7 / 0.0
+     - 12.3 / 0.0
+   * - ery_gl_decide
+     - 1134.9 / 0.0
+     - 13.8 / 0.0
+   * - ery_gl_frame
+     - 1534.6 / 0.0
+     - 15.3 / 0.0
+   * - ery_gl_regs
+     - 1281.0 / 0.0
+     - 16.3 / 0.0
+   * - ery_gl_sums
+     - 1125.9 / 0.0
+     - 14.6 / 0.0
+   * - ery_gl_input
+     - 1614.1 / 0.0
+     - 9.5 / 0.0
+
+The equivalence checker proved the routed netlist of every global unit equal to the RTL of
+the unit.
+
+Global netlist simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of ``make synth-global`` was simulated by ``make gate-sim-global`` with the ASAP7
+cell models, without timing. Every register starts unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make gate-sim-global``)
+     - Result
+   * - ``syn/sim/ery_gl_reset_x_tb.sv``: reset held 16 cycles, with every output checked low
+       in reset. After reset, strobes every 10 cycles with ``bc0`` on the first, every input
+       idle, and reads of ``IDENT``, ``STATUS`` and ``FRAMES_SKIPPED``. ``gl_valid``,
+       ``gl_sof``, ``gl_request``, ``pready`` and ``pslverr`` are checked known on each of
+       400 cycles, ``gl_data`` zero while ``gl_valid`` is low, every read answered within 32
+       cycles with known data, and at least one global frame started
+     - Passed
+   * - ``tb_l1global`` with the case ``gl_basic``
+       (202 crossings, 186 frames compared whole, 197 APB writes, 78 reads)
+     - Passed
+
 Not run
 -------
 
@@ -1308,3 +1547,12 @@ The following was not run, and it is not counted as passed.
        units are covered only by the port budgets of the constraints. The tightest path of
        the block synthesis, into the isolation product of ``ery_tau``, meets the layout
        estimate by 8 ps.
+   * - Layout of the whole global stage
+     - Not run. ``ery_l1global`` has 308,621 cells, so it is laid out unit by unit, and paths
+       between its units are covered only by the port budgets of the constraints.
+   * - ``make pnr`` over the global units
+     - Not run as one command in this revision. Each global unit was laid out, checked and
+       proved by its own ``make pnr-<unit>``, and ``make gate-sim-global`` was run on its
+       own, so the summary table of ``make pnr`` was not written for them.
+   * - Other global cases on the netlist
+     - Not run. The global netlist runs only the case ``gl_basic``.

@@ -37,6 +37,16 @@ Implementation
        The routed units meet the clock by 194 ps (``ery_tau``) and 230 ps (``ery_seed``) at the
        slow corner. Registering the side maxima of the seed finder would give more margin for
        about 5,400 registers.
+   * - Layout of the whole global stage
+     - ``ery_l1global`` has about 308,000 cells, so it is laid out unit by unit
+       (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
+       the port budgets of the one constraint file.
+   * - Margin of the global synthesis
+     - The synthesis of the global stage meets the clock by 7 ps by the layout estimate, on
+       the one-stage product of two jet ETs in the dijet mass of ``ery_gl_decide``
+       (``make synth-global``). An earlier synthesis, whose RTL differed only in
+       ``ery_gl_rank``, met it by 24 ps, so the margin moves between runs. The routed ``ery_gl_decide``
+       meets the clock by 213 ps at the slow corner (``make pnr-ery_gl_decide``).
 
 Mutants
 -------
