@@ -539,7 +539,9 @@ format, with the faults of the case, and plays the cycle-level rules of the glob
 and ID lock, resync, ``FRAME_DELAY`` taken at each crossing start, the send and skip rule,
 taking at ``E(n)``, cuts, the menu switch at an orbit boundary, resets and the cycle in which
 each counter counts. For every sent crossing it calls ``GlobalStage.crossing`` of the model
-for the frame content. The fields of a case file are listed in ``dv/model/README.rst``.
+for the frame content. Where a used input sends a list out of the instance's order, by a fault
+or because a frame without its start bit lands inside the beats of a taken input, the generator
+writes a compare mask that leaves out that global list, and MHT with the jet list. The fields of a case file are listed in ``dv/model/README.rst``.
 
 .. list-table:: Lines of the global vector files
    :header-rows: 1
@@ -564,6 +566,9 @@ for the frame content. The fields of a case file are listed in ``dv/model/README
      - Read with its setup phase in cycle ``c``, its expected data and ``pslverr``.
    * - ``X <c>``
      - Cycle not compared (``expect.txt``), the first cycle of each reset.
+   * - ``K <c> <m0> .. <m9>``
+     - Compare mask of the frame whose beat 0 is in cycle ``c``, one beat of the dictionary for
+       each beat. A clear bit is not compared.
    * - ``F <c> <e> <n> <id> <r> <len> <b0> .. <b9>``
      - Frame of crossing ``n`` (counted from the start of the run) with crossing ID ``id`` and
        request ``r``, beat 0 in cycle ``c`` and first input beat in cycle ``e``. Only the first
@@ -588,6 +593,9 @@ stage keeps starting crossings with every input absent, and every counter is the
        5, each condition both passing and failing
    * - ``gl_ties``
      - Objects of equal ET across inputs and slots
+   * - ``gl_ranks``
+     - Rank patterns on all four lists: one input above the others, strict interleaving of the
+       inputs both ways, full ties, a single object, and every other input empty
    * - ``gl_et0``
      - Valid objects of ET 0 beside empty slots, and object conditions at threshold 0 on empty
        crossings
@@ -596,15 +604,15 @@ stage keeps starting crossings with every input absent, and every counter is the
        field
    * - ``gl_absent_cut``
      - Each input absent by valid low, by start low and by a start without valid, cut at each
-       beat 1 to 9 by valid low, by valid low for one beat and by a start bit, and inputs 1, 2, 5
-       and 10 cycles early or late
+       beat 1 to 9 by valid low, by valid low for one beat and by a start bit, inputs 1, 2, 5
+       and 10 cycles early or late, and data and start bits under valid low in idle cycles
    * - ``gl_wrong_ids``
      - A wrong crossing ID, instance ID or menu ID, or the locked bit clear, on one input and on
        several, with the fields that the stage does not take set at random
    * - ``gl_frame_delay``
      - ``FRAME_DELAY`` lowered and raised under traffic in both directions, writes on and one
-       cycle before a crossing start, refused values, skipped crossings counted, and an armed
-       switch whose crossing ID 0 is skipped
+       cycle before a crossing start, refused values, skipped crossings counted, an armed
+       switch whose crossing ID 0 is skipped, and data under valid low in the gaps
    * - ``gl_windows``
      - Eta window edges, each minimum count 1 to 4 for each object type, and the isolation and
        H/E flags
@@ -615,28 +623,54 @@ stage keeps starting crossings with every input absent, and every counter is the
      - Saturated sums and jets in one, some and all inputs, beside unsaturated full-scale sums
    * - ``gl_mass``
      - Dijet mass just below, at and above its threshold for four jet pairs with two row
-       geometries loaded in turn, and the minimum eta distance at and past the pair's distance
+       geometries loaded in turn, the minimum eta distance at and past the pair's distance, and
+       tables at the ends of their ranges that clamp ``DM`` at zero and at its largest value
    * - ``gl_prescale_switch``
      - Prescales 0, 1, 2, 3, 7, 1000 and the largest value across four switches under traffic,
        refused shadow writes and arms, and ``ACTIVE_MENU_ID`` read on both sides of its change
    * - ``gl_reset``
      - Resets under traffic, while a switch is armed and while one is in flight, transfers in
        the first cycle after each, counters before and after, and inputs on the reset menu ID
+   * - ``gl_reset_sweep``
+     - A reset of one to three cycles at each cycle of a crossing, on the reset menu, with a
+       status read in the first cycle after each
    * - ``gl_crossing_timing``
      - Resyncs under traffic with a short lock, missing strobes, a ``bc0`` off the orbit
        boundary, ``ORBIT_LENGTH`` written under traffic, and ``COUNTER_CLEAR`` and reads in the
        cycles around the increments
+   * - ``gl_resync_edges``
+     - ``RESYNC`` in the cycle of a crossing start, in the cycle before one, and in the cycle
+       before a stray strobe whose short lock skips its first crossing
+   * - ``gl_counter_edges``
+     - Reads of each counter pinned to the cycle in which it counts and to the cycle after
    * - ``gl_registers``
      - Every register at its reset value, refused writes of every kind, reserved bits, and a
        menu written register by register and switched in
+   * - ``gl_switch_edges``
+     - Shadow writes, ``MENU_ARM``, ``STATUS`` and ``ACTIVE_MENU_ID`` pinned to the cycles around
+       the last beat of a switch frame, and ``MENU_ARM`` in the cycle before and in the cycle of
+       the start of a crossing with ID 0
+   * - ``gl_list_order``
+     - Inputs whose lists break the instance's order. The frame is compared without the lists
+       and MHT, which the specification leaves undefined, and every other field must hold
+   * - ``gl_soak``
+     - 2,000 crossings of random traffic with random input faults in 4 % of the crossings, and
+       ``FRAME_DELAY`` writes, menu loads and switches, clears, counter reads, resyncs and source
+       menu changes at random ticks
    * - ``gl_saturated_10k``
      - 10,000 consecutive crossings with full lists, every tower-derived field saturated and
        all 32 conditions enabled
 
 ``gl_saturated_10k`` is the throughput target of the global stage: 10,000 consecutive
 crossings, none lost and every frame checked. ``make test`` runs the global cases once
-``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f`` exists the list runs without the bound
-checkers of the global units, and ``dv/tb/gl_sim_chk.f`` is the file list that adds them.
+``dv/tb/tests_global.txt`` is in the Makefile's ``TEST_LISTS``. Until ``rtl/chk/gl_checkers.f``
+exists the list runs without the bound checkers of the global units, and
+``dv/tb/gl_sim_chk.f`` is the file list that adds them.
+
+On the global units of this release, ``dv/run_tests.py`` on ``dv/tb/tests_global.txt`` passes
+every case but ``gl_registers``, ``gl_list_order`` and ``gl_switch_edges``, whose failures are
+listed in ``doc/known_issues.rst``. ``make test`` and ``make coverage`` were not run on the
+global cases.
 
 To run one case, generate its vectors and run its line::
 

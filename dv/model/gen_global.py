@@ -365,6 +365,36 @@ def traffic_mass(rng, tick, style):
     return inputs
 
 
+def traffic_ranks(rng, tick, style):
+    """Rank patterns: one input above the rest, strict interleaving both ways, full ties, a single object."""
+    pattern = tick % 6
+    leader = (tick // 6) % INPUTS
+    inputs = [{} for _ in range(INPUTS)]
+    for kind, size in LIST_SIZES.items():
+        top = (1 << ET_WIDTHS[kind]) - 1
+        for index in range(INPUTS):
+            objects = []
+            for slot in range(size):
+                if pattern == 0:
+                    et = top - slot if index == leader else slot
+                elif pattern == 1:
+                    et = top - (slot * INPUTS + index)
+                elif pattern == 2:
+                    et = top - (slot * INPUTS + INPUTS - 1 - index)
+                elif pattern == 3:
+                    et = 777
+                elif pattern == 4:
+                    et = top if index == leader and slot == 0 else None
+                else:
+                    et = top - slot * INPUTS if index % 2 else None
+                if et is None:
+                    continue
+                objects.append({"et": et, "phi": (slot + index) % 16, "eta": (3 * slot + index) % 32,
+                                "iso": slot % 2, "hoe": index % 2, "subjets": 1 + slot % 15})
+            inputs[index][kind] = objects
+    return inputs
+
+
 TRAFFIC = {
     "random": traffic_random,
     "ties": traffic_ties,
@@ -375,6 +405,7 @@ TRAFFIC = {
     "met_axes": traffic_met_axes,
     "saturated_sums": traffic_saturated_sums,
     "mass": traffic_mass,
+    "ranks": traffic_ranks,
 }
 
 
@@ -407,6 +438,12 @@ def build_menu(model, description, pairs=None):
     etas = geometry(description.get("geometry", "uniform"))
     cosh = [int(round(4096 * math.cosh(eta))) for eta in etas]
     sinh = [int(round(4096 * math.sinh(eta))) for eta in etas]
+
+    # Tables given row by row, repeated over the 32 rows
+    if "cosh" in description:
+        cosh = [number(description["cosh"][row % len(description["cosh"])]) for row in range(32)]
+    if "sinh" in description:
+        sinh = [number(description["sinh"][row % len(description["sinh"])]) for row in range(32)]
     for entry in description.get("conds", []):
         # Place a mass threshold relative to the mass of a pair of the case
         if entry is not None and "mass_near" in entry:
@@ -530,6 +567,31 @@ class Script:
 
 # Cycle model of the global stage
 
+SLOT_PLACES = {"jet": [(1 + slot // 4, slot % 4) for slot in range(12)],
+               "eg": [(4 + slot // 4, slot % 4) for slot in range(8)],
+               "tau": [(7, slot) for slot in range(4)], "lrj": [(8, slot) for slot in range(4)]}
+
+
+def out_of_order_kinds(frames, result):
+    """List kinds in which a used input breaks the instance's order: a valid slot after an empty one, or a larger
+    ET after a smaller one. A cut input counts with its used beats only."""
+    kinds = set()
+    for index, beats in enumerate(frames):
+        if beats is None or (result.absent >> index) & 1:
+            continue
+        for kind, places in SLOT_PLACES.items():
+            last = None
+            for beat, lane in places:
+                word = (beats[beat] >> (32 * lane)) & 0xFFFFFFFF if beat < len(beats) else 0
+                valid = word & 1
+                et = (word >> 1) & ((1 << ET_WIDTHS[kind]) - 1)
+                if valid and (last == "empty" or (last is not None and et > last)):
+                    kinds.add(kind)
+                    break
+                last = et if valid else "empty"
+    return kinds
+
+
 class Pending:
     """Effects of one sent crossing, due at later cycles."""
 
@@ -539,6 +601,7 @@ class Pending:
         self.bcid = bcid
         self.result = result
         self.first_of_menu = first_of_menu
+        self.undefined = set()
 
 
 class GlobalCycleModel:
@@ -706,8 +769,10 @@ class GlobalCycleModel:
             first = True
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
             self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
-        result = self.stage.crossing(self.take_inputs(frame_start), bcid, self.id_locked)
+        frames = self.take_inputs(frame_start)
+        result = self.stage.crossing(frames, bcid, self.id_locked)
         pending = Pending(self.crossings_total - 1, frame_start, bcid, result, first)
+        pending.undefined = out_of_order_kinds(frames, result)
         self.events.setdefault(frame_start + BEATS + 1, []).append(("missed", pending, 0))
         self.events.setdefault(frame_start + GL_LATENCY, []).append(("frame", pending, 0))
 
@@ -725,7 +790,7 @@ class GlobalCycleModel:
             self.frames.append({"cycle": cycle, "frame_start": what.frame_start, "crossing": what.crossing, "bcid": what.bcid,
                                 "request": int(result.request), "beats": list(result.beats), "length": BEATS,
                                 "first_of_menu": what.first_of_menu,
-                                "undefined": self.script.disordered.get(what.frame_start, set())})
+                                "undefined": what.undefined | self.script.disordered.get(what.frame_start, set())})
             self.latencies.add(cycle - what.frame_start)
             if result.request:
                 self.apply_event(cycle, ("count", "REQUEST_COUNT", 1))
@@ -884,10 +949,11 @@ def build_script(case, menus, rng):
 
     # Actions by source crossing
     actions = {}
-    for action in case.get("actions", []):
+    for action in case.get("actions", []) + random_actions(case.get("random_actions"), rng):
         actions.setdefault(int(action["tick"]), []).append(action)
     faults = {}
-    for fault in case.get("faults", []) + sweep_faults(case.get("fault_sweeps", [])):
+    for fault in (case.get("faults", []) + sweep_faults(case.get("fault_sweeps", []))
+                  + random_faults(case.get("random_faults"), ticks, rng)):
         ticks_of = fault.get("ticks", [fault.get("tick")])
         if isinstance(ticks_of, dict):
             ticks_of = range(int(ticks_of["from"]), int(ticks_of["to"]), int(ticks_of.get("step", 1)))
@@ -931,7 +997,8 @@ def build_script(case, menus, rng):
                 if action.get("arm", True):
                     transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
             elif kind == "arm":
-                transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, label="arm"))
+                transfers.append(Transfer(True, REG_CTRL, CTRL_MENU_ARM, earliest=at, exact=action.get("exact", False),
+                                          label="arm"))
             elif kind == "clear":
                 transfers.append(Transfer(True, REG_CTRL, CTRL_COUNTER_CLEAR, earliest=at,
                                           exact=action.get("exact", False), label="clear"))
@@ -989,6 +1056,15 @@ def build_script(case, menus, rng):
                     script.disordered[at] = script.disordered.get(at, set()) | set(kinds)
             script.place_frame(instance, start + source_delay + int(skew[instance]) + shift, beats, fault)
 
+    # Fill the idle cycles of the traffic with data, and start bits now and then, under valid low
+    if case.get("idle_junk"):
+        last_source = first_tick + XING * ticks + FRAME_DELAY_MAX + BEATS
+        for stream in script.streams:
+            for cycle in range(first_tick, last_source):
+                if cycle not in stream:
+                    stream[cycle] = (0, int(rng.random() < 0.25), int(rng.integers(0, 1 << 62)) << 64
+                                     | int(rng.integers(0, 1 << 62)))
+
     # Drain, then read every counter
     last = first_tick + XING * ticks + FRAME_DELAY_MAX + GL_LATENCY + 2 * BEATS
     final = counter_reads(last)
@@ -1012,6 +1088,60 @@ def sweep_faults(sweeps):
                     fault.update(sweep.get("extra", {}))
                     faults.append(fault)
                     tick += step
+    return faults
+
+
+def random_actions(rule, rng):
+    """Actions at random ticks: FRAME_DELAY with the sources following, menu loads, clears, reads, resyncs and
+    source menu changes."""
+    if not rule:
+        return []
+    actions = []
+    delay = int(rule.get("frame_delay", FRAME_DELAY_RESET))
+    menus = rule.get("menus", [])
+    loaded = rule.get("first_menu")
+    source_menus = rule.get("source_menus", [])
+    counters = [REG_REQUEST_COUNT, REG_FRAMES_SKIPPED, REG_STROBE_ERRORS, REG_BC0_ERRORS, REG_ACTIVE_MENU_ID]
+    counters += [REG_INPUT_MISSED + 4 * index for index in range(INPUTS)]
+    counters += [REG_COND_PASSED + 4 * index for index in range(CONDS)]
+    counters += [REG_COND_ACCEPTED + 4 * index for index in range(CONDS)]
+    for tick in range(int(rule["from"]), int(rule["to"]), int(rule["every"])):
+        kind = rule["kinds"][int(rng.integers(0, len(rule["kinds"])))]
+        offset = int(rng.integers(0, XING))
+        if kind == "frame_delay":
+            delay = int(rng.integers(FRAME_DELAY_MIN, FRAME_DELAY_MAX + 1))
+            actions.append({"tick": tick, "do": "frame_delay", "value": delay, "offset": offset})
+            actions.append({"tick": tick + 1, "do": "source_delay", "value": delay})
+        elif kind == "load" and len(menus) > 1:
+            name = menus[(menus.index(loaded) + 1) % len(menus)] if loaded in menus else menus[0]
+            actions.append({"tick": tick, "do": "load", "menu": name, "from": loaded, "offset": offset})
+            loaded = name
+        elif kind == "read":
+            for _ in range(int(rng.integers(1, 4))):
+                addr = counters[int(rng.integers(0, len(counters)))]
+                actions.append({"tick": tick, "do": "read", "addr": addr, "offset": offset})
+        elif kind == "source_menu" and source_menus:
+            value = source_menus[int(rng.integers(0, len(source_menus)))]
+            actions.append({"tick": tick, "do": "source_menu", "value": value})
+        elif kind in ("clear", "resync"):
+            actions.append({"tick": tick, "do": kind, "offset": offset})
+    return actions
+
+
+def random_faults(rule, ticks, rng):
+    """A fault of a random kind on a random input, in a share of the ticks."""
+    if not rule:
+        return []
+    faults = []
+    kinds = rule["kinds"]
+    for tick in range(int(rule.get("from", 0)), ticks):
+        while rng.random() < float(rule["rate"]):
+            kind = kinds[int(rng.integers(0, len(kinds)))]
+            fault = {"tick": tick, "input": int(rng.integers(0, INPUTS)), "kind": kind,
+                     "beat": int(rng.integers(1, BEATS)), "delta": int(rng.integers(1, 4)) * int(rng.choice([-1, 1]))}
+            if kind == "cut_valid":
+                fault["resume"] = bool(rng.integers(0, 2))
+            faults.append(fault)
     return faults
 
 
