@@ -27,8 +27,8 @@ PNR_TOPS := ery_seed ery_sort ery_egamma ery_tau ery_tower_cal ery_win_sum ery_w
 	ery_lrmerge ery_line_buf ery_anomaly
 PNR_WRAPPERS := ery_sort_eg ery_sort_tau ery_win_sum_cone
 
-# Global stage units, each read from the file list of the global top
-GL_PNR_TOPS := ery_gl_sort ery_gl_sums ery_gl_decide ery_gl_input ery_gl_frame ery_gl_regs
+# Global stage units, largest first, each read from the file list of the global top
+GL_PNR_TOPS := ery_gl_decide ery_gl_sort ery_gl_sums ery_gl_frame ery_gl_regs ery_gl_input
 PNR_TOPS += $(GL_PNR_TOPS)
 PNR_UNITS ?= $(PNR_TOPS)
 
@@ -40,7 +40,8 @@ PNR_JOBS ?= 3
 PNR_CORES ?= $(shell echo $$(( $(IMPL_CORES) / $(PNR_JOBS) > 0 ? $(IMPL_CORES) / $(PNR_JOBS) : 1 )))
 
 # File list of one top
-top_list = $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,$(if $(filter $(1),$(GL_PNR_TOPS)),$(GL_LIST),rtl/$(1).f))
+top_list = $(strip $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,\
+	$(if $(filter $(1),$(GL_PNR_TOPS)),$(GL_LIST),rtl/$(1).f)))
 
 .PHONY: synth synth-l1calo synth-global pnr gate-sim gate-sim-global $(addprefix pnr-,$(PNR_TOPS))
 
@@ -71,7 +72,7 @@ synth-global:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(GL_TOP).v --top $(GL_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
-# Lay out, check and prove every top, simulate the block netlist, then summarize
+# Lay out, check and prove every top, simulate both netlists, then summarize
 # The summary is a line of its own, so that make -n only prints it.
 pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
