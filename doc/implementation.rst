@@ -1308,7 +1308,7 @@ Global stage
 ------------
 
 ``ery_l1global`` is synthesized whole at the slow corner by ``make synth-global``, with the
-libraries, options and constraint file of the block. It has about 308,000 cells, so it is laid
+libraries, options and constraint file of the block. It has over 300,000 cells, so it is laid
 out unit by unit. Each of its six units is a layout top of ``make pnr``: ``ery_gl_input``,
 ``ery_gl_sort``, ``ery_gl_sums``, ``ery_gl_decide``, ``ery_gl_frame`` and ``ery_gl_regs``.
 Each is read from ``rtl/ery_l1global.f`` with the unit as the top, so no unit file list is
@@ -1323,15 +1323,14 @@ for the global stage.
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
-``make synth-global`` passes. The latest paths of the layout estimate are the one-stage
-multiplies of the dijet mass in ``ery_gl_decide``: the product of two jet ETs
-(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.etet_2``, 7 ps to spare) and the products of
-the cosh and sinh rows (``row_sinh`` to ``ss_2``, 17 ps, and ``row_cosh`` to ``cc_2``,
-26 ps). Between them lies a path between two units, from the beat registers of
-``ery_gl_input`` through the pair sums of ``ery_gl_sums`` (``u_input.beats.data`` to
-``u_sums.pair_ht``, 15 ps), which the unit layouts see only as a port budget. The worst path
-with ideal clocks and unbuffered nets is the ET product as well. The routed ``ery_gl_decide``
-and ``ery_gl_sums`` meet the clock at both corners (see Global layout).
+``make synth-global`` passes. The latest paths of the layout estimate are in ``ery_gl_sums``:
+the first step of the MET CORDIC (``u_sums.met_y`` to ``u_sums.u_met_cordic.y_stage``,
+28 ps to spare) and a step of the MHT CORDIC (35 ps). Between them lies a path between two
+units, from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
+(``u_input.beats.data`` to ``u_sums.pair_ht``, 30 ps), which the unit layouts see only as a
+port budget. The worst path with ideal clocks and unbuffered nets is in the dijet mass of
+``ery_gl_decide`` (``u_decide.u_mass.dm_4`` to ``u_decide.u_mass.partial_5``). The routed
+``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see Global layout).
 
 .. list-table::
    :header-rows: 1
@@ -1339,17 +1338,17 @@ and ``ery_gl_sums`` meet the clock at both corners (see Global layout).
    * - Figure (``make synth-global``)
      - ``ery_l1global``
    * - Cells
-     - 308,621
+     - 307,095
    * - Registers
-     - 55,679
+     - 54,229
    * - Area
-     - 45,386 um2
+     - 44,856 um2
    * - Worst setup slack, layout estimate
-     - 7 ps
+     - 28 ps
    * - Worst setup slack, ideal clock and unbuffered nets
-     - -301 ps (total -20,310 ps)
+     - -230 ps (total -18,369 ps)
    * - Peak memory of synthesis
-     - 1,942 MB
+     - 1,878 MB
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
@@ -1360,9 +1359,9 @@ synth-l1calo`` does for the block.
    * - Instance (``make synth-global``)
      - Registers
    * - ``u_decide``
-     - 15,538
+     - 16,222
    * - ``u_sort``
-     - 14,218
+     - 12,084
    * - ``u_frame``
      - 10,288
    * - ``u_regs``
@@ -1372,7 +1371,7 @@ synth-l1calo`` does for the block.
    * - ``u_input``
      - 2,099
    * - Total
-     - 55,679
+     - 54,229
 
 Global layout
 ~~~~~~~~~~~~~
@@ -1397,24 +1396,24 @@ decap and tap cells.
      - Flow time s
      - Equivalence
    * - ery_gl_sort
-     - 76,915
-     - 11,291
-     - 14,218
-     - 92,023
-     - 25,230
+     - 74,017
+     - 10,569
+     - 12,084
+     - 87,760
+     - 23,644
      - 0
      - 0
-     - 343
+     - 267
      - equivalent
    * - ery_gl_decide
-     - 121,666
-     - 16,911
-     - 15,541
-     - 140,624
-     - 37,540
+     - 123,766
+     - 17,230
+     - 16,225
+     - 144,456
+     - 38,350
      - 0
      - 0
-     - 487
+     - 326
      - equivalent
    * - ery_gl_frame
      - 35,569
@@ -1464,11 +1463,11 @@ decap and tap cells.
      - Setup WNS / TNS
      - Hold WNS / TNS
    * - ery_gl_sort
-     - 802.8 / 0.0
-     - 40.9 / 0.0
+     - 771.9 / 0.0
+     - 44.3 / 0.0
    * - ery_gl_decide
-     - 213.1 / 0.0
-     - 35.8 / 0.0
+     - 295.3 / 0.0
+     - 36.9 / 0.0
    * - ery_gl_frame
      - 1093.0 / 0.0
      - 49.3 / 0.0
@@ -1489,11 +1488,11 @@ decap and tap cells.
      - Setup WNS / TNS
      - Hold WNS / TNS
    * - ery_gl_sort
-     - 1386.7 / 0.0
-     - 12.3 / 0.0
+     - 1367.5 / 0.0
+     - 13.9 / 0.0
    * - ery_gl_decide
-     - 1134.9 / 0.0
-     - 13.8 / 0.0
+     - 1148.0 / 0.0
+     - 13.7 / 0.0
    * - ery_gl_frame
      - 1534.6 / 0.0
      - 15.3 / 0.0
@@ -1548,7 +1547,7 @@ The following was not run, and it is not counted as passed.
        the block synthesis, into the isolation product of ``ery_tau``, meets the layout
        estimate by 8 ps.
    * - Layout of the whole global stage
-     - Not run. ``ery_l1global`` has 308,621 cells, so it is laid out unit by unit, and paths
+     - Not run. ``ery_l1global`` has over 300,000 cells, so it is laid out unit by unit, and paths
        between its units are covered only by the port budgets of the constraints.
    * - ``make pnr`` over the global units
      - Not run as one command in this revision. Each global unit was laid out, checked and

@@ -69,15 +69,16 @@ Implementation
        slow corner. Registering the side maxima of the seed finder would give more margin for
        about 5,400 registers.
    * - Layout of the whole global stage
-     - ``ery_l1global`` has about 308,000 cells, so it is laid out unit by unit
+     - ``ery_l1global`` has over 300,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
        the port budgets of the one constraint file.
    * - Margin of the global synthesis
-     - The synthesis of the global stage meets the clock by 7 ps by the layout estimate, on
-       the one-stage product of two jet ETs in the dijet mass of ``ery_gl_decide``
-       (``make synth-global``). An earlier synthesis, whose RTL differed only in
-       ``ery_gl_rank``, met it by 24 ps, so the margin moves between runs. The routed ``ery_gl_decide``
-       meets the clock by 213 ps at the slow corner (``make pnr-ery_gl_decide``).
+     - The synthesis of the global stage meets the clock by 28 ps by the layout estimate, on
+       the first step of the MET CORDIC in ``ery_gl_sums`` (``make synth-global``). A path
+       from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
+       follows with 30 ps, and the unit layouts see it only as a port budget. The routed
+       ``ery_gl_sums`` meets the clock by 282 ps at the slow corner
+       (``make pnr-ery_gl_sums``).
 
 Mutants
 -------
