@@ -67,39 +67,11 @@ module ery_gl_rank #(
   // verilator lint_on UNUSEDSIGNAL
   logic [LATENCY-1:0] stage_q;
   logic [N-1:0][S-1:0][RANK_W-1:0] rank;
+  logic [N-1:0][$clog2(S+1)-1:0] present_count_q;
+  logic [RANK_W-1:0] present_total;
 
-  // Count the leading slots of input j that beat slot s of input i. Since every list is in
-  // order these slots form a prefix, and the count is where that prefix ends. A count that
-  // reaches K - s already puts slot s out of the list, so later slots are not compared.
-  function automatic logic [RANK_W-1:0] tally(int i, int s, int j);
-    automatic int width = S < K - s ? S : K - s;
-    automatic logic [S:0] beaten = '0;
-    automatic logic [RANK_W-1:0] count = '0;
-    if (j == i) begin
-      return RANK_W'(s);
-    end
-    for (int t = 0; t < S; t++) begin
-      if (t < width) begin
-        beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
-      end
-    end
-    for (int t = 0; t < S; t++) begin
-      if (beaten[t] && !beaten[t+1]) begin
-        count |= RANK_W'(t + 1);
-      end
-    end
-    return count;
-  endfunction
-
-  // Term m of the sums at a level, the counts being level 0
-  function automatic logic [RANK_W-1:0] term(int level, int i, int s, int m);
-    if (level == 0) begin
-      return tally(i, s, m);
-    end
-    return sum_q[level][i][s][m];
-  endfunction
-
-  // Store each group as it arrives
+  // Store each group as it arrives. The slots are read again when the list is placed, so the
+  // next crossing may start no sooner than LATENCY - 1 cycles after this one's last group.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int i = 0; i < N; i++) begin
@@ -152,16 +124,46 @@ module ery_gl_rank #(
     end
   end
 
-  // Add the counts, one level per cycle, the first with the counts' decode
+  // Count the leading slots of every other input that beat each slot, and add the counts one
+  // level per cycle. Since every list is in order these slots form a prefix, and the count is
+  // where that prefix ends. A count that reaches K - s already puts slot s out of the list, so
+  // later slots are not compared.
   always_ff @(posedge clk) begin
-    for (int l = 1; l <= LEVELS; l++) begin
-      for (int i = 0; i < N; i++) begin
-        for (int s = 0; s < S; s++) begin
+    for (int i = 0; i < N; i++) begin
+      for (int s = 0; s < S; s++) begin
+        automatic logic [LEVELS-1:0][N-1:0][RANK_W-1:0] operand = '0;
+
+        // Decode the counts
+        for (int j = 0; j < N; j++) begin
+          automatic logic [S:0] beaten = '0;
+          if (j == i) begin
+            operand[0][j] = RANK_W'(s);
+          end else begin
+            for (int t = 0; t < S; t++) begin
+              if (s + t < K) begin
+                beaten[t] = i < j ? !ahead_q[i][j][s][t] : ahead_q[j][i][t][s];
+              end
+            end
+          end
+          for (int t = 0; t < S; t++) begin
+            if (beaten[t] && !beaten[t+1]) begin
+              operand[0][j] |= RANK_W'(t + 1);
+            end
+          end
+        end
+
+        // Take the sums of the levels below
+        for (int l = 1; l < LEVELS; l++) begin
+          operand[l] = sum_q[l][i][s];
+        end
+
+        // Add pairs
+        for (int l = 1; l <= LEVELS; l++) begin
           for (int m = 0; m < N; m++) begin
             if (m < terms(l) && 2 * m + 1 < terms(l - 1)) begin
-              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m) + term(l - 1, i, s, 2 * m + 1);
+              sum_q[l][i][s][m] <= operand[l-1][(2*m)%N] + operand[l-1][(2*m+1)%N];
             end else if (m < terms(l)) begin
-              sum_q[l][i][s][m] <= term(l - 1, i, s, 2 * m);
+              sum_q[l][i][s][m] <= operand[l-1][(2*m)%N];
             end else begin
               sum_q[l][i][s][m] <= '0;
             end
@@ -190,29 +192,40 @@ module ery_gl_rank #(
 
   assign out_valid = stage_q[LATENCY-1];
 
-  // Place every object of rank below K at its rank
+  // Count the objects of each input once its last group is in
+  always_ff @(posedge clk) begin
+    if (stage_q[0]) begin
+      for (int i = 0; i < N; i++) begin
+        present_count_q[i] <= $countones(present_q[i]);
+      end
+    end
+  end
+
+  // Add the counts of the inputs
+  always_comb begin
+    present_total = '0;
+    for (int i = 0; i < N; i++) begin
+      present_total += RANK_W'(present_count_q[i]);
+    end
+  end
+
+  // Place every object of rank below K at its rank. The count is taken from the objects
+  // present, not from the slots filled, so that it stays within K when an input list is out of
+  // order and two objects meet in one slot.
   always_ff @(posedge clk) begin
     if (stage_q[LATENCY-2]) begin
-      automatic logic [K-1:0] occupied = '0;
-      automatic logic [COUNT_W-1:0] count = '0;
       for (int k = 0; k < K; k++) begin
         automatic logic [ITEM_W-1:0] item = '0;
         for (int i = 0; i < N; i++) begin
           for (int s = 0; s < S; s++) begin
             if (s <= k && present_q[i][s] && rank[i][s] == RANK_W'(k)) begin
               item |= item_q[i][s];
-              occupied[k] = 1'b1;
             end
           end
         end
         out_item[k] <= item;
       end
-      for (int k = 0; k < K; k++) begin
-        if (occupied[k] && (k + 1 == K || !occupied[(k+1)%K])) begin
-          count |= COUNT_W'(k + 1);
-        end
-      end
-      out_count <= count;
+      out_count <= present_total >= RANK_W'(K) ? COUNT_W'(K) : COUNT_W'(present_total);
     end
   end
 
