@@ -1323,14 +1323,17 @@ for the global stage.
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
-``make synth-global`` passes. The latest paths of the layout estimate are in ``ery_gl_sums``:
-the first step of the MET CORDIC (``u_sums.met_y`` to ``u_sums.u_met_cordic.y_stage``,
-28 ps to spare) and a step of the MHT CORDIC (35 ps). Between them lies a path between two
-units, from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
-(``u_input.beats.data`` to ``u_sums.pair_ht``, 30 ps), which the unit layouts see only as a
-port budget. The worst path with ideal clocks and unbuffered nets is in the dijet mass of
-``ery_gl_decide`` (``u_decide.u_mass.dm_4`` to ``u_decide.u_mass.partial_5``). The routed
-``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see Global layout).
+``make synth``, which runs both syntheses, passes, and gives the block the figures of its
+release column. The latest path of the layout estimate is the product of the two jet ETs in
+the dijet mass of ``ery_gl_decide`` (``u_decide.u_mass.jet_et`` to
+``u_decide.u_mass.et_low_2``, 16 ps to spare). Next come a path between two units, from the
+beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
+(``u_input.beats.data`` to ``u_sums.pair_ht``, 22 ps), which the unit layouts see only as a
+port budget, and the steps of the MET CORDIC in ``ery_gl_sums`` (28 ps). The worst path with
+ideal clocks and unbuffered nets is also in the dijet mass (``u_decide.u_mass.dm_4`` to
+``u_decide.u_mass.partial_5``). The latest path has moved between these units from one
+synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and
+``ery_gl_sums`` meet the clock at both corners (see Global layout).
 
 .. list-table::
    :header-rows: 1
@@ -1338,17 +1341,17 @@ port budget. The worst path with ideal clocks and unbuffered nets is in the dije
    * - Figure (``make synth-global``)
      - ``ery_l1global``
    * - Cells
-     - 307,095
+     - 308,245
    * - Registers
-     - 54,229
+     - 54,313
    * - Area
-     - 44,856 um2
+     - 45,003 um2
    * - Worst setup slack, layout estimate
-     - 28 ps
+     - 16 ps
    * - Worst setup slack, ideal clock and unbuffered nets
-     - -230 ps (total -18,369 ps)
+     - -299 ps (total -22,954 ps)
    * - Peak memory of synthesis
-     - 1,878 MB
+     - 1,934 MB
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
@@ -1361,7 +1364,7 @@ synth-l1calo`` does for the block.
    * - ``u_decide``
      - 16,222
    * - ``u_sort``
-     - 12,084
+     - 12,168
    * - ``u_frame``
      - 10,288
    * - ``u_regs``
@@ -1371,7 +1374,7 @@ synth-l1calo`` does for the block.
    * - ``u_input``
      - 2,099
    * - Total
-     - 54,229
+     - 54,313
 
 Global layout
 ~~~~~~~~~~~~~
@@ -1396,14 +1399,14 @@ decap and tap cells.
      - Flow time s
      - Equivalence
    * - ery_gl_sort
-     - 74,017
-     - 10,569
-     - 12,084
-     - 87,760
+     - 74,754
+     - 10,644
+     - 12,168
+     - 88,339
      - 23,644
      - 0
      - 0
-     - 267
+     - 285
      - equivalent
    * - ery_gl_decide
      - 123,766
@@ -1413,7 +1416,7 @@ decap and tap cells.
      - 38,350
      - 0
      - 0
-     - 326
+     - 361
      - equivalent
    * - ery_gl_frame
      - 35,569
@@ -1463,8 +1466,8 @@ decap and tap cells.
      - Setup WNS / TNS
      - Hold WNS / TNS
    * - ery_gl_sort
-     - 771.9 / 0.0
-     - 44.3 / 0.0
+     - 806.4 / 0.0
+     - 39.4 / 0.0
    * - ery_gl_decide
      - 295.3 / 0.0
      - 36.9 / 0.0
@@ -1488,8 +1491,8 @@ decap and tap cells.
      - Setup WNS / TNS
      - Hold WNS / TNS
    * - ery_gl_sort
-     - 1367.5 / 0.0
-     - 13.9 / 0.0
+     - 1379.1 / 0.0
+     - 14.7 / 0.0
    * - ery_gl_decide
      - 1148.0 / 0.0
      - 13.7 / 0.0

@@ -73,12 +73,12 @@ Implementation
        (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
        the port budgets of the one constraint file.
    * - Margin of the global synthesis
-     - The synthesis of the global stage meets the clock by 28 ps by the layout estimate, on
-       the first step of the MET CORDIC in ``ery_gl_sums`` (``make synth-global``). A path
-       from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
-       follows with 30 ps, and the unit layouts see it only as a port budget. The routed
-       ``ery_gl_sums`` meets the clock by 282 ps at the slow corner
-       (``make pnr-ery_gl_sums``).
+     - The synthesis of the global stage meets the clock by 16 ps by the layout estimate, on
+       the product of the jet ETs in the dijet mass of ``ery_gl_decide`` (``make
+       synth-global``). A path from the beat registers of ``ery_gl_input`` into the pair sums
+       of ``ery_gl_sums`` follows with 22 ps, and the unit layouts see it only as a port
+       budget. The routed ``ery_gl_decide`` meets the clock by 295 ps and ``ery_gl_sums`` by
+       282 ps at the slow corner (``make pnr-ery_gl_decide``, ``make pnr-ery_gl_sums``).
 
 Mutants
 -------
