@@ -1315,7 +1315,8 @@ Each is read from ``rtl/ery_l1global.f`` with the unit as the top, so no unit fi
 needed. The interfaces of the global stage have no parameters, so a unit with interface
 ports is its own top without a wrapper. ``ery_gl_rank``, ``ery_gl_cordic``,
 ``ery_gl_mass`` and ``ery_gl_cos_rom`` are laid out inside the unit that instantiates them.
-The global stage has no RAM, so its netlist has no macro.
+Its stores are small (the crossing queue of ``ery_gl_input`` has 352 bits, and each store
+of ``ery_gl_decide`` 256) and are built from registers, so the netlist has no macro.
 
 The constraints are those of the block (see Constraints), and no timing exception was added
 for the global stage.
@@ -1323,8 +1324,9 @@ for the global stage.
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
-``make synth``, which runs both syntheses, passes, and gives the block the figures of its
-release column. The latest path of the layout estimate is the product of the two jet ETs in
+The figures below were measured by the synthesis step of ``make gate-sim-global``, which
+runs ``make synth-global``. ``make synth``, which runs both syntheses, was also run once
+and passed, with the block figures of its release column. The latest path of the layout estimate is the product of the two jet ETs in
 the dijet mass of ``ery_gl_decide`` (``u_decide.u_mass.jet_et`` to
 ``u_decide.u_mass.et_low_2``, 16 ps to spare). Next come a path between two units, from the
 beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
