@@ -1325,8 +1325,9 @@ Global synthesis
 ~~~~~~~~~~~~~~~~
 
 The figures below were measured by the synthesis step of ``make gate-sim-global``, which
-runs ``make synth-global``. ``make synth``, which runs both syntheses, was also run once
-and passed, with the block figures of its release column. The latest path of the layout estimate is the product of the two jet ETs in
+runs ``make synth-global``. ``make synth``, which runs both syntheses, was also run on
+the same RTL and passed, with the same global figures and the block figures of its release
+column. The latest path of the layout estimate is the product of the two jet ETs in
 the dijet mass of ``ery_gl_decide`` (``u_decide.u_mass.jet_et`` to
 ``u_decide.u_mass.et_low_2``, 16 ps to spare). Next come a path between two units, from the
 beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
@@ -1353,7 +1354,7 @@ synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and
    * - Worst setup slack, ideal clock and unbuffered nets
      - -299 ps (total -22,954 ps)
    * - Peak memory of synthesis
-     - 1,934 MB
+     - 1,935 MB
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
