@@ -38,6 +38,17 @@ Implementation
        The routed units meet the clock by 194 ps (``ery_tau``) and 230 ps (``ery_seed``) at the
        slow corner. Registering the side maxima of the seed finder would give more margin for
        about 5,400 registers.
+   * - Layout of the whole global stage
+     - ``ery_l1global`` has over 300,000 cells, so it is laid out unit by unit
+       (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
+       the port budgets of the one constraint file.
+   * - Margin of the global synthesis
+     - The synthesis of the global stage meets the clock by 16 ps by the layout estimate, on
+       the product of the jet ETs in the dijet mass of ``ery_gl_decide`` (``make
+       synth-global``). A path from the beat registers of ``ery_gl_input`` into the pair sums
+       of ``ery_gl_sums`` follows with 22 ps, and the unit layouts see it only as a port
+       budget. The routed ``ery_gl_decide`` meets the clock by 295 ps and ``ery_gl_sums`` by
+       282 ps at the slow corner (``make pnr-ery_gl_decide``, ``make pnr-ery_gl_sums``).
 
 Mutants
 -------
