@@ -59,10 +59,11 @@ From an empty build folder, the whole layout is one command::
     make pnr IMPL_CORES=8
 
 ``make pnr`` runs ``PNR_JOBS`` jobs side by side (3 by default) and gives each
-``IMPL_CORES / PNR_JOBS`` cores. ``gate-sim`` starts first, and then each layout is one
-job, the largest first. A layout keeps fewer than two cores busy on average, because most
+``IMPL_CORES / PNR_JOBS`` cores. ``gate-sim`` and ``gate-sim-global`` start first, and then
+each layout is one job, the units of the block largest first and then those of the global
+stage. A layout keeps fewer than two cores busy on average, because most
 stages of the flow run on one thread. Memory limits the number of jobs. The block synthesis
-peaks at 4.6 GB (``make synth``), ``make pnr-ery_line_buf`` at 1.0 GB and ``make
+peaks at 4.6 GB (``make synth-l1calo``), ``make pnr-ery_line_buf`` at 1.0 GB and ``make
 pnr-ery_sort_eg`` at 1.9 GB. A linear estimate from the routed cells puts ``ery_seed`` near
 4 GB, so three jobs stay well within 20 GB. Note that every
 ``pnr-<unit>`` deletes ``build/impl/<unit>`` before it starts, so the summary never reads a
