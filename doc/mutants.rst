@@ -699,8 +699,8 @@ rows followed them.
 With the tests named in the table, ``scripts/run_mutants.py --only M62 ... M91 --jobs 1
 --record`` closed with 27 killed, M66 and M68 proved equivalent and M80 surviving before its
 proof, in 395 s with the baselines. That is what the global rows add to ``make mutants`` on one
-core, or about a minute at 8 jobs. A whole run of ``make mutants`` with the global rows has not
-been made. No row of the global draw is waived, and the two waivers of the table stay M17 and
+core. Spread over 8 jobs it comes to about a minute, but this is an estimate, because a whole
+run of ``make mutants`` with the global rows has not been made. No row of the global draw is waived, and the two waivers of the table stay M17 and
 M25.
 
 .. list-table::
