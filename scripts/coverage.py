@@ -15,13 +15,44 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-DEFAULT_LISTS = ["dv/tb/tests.txt", *sorted(str(path.relative_to(ROOT))
-                                              for path in ROOT.glob("dv/unit/*/tests.txt"))]
-COVER_LIST = "dv/coverage/cover.f"
+UNIT_LISTS = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("dv/unit/*/tests.txt"))
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 KNOWN = "dv/known_failures.txt"
 TARGET = 90.0
 MEASURED = re.compile(r"^rtl/(?!chk/)[^/]+\.sv$")
+GLOBAL_FILE = re.compile(r"^rtl/(ery_gl_[^/]+|ery_l1global)\.sv$")
+
+# Each part is measured on its own runs only, so that neither pads the other's files. The shared
+# modules that the global stage reuses (ery_link_timer, ery_ro_counter, ery_trig_rom) stay in the
+# instance's part.
+PARTS = {
+    "instance": {
+        "title": "ery_l1calo",
+        "lists": ["dv/tb/tests.txt", *(name for name in UNIT_LISTS if not name.startswith("dv/unit/gl_"))],
+        "cover": "dv/coverage/cover.f",
+        "files": lambda name: MEASURED.match(name) and not GLOBAL_FILE.match(name),
+        "indexed": [],
+    },
+    "global": {
+        "title": "ery_l1global",
+        "lists": ["dv/tb/tests_global.txt", "dv/tb/tests_chip.txt",
+                  *(name for name in UNIT_LISTS if name.startswith("dv/unit/gl_"))],
+        "cover": "dv/coverage/cover_gl.f",
+        "files": lambda name: GLOBAL_FILE.match(name),
+        # Verilator merges the points of a generate loop into one count, so the count of each
+        # index is read from the hits that the cover module prints at the end of a run
+        "indexed": [
+            (re.compile(r"^cover: type (\d+) passes (\d+), fails (\d+)$", re.MULTILINE), "g_type",
+             ("type_passes", "type_fails")),
+            (re.compile(r"^cover: input (\d+) absent (\d+), cut (\d+)$", re.MULTILINE), "g_input",
+             ("input_absent", "input_cut")),
+        ],
+    },
+}
+DEFAULT_LISTS = [name for part in PARTS.values() for name in part["lists"]]
+# Folders of vectors that a test line names, and what the run compares with the model afterwards
+CASE_ARGUMENTS = ("+case=", "+glcase=", "+ring=")
+RING_INSTANCES = 6
 # Ternary arms share a line with their statement, so they count as branches only
 LINE_KINDS = {"line"}
 BRANCH_ARMS_WITH_LINES = {"if", "else"}
@@ -41,6 +72,14 @@ class Failure(Exception):
 
 
 # Test lists
+
+def part_of(path):
+    name = str(Path(path))
+    if name in PARTS["global"]["lists"] or name.startswith("dv/unit/gl_") \
+            or re.match(r"dv/tb/tests_(global|chip)", name):
+        return "global"
+    return "instance"
+
 
 def read_tests(paths):
     tests = []
@@ -69,6 +108,7 @@ def read_tests(paths):
                 "seed": words[3],
                 "options": options,
                 "plusargs": [word for word in words[4:] if not word.startswith("@")],
+                "part": part_of(path),
             })
     names = [test["name"] for test in tests]
     twice = sorted({name for name in names if names.count(name) > 1})
@@ -91,8 +131,70 @@ def read_known():
 
 # Builds
 
+def global_config(test, folder):
+    """Write the build options of a global testbench as a configuration file of its own."""
+    lines = ["`verilator_config",
+             # Keep the master out of line, because the chip testbench holds two of them, and
+             # inlined they declare the same transfer_t struct twice in the generated C++
+             'no_inline -module "tb_apb_master"']
+    # Count lines only in the global stage's RTL, so that the six instances of the chip
+    # testbench do not inflate its model; the cover lists and checkers keep their cover points
+    for name in sorted(set(list_files(test["list"]))):
+        if name.startswith(("rtl/chk/", "dv/coverage/")) or GLOBAL_FILE.match(name):
+            continue
+        lines.append(f'coverage_off -file "*{name}"')
+    path = folder / "global.vlt"
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
 def build_name(test):
     return f"{test['top']}__{Path(test['list']).parent.name}_{Path(test['list']).stem}"
+
+
+def list_files(filelist, seen=None):
+    """Expand a file list and the lists it includes into the sources it names."""
+    seen = set() if seen is None else seen
+    path = ROOT / filelist
+    if not path.exists():
+        raise Failure(f"file list {filelist} is missing")
+    files = []
+    words = " ".join(line.split("//", 1)[0] for line in path.read_text().splitlines()).split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            index += 1
+            if index == len(words):
+                raise Failure(f"{filelist}: {word} names no file")
+            if words[index] not in seen:
+                seen.add(words[index])
+                files += list_files(words[index], seen)
+        elif not word.startswith(("-", "+")):
+            files.append(word)
+        index += 1
+    return files
+
+
+def cover_arguments(test):
+    """Add the part's cover list to a build that holds a module it binds into and lacks it."""
+    cover = PARTS[test["part"]]["cover"]
+    sources = list_files(test["list"])
+    cover_sources = list_files(cover)
+    if set(cover_sources) <= set(sources):
+        return []
+    if set(cover_sources) & set(sources):
+        raise Failure(f"{test['list']} holds only part of {cover}")
+    targets = set()
+    for name in cover_sources:
+        targets.update(re.findall(r"^\s*bind\s+(\w+)", (ROOT / name).read_text(), re.MULTILINE))
+    modules = set()
+    for name in sources:
+        if name.endswith(".sv") and (ROOT / name).exists():
+            modules.update(re.findall(r"^\s*module\s+(\w+)", (ROOT / name).read_text(), re.MULTILINE))
+    if test["part"] == "instance" or targets & modules:
+        return ["-f", cover]
+    return []
 
 
 def verilate(name, test, out, jobs):
@@ -103,7 +205,9 @@ def verilate(name, test, out, jobs):
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--output-groups", "-1", "--output-split", "20000",
                "--top-module", test["top"], "-Mdir", str(folder), "-j", str(jobs),
-               "-f", test["list"], "-f", COVER_LIST]
+               "-f", test["list"], *cover_arguments(test)]
+    if test["part"] == "global":
+        command.append(str(global_config(test, folder)))
     start = time.time()
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     (out / "logs").mkdir(parents=True, exist_ok=True)
@@ -159,14 +263,14 @@ def build_all(tests, out, jobs):
                       f"{(out / 'logs' / 'compile.log').relative_to(ROOT)}:\n{tail}")
     log(f"compiled in {time.time() - start:.0f} s")
     binaries = {}
-    expected = set()
+    instrumented = {}
     for name, folder in folders.items():
         binary = folder / f"V{wanted[name]['top']}"
         if not binary.exists():
             raise Failure(f"model {binary} was not built")
         binaries[name] = binary
-        expected |= instrumented_files(folder)
-    return binaries, expected
+        instrumented[name] = instrumented_files(folder)
+    return binaries, instrumented
 
 
 def instrumented_files(folder):
@@ -181,7 +285,7 @@ def instrumented_files(folder):
 
 def case_argument(test):
     for arg in test["plusargs"]:
-        if arg.startswith("+case="):
+        if arg.startswith(CASE_ARGUMENTS):
             return arg.split("=", 1)[1]
     return None
 
@@ -237,13 +341,18 @@ def run_test(test, binary, vectors, out, timeout):
     folder.mkdir(parents=True)
     data = folder / "coverage.dat"
     plusargs = []
-    case_folder = None
+    compared = []
     for arg in test["plusargs"]:
-        if arg.startswith("+case="):
+        if arg.startswith(CASE_ARGUMENTS):
             # Give each run its own copy, because the testbench writes its frames beside the vectors
+            key, _, given = arg.partition("=")
             case_folder = folder / "case"
-            shutil.copytree(vectors[Path(arg.split("=", 1)[1]).name], case_folder)
-            arg = f"+case={case_folder.relative_to(ROOT)}"
+            shutil.copytree(vectors[Path(given).name], case_folder)
+            arg = f"{key}={case_folder.relative_to(ROOT)}"
+            if key == "+case":
+                compared.append(case_folder)
+            elif key == "+ring":
+                compared += [case_folder / f"inst{instance}" for instance in range(RING_INSTANCES)]
         plusargs.append(arg)
     for option in test["options"]:
         plusargs += RUN_OPTIONS[option]
@@ -266,12 +375,15 @@ def run_test(test, binary, vectors, out, timeout):
         reasons.append("no TEST PASSED")
     if "TEST FAILED" in output:
         reasons.append("TEST FAILED")
-    if case_folder and not reasons:
+    for case_folder in compared if not reasons else []:
+        if not case_folder.is_dir():
+            reasons.append(f"no vectors in {case_folder.relative_to(ROOT)}")
+            continue
         compare = subprocess.run([sys.executable, "dv/model/compare.py", str(case_folder.relative_to(ROOT))],
                                  cwd=ROOT, capture_output=True, text=True)
         output += compare.stdout + compare.stderr
         if compare.returncode != 0:
-            reasons.append("model comparison failed")
+            reasons.append(f"model comparison failed on {case_folder.name}")
     if not reasons and not data.exists():
         reasons.append("no coverage data written")
     (folder / "run.log").write_text(f"$ {shlex.join(command)}\n{output}")
@@ -280,7 +392,7 @@ def run_test(test, binary, vectors, out, timeout):
 
 def run_all(tests, binaries, vectors, out, jobs, timeout, known):
     log(f"running {len(tests)} tests on {jobs} jobs")
-    data_files = []
+    data_files = defaultdict(list)
     failed = []
     known_failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -291,7 +403,7 @@ def run_all(tests, binaries, vectors, out, jobs, timeout, known):
             reasons, seconds, data = future.result()
             name = test["name"]
             if not reasons:
-                data_files.append(data)
+                data_files[test["part"]].append(data)
                 print(f"PASS   {name:40s} {seconds:7.1f} s", flush=True)
             elif name in known:
                 known_failed.append(name)
@@ -301,12 +413,13 @@ def run_all(tests, binaries, vectors, out, jobs, timeout, known):
                 failed.append(name)
                 print(f"FAIL   {name:40s} {seconds:7.1f} s  {', '.join(reasons)}  log: "
                       f"{(out / 'runs' / name / 'run.log').relative_to(ROOT)}", flush=True)
-    return sorted(data_files), sorted(failed), sorted(known_failed)
+    return {part: sorted(files) for part, files in data_files.items()}, sorted(failed), sorted(known_failed)
 
 
 # Coverage data
 
 def merge(data_files, out):
+    out.mkdir(parents=True, exist_ok=True)
     merged = out / "merged.dat"
     command = ["verilator_coverage", "--write", str(merged), *map(str, data_files)]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -319,6 +432,7 @@ def merge(data_files, out):
                              str(merged)], cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         raise Failure(f"annotation failed (exit {result.returncode}):\n{result.stdout}{result.stderr}")
+    (out / "counted.txt").write_text("".join(f"{path}\n" for path in data_files))
     log(f"merged {len(data_files)} runs into {merged.relative_to(ROOT)}, annotated sources in "
         f"{annotated.relative_to(ROOT)}")
     return merged
@@ -415,10 +529,10 @@ def is_line_point(key):
 
 # Figures
 
-def measure(points, spans, rules):
+def measure(points, spans, rules, measured):
     by_file = defaultdict(list)
     for key in points:
-        if MEASURED.match(key[0]):
+        if measured(key[0]):
             by_file[key[0]].append(key)
     files = {}
     for name, keys in sorted(by_file.items()):
@@ -492,7 +606,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(files, out):
+def report(files, out, title):
     rows = []
     totals = [0, 0, 0, 0, 0, 0]
     for name, record in sorted(files.items()):
@@ -503,6 +617,7 @@ def report(files, out):
         totals = [a + b for a, b in zip(totals, values)]
         rows.append((name, *values))
     print()
+    print(f"{title}")
     print(f"{'file':32s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s} {'excluded':>9s}")
     for name, line_hit, lines, branch_hit, branches, ex_lines, ex_branches in rows:
         print(f"{name:32s} {line_hit:6d}/{lines:<6d} {percent(line_hit, lines):6.1f} "
@@ -531,9 +646,9 @@ def report(files, out):
     return percent(line_hit, lines), percent(branch_hit, branches), lines, branches
 
 
-def cover_labels():
+def cover_labels(cover_list):
     labels = []
-    for name in (ROOT / COVER_LIST).read_text().split():
+    for name in list_files(cover_list):
         source = (ROOT / name).read_text()
         found = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", source, re.MULTILINE)
         if not found:
@@ -545,11 +660,45 @@ def cover_labels():
     return labels
 
 
-def report_cover(labels, counts):
+def indexed_counts(part, out):
+    """Add up, per generate index, the cover hits printed in the logs of the counted runs."""
+    counts = defaultdict(lambda: defaultdict(int))
+    patterns = PARTS[part]["indexed"]
+    if not patterns:
+        return counts
+    listing = out / part / "counted.txt"
+    if not listing.exists():
+        raise Failure(f"{listing.relative_to(ROOT)} is missing, so the indexed cover points cannot be read")
+    for data in listing.read_text().split():
+        text = (Path(data).parent / "run.log").read_text(errors="replace")
+        for pattern, block, labels in patterns:
+            for match in pattern.finditer(text):
+                for label, value in zip(labels, match.groups()[1:]):
+                    counts[label][f"{block}[{match.group(1)}].{label}"] += int(value)
+    return counts
+
+
+def report_cover(labels, counts, indexed):
     print()
     print(f"{'cover point':36s} {'count':>10s}")
     missed = []
     for label in labels:
+        if label in indexed:
+            # Refuse printed hits that disagree with the merged data, which would hide a lost line
+            if sum(indexed[label].values()) != counts.get(label, 0):
+                raise Failure(f"the runs print {sum(indexed[label].values())} hits of {label}, but the "
+                              f"merged data holds {counts.get(label, 0)}")
+            numbers = sorted(int(re.search(r"\[(\d+)\]", name).group(1)) for name in indexed[label])
+            if numbers != list(range(len(numbers))):
+                raise Failure(f"the runs print the indices {numbers} of {label}, not 0 to {len(numbers) - 1}")
+            for name in sorted(indexed[label], key=lambda name: int(re.search(r"\[(\d+)\]", name).group(1))):
+                print(f"{name:36s} {indexed[label][name]:10d}")
+                if indexed[label][name] == 0:
+                    missed.append(name)
+            continue
+        if any(label in pattern_labels for _, _, pattern_labels in
+               (item for part in PARTS.values() for item in part["indexed"])):
+            raise Failure(f"no counted run printed the hits of {label} per index")
         if label not in counts:
             print(f"{label:36s} {'absent':>10s}")
             missed.append(label)
@@ -560,9 +709,33 @@ def report_cover(labels, counts):
     return missed
 
 
+def measure_part(part, tests, instrumented, merged, rules, out):
+    """Report one part from its own merged data and return its figures and cover misses."""
+    spec = PARTS[part]
+    builds = {build_name(test) for test in tests if test["part"] == part}
+    expected = {name for build in builds for name in instrumented[build] if spec["files"](name)}
+    labels = cover_labels(spec["cover"])
+    points, spans, counts = read_points(merged)
+    files = measure(points, spans, rules, spec["files"])
+    whole = check_exclusions(rules, expected, files)
+    files = {name: record for name, record in files.items() if name not in whole}
+    if not files:
+        raise Failure(f"the coverage data of the {part} part holds no point of its RTL")
+    line_percent, branch_percent, lines, branches = report(files, out / part,
+                                                           f"{part} part ({spec['title']})")
+    return {
+        "lines": line_percent, "branches": branch_percent, "line_count": lines,
+        "branch_count": branches, "missed": report_cover(labels, counts, indexed_counts(part, out)),
+        "unreached": sorted(expected - set(files) - whole),
+    }
+
+
 def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover-point coverage")
-    parser.add_argument("lists", nargs="*", default=DEFAULT_LISTS)
+    parser.add_argument("lists", nargs="*", default=DEFAULT_LISTS,
+                        help="test lists to run; a list of the global stage counts in its part")
+    parser.add_argument("--part", choices=["all", *PARTS], default="all",
+                        help="run and report one part only, the instance or the global stage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test run")
@@ -575,69 +748,70 @@ def main():
     start = time.time()
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    results = {}
     try:
         for tool in ("verilator", "verilator_coverage", "make"):
             if not shutil.which(tool):
                 raise Failure(f"{tool} is not on PATH")
-        tests = [test for test in read_tests(args.lists) if args.filter in test["name"]]
+        tests = [test for test in read_tests(args.lists)
+                 if args.filter in test["name"] and args.part in ("all", test["part"])]
         if not tests:
             raise Failure("no test selected")
-        labels = cover_labels()
+        parts = [part for part in PARTS if any(test["part"] == part for test in tests)]
+        log(f"measuring {' and '.join(parts)}: "
+            + ", ".join(f"{sum(test['part'] == part for test in tests)} {part} tests" for part in parts))
         rules = read_exclusions()
         known = read_known()
 
         if args.report_only:
-            merged = out / "merged.dat"
-            if not merged.exists():
-                raise Failure(f"{merged.relative_to(ROOT)} is missing, so there is nothing to report")
-            expected = set()
+            instrumented = {}
             for name in {build_name(test) for test in tests}:
                 folder = out / "obj" / name
                 if not folder.is_dir():
                     raise Failure(f"model {folder.relative_to(ROOT)} is missing")
-                expected |= instrumented_files(folder)
-            data_files, failed, known_failed = [], [], []
-            log(f"reporting {merged.relative_to(ROOT)} again; no test was run")
+                instrumented[name] = instrumented_files(folder)
+            data_files, failed, known_failed = {}, [], []
+            log("reporting the merged data of the last run again; no test was run")
         else:
-            binaries, expected = build_all(tests, out, args.jobs)
+            binaries, instrumented = build_all(tests, out, args.jobs)
             vectors = make_vectors(tests, out, args.jobs)
             data_files, failed, known_failed = run_all(tests, binaries, vectors, out, args.jobs,
                                                        args.timeout, known)
-            if not data_files:
-                raise Failure("no test passed, so there is no coverage to measure")
-            merged = merge(data_files, out)
-        points, spans, counts = read_points(merged)
-        files = measure(points, spans, rules)
-        whole = check_exclusions(rules, expected, files)
-        files = {name: record for name, record in files.items() if name not in whole}
-        unreached = sorted(expected - set(files) - whole)
-        if not files:
-            raise Failure("the coverage data holds no point of the RTL")
-        line_percent, branch_percent, lines, branches = report(files, out)
-        missed = report_cover(labels, counts)
+        for part in parts:
+            merged = out / part / "merged.dat"
+            if not args.report_only:
+                if not data_files.get(part):
+                    raise Failure(f"no {part} test passed, so there is no coverage of it to measure")
+                merged = merge(data_files[part], out / part)
+            elif not merged.exists():
+                raise Failure(f"{merged.relative_to(ROOT)} is missing, so there is nothing to report")
+            results[part] = measure_part(part, tests, instrumented, merged, rules, out)
     except Failure as failure:
         log(f"FAILED: {failure}")
         return 1
 
     print()
     if not args.report_only:
-        log(f"{len(data_files)} of {len(tests)} runs counted in {time.time() - start:.0f} s")
-    log(f"lines {line_percent:.1f}% of {lines}, branches {branch_percent:.1f}% of {branches}, "
-        f"target {TARGET:.0f}% each")
+        counted = sum(len(files) for files in data_files.values())
+        log(f"{counted} of {len(tests)} runs counted in {time.time() - start:.0f} s")
     problems = []
     if failed:
         problems.append(f"{len(failed)} tests failed: {', '.join(failed)}")
     if known_failed:
         log(f"{len(known_failed)} known failures not counted: {', '.join(known_failed)}")
-    if unreached:
-        problems.append(f"no counted run holds data of {', '.join(unreached)}, so the figures leave "
-                        f"them out")
-    if line_percent < TARGET:
-        problems.append(f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%")
-    if branch_percent < TARGET:
-        problems.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
-    if missed:
-        problems.append(f"cover points not hit: {', '.join(missed)}")
+    for part, result in results.items():
+        log(f"{part} part ({PARTS[part]['title']}): lines {result['lines']:.1f}% of "
+            f"{result['line_count']}, branches {result['branches']:.1f}% of {result['branch_count']}, "
+            f"target {TARGET:.0f}% each")
+        if result["unreached"]:
+            problems.append(f"no counted run holds data of {', '.join(result['unreached'])}, so the "
+                            f"{part} figures leave them out")
+        if result["lines"] < TARGET:
+            problems.append(f"{part} line coverage {result['lines']:.1f}% is below {TARGET:.0f}%")
+        if result["branches"] < TARGET:
+            problems.append(f"{part} branch coverage {result['branches']:.1f}% is below {TARGET:.0f}%")
+        if result["missed"]:
+            problems.append(f"{part} cover points not hit: {', '.join(result['missed'])}")
     for problem in problems:
         log(f"FAILED: {problem}")
     if not problems:
