@@ -3,52 +3,91 @@ Coverage
 
 The simulator counts no line or branch coverage, so every testbench of the regression is also
 built with Verilator 5.052, with line coverage and the cover properties turned on. The tests
-of ``dv/tb/tests.txt`` and ``dv/unit/*/tests.txt`` run on these builds with the same
-plusargs and seeds as in ``make test``, their counts are merged, and the RTL under ``rtl/`` is
-measured against the target below. The checkers in ``rtl/chk/`` and the testbenches are not
-measured.
+run on these builds with the same plusargs and seeds as in ``make test``. The RTL under
+``rtl/`` is measured in two parts, each on its own runs and against the same target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - RTL measured
+     - Test lists
+     - Cover points
+   * - Instance
+     - ``rtl/*.sv`` except the files of the global stage
+     - ``dv/tb/tests.txt``, ``dv/unit/*/tests.txt`` except ``dv/unit/gl_*``
+     - ``dv/coverage/cover.f``
+   * - Global stage
+     - ``rtl/ery_gl_*.sv`` and ``rtl/ery_l1global.sv``
+     - ``dv/tb/tests_global.txt``, ``dv/tb/tests_chip.txt``, ``dv/unit/gl_*/tests.txt``
+     - ``dv/coverage/cover_gl.f``
+
+The modules that the global stage reuses from the instance (``ery_link_timer``,
+``ery_ro_counter`` and ``ery_trig_rom``) are counted in the instance part only. The chip
+testbench holds six instances, but its counts of instance files are not used, so the global
+runs never raise the instance figure. The checkers in ``rtl/chk/`` and the testbenches are
+not measured.
 
 Running it
 ----------
 
 Run ``make coverage`` from the repository root. It runs ``scripts/coverage.py``, which:
 
-#. Verilates one model for each pair of file list and top module named in the test lists,
-   with the cover points of ``dv/coverage/cover_points.sv``, ``dv/coverage/cover_anomaly.sv``
-   and ``dv/coverage/cover_ram.sv`` bound in through ``dv/coverage/cover.f``.
+#. Verilates one model for each pair of file list and top module named in the test lists.
+   The cover list of the test's part is added unless the file list already names it. An
+   instance model always gets ``dv/coverage/cover.f``. A global model gets
+   ``dv/coverage/cover_gl.f`` only when it holds ``ery_l1global``, the module that the list
+   binds into, so the global unit testbenches run without it.
 #. Compiles all models under one make, so that they share the job slots (``--jobs``, all
    cores by default).
-#. Writes the vectors of every top-level case from its description in ``dv/tests/cases``.
-   Each run gets its own copy, because the testbench writes its frames beside the vectors.
+#. Writes the vectors of every case named by ``+case``, ``+glcase`` or ``+ring`` from its
+   description in ``dv/tests/cases``. Each run gets its own copy, because the testbenches
+   write their frames beside the vectors.
 #. Runs every test and judges it as the regression does: exit status 0, ``TEST PASSED`` in
-   the log, and for a case run the model comparison of ``dv/model/compare.py``.
-#. Merges the data of the passing runs and prints one row per RTL file, the totals and the
-   count of every cover point.
+   the log, and the model comparison of ``dv/model/compare.py`` on the case folder of a
+   ``+case`` run and on each of the six instance folders of a ``+ring`` run.
+#. Merges the data of the passing runs of each part and prints, per part, one row per RTL
+   file, the totals and the count of every cover point.
 
-The run fails when a model does not build, a test fails, a listed cover point is not hit, an
-instrumented RTL file has no data, an exclusion matches nothing, or the line or branch figure
-is below the target. A failing test that is listed in ``dv/known_failures.txt`` is reported
-and its data is left out of the figures. Most of a clean run is spent compiling the models.
+The run fails when a model does not build, a test fails, a cover point of either part is not
+hit, an instrumented RTL file has no data, an exclusion matches nothing, or the line or branch
+figure of either part is below the target. A failing test that is listed in
+``dv/known_failures.txt`` is reported and its data is left out of the figures.
 
-Use ``--filter TEXT`` to run only the tests whose name holds ``TEXT``, and
-``--report-only`` to measure the last merged data again, for example after you edit the
-exclusions. The outputs are placed in ``build/coverage``.
+Use ``--part global`` or ``--part instance`` to build, run and report one part only. Test
+lists given as arguments replace the default lists, and a list under ``dv/unit/gl_*`` or
+named ``dv/tb/tests_global*`` or ``dv/tb/tests_chip*`` counts in the global part. Use
+``--filter TEXT`` to run only the tests whose name holds ``TEXT``, and ``--report-only`` to
+measure the last merged data again, for example after you edit the exclusions. The outputs
+are placed in ``build/coverage``.
 
 .. list-table::
    :header-rows: 1
 
    * - Output
      - Contents
-   * - ``merged.dat``
-     - Merged counts of the passing runs
-   * - ``annotated/``
+   * - ``<part>/merged.dat``
+     - Merged counts of the passing runs of the part (``instance`` or ``global``)
+   * - ``<part>/counted.txt``
+     - Data files of the runs counted in the part
+   * - ``<part>/annotated/``
      - Sources annotated by ``verilator_coverage``, points below one hit marked
-   * - ``uncovered.txt``
-     - Every uncovered line and branch of the RTL, with its source text
+   * - ``<part>/uncovered.txt``
+     - Every uncovered line and branch of the part's RTL, with its source text
    * - ``runs/<test>/run.log``
      - Log of one run
    * - ``logs/``
      - Verilation and compile logs
+
+Run time
+~~~~~~~~
+
+Most of a clean run is spent building the chip testbench, which holds six instances and the
+global stage. Its model is built with a configuration file of its own (``global.vlt`` in its
+build folder) that turns line coverage off in every file outside the global stage's RTL, the
+checkers and the cover lists, and that keeps ``tb_apb_master`` out of line. The chip
+testbench holds two APB masters, and inlined they declare the same ``transfer_t`` struct twice
+in the generated C++, which then does not compile.
 
 Target and counting
 -------------------
@@ -271,11 +310,18 @@ Cover points of the global stage
 --------------------------------
 
 ``dv/coverage/cover_global.sv`` is bound into ``ery_l1global`` through
-``dv/coverage/cover_gl.f``, which the chip testbench reads (``dv/tb/chip_chk.f``). It watches the
-top's ports and its ``trig``, ``xing`` and ``menu`` interfaces only. ``make coverage`` does not
-build the chip testbench, so each chip run prints the hits of these points at its end instead.
-The condition and prescale points use the shadow menu's fields, and count only while the shadow
-menu equals the active one: from the first frame of a switch until the next shadow write.
+``dv/coverage/cover_gl.f``, which the chip testbench reads (``dv/tb/chip_chk.f``) and
+``make coverage`` adds to the global testbench. It watches the top's ports and its ``trig``,
+``xing`` and ``menu`` interfaces only. The condition and prescale points use the shadow menu's
+fields, and count only while the shadow menu equals the active one: from the first frame of a
+switch until the next shadow write.
+
+Verilator merges the points of one generate loop into a single count, so the coverage data
+cannot tell ``g_type[2].type_passes`` from ``g_type[8].type_passes``. Each run also prints its
+hits per index at its end (``cover: type 2 passes 14, fails 27``), and ``scripts/coverage.py``
+adds these lines up over the counted runs of the global part. It judges every index on its own,
+and it fails when the printed hits of a point do not add up to the merged count or when an
+index is missing.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +346,8 @@ menu equals the active one: from the first frame of a switch until the next shad
 
 Every point is hit by at least one case of ``dv/tb/tests_chip.txt`` and
 ``dv/tb/tests_chip_long.txt``. ``chip_basic`` alone, the case of ``make test``, leaves
-``frame_delay_change``, the anomaly pass (type 8) and every absent and cut input unhit.
+``frame_delay_change``, the anomaly pass (type 8) and every absent and cut input unhit. In
+``make coverage`` the cases of ``dv/tb/tests_global.txt`` hit these points.
 
 Exclusions
 ----------
@@ -346,6 +393,37 @@ never excluded, and they stay in the figures until a test reaches them.
 
 Note that the ``clamp_exact`` arms run in every crossing, and each item of ``side_within`` in
 every crossing of its window size, but Verilator 5.052 reports zero for each of them.
+
+The global stage has exclusions of the same kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Excluded
+     - Reason
+   * - ``ery_gl_cordic.sv``
+     - ``gain_rows``
+     - Constant function, evaluated at elaboration
+   * - ``ery_gl_sums.sv``
+     - ``rows_after``, ``tree_depth``
+     - Constant functions, evaluated at elaboration
+   * - ``ery_gl_cos_rom.sv``
+     - ``default`` of the table
+     - The folded phi distance of two jets is at most 48, the last entry, because the input
+       number in the high bits of a global phi is 0 to 5
+   * - ``ery_gl_cordic.sv``
+     - Arm of ``gain_shift`` that returns the shift
+     - Verilator does not count ``if`` arms that end in ``return`` inside a function
+   * - ``ery_gl_mass.sv``
+     - Arm of ``pair_jet`` that returns a jet
+     - Verilator does not count ``if`` arms that end in ``return`` inside a function
+   * - ``ery_gl_rank.sv``
+     - Arms of ``tally`` and ``term`` that return early
+     - Verilator does not count ``if`` arms that end in ``return`` inside a function
+
+Note that ``gain_shift``, ``pair_jet``, ``tally`` and ``term`` run in every crossing, and
+the unit tests of their modules check the results against a reference.
 
 Measured figures
 ----------------

@@ -228,7 +228,9 @@ def build_all(tests, out, jobs):
     folders = {}
     errors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(wanted), jobs)) as pool:
-        futures = {pool.submit(verilate, name, test, out, jobs): name for name, test in wanted.items()}
+        # Start the largest testbenches first, because the chip testbench alone takes minutes
+        order = sorted(wanted.items(), key=lambda item: -len(list_files(item[1]["list"])))
+        futures = {pool.submit(verilate, name, test, out, jobs): name for name, test in order}
         for future in concurrent.futures.as_completed(futures):
             try:
                 folders[futures[future]] = future.result()
