@@ -233,9 +233,12 @@ Chip testbench
        with ``trig_sof``, so an input absent by its instance ID or by a missing start is not
        played on the chip testbench.
    * - Global cover counts
-     - The hits of ``dv/coverage/cover_global.sv`` are printed at the end of each chip run.
-       ``make coverage`` builds the instance testbenches only, so it neither measures the lines
-       and branches of the global stage nor fails on a global cover point that no run hits.
+     - Verilator merges the points of a generate loop into one count, so ``make coverage``
+       judges each index of ``g_type`` and ``g_input`` from the hits that
+       ``dv/coverage/cover_global.sv`` prints at the end of a run. The run fails, rather than
+       passes, when these lines change form or disagree with the merged data. The cover
+       properties of the global checkers in ``rtl/chk/`` are not on any cover list, so
+       ``make coverage`` does not fail when one of them is not hit.
    * - Checkers of the global units
      - No file list names the bound checkers of the global units, so ``dv/tb/chip_chk.f`` names
        them one by one, and a checker added later is not bound until it is listed there too.
