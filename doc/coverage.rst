@@ -418,12 +418,9 @@ The global stage has exclusions of the same kinds:
    * - ``ery_gl_mass.sv``
      - Arm of ``pair_jet`` that returns a jet
      - Verilator does not count ``if`` arms that end in ``return`` inside a function
-   * - ``ery_gl_rank.sv``
-     - Arms of ``tally`` and ``term`` that return early
-     - Verilator does not count ``if`` arms that end in ``return`` inside a function
 
-Note that ``gain_shift``, ``pair_jet``, ``tally`` and ``term`` run in every crossing, and
-the unit tests of their modules check the results against a reference.
+Note that ``gain_shift`` and ``pair_jet`` run in every crossing, and the unit tests of their
+modules check the results against a reference.
 
 Measured figures
 ----------------
