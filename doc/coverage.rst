@@ -79,8 +79,8 @@ are placed in ``build/coverage``.
    * - ``logs/``
      - Verilation and compile logs
 
-Run time
-~~~~~~~~
+Chip testbench build
+~~~~~~~~~~~~~~~~~~~~
 
 Most of a clean run is spent building the chip testbench, which holds six instances and the
 global stage. Its model is built with a configuration file of its own (``global.vlt`` in its
@@ -518,6 +518,84 @@ All 104 cover points were hit.
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
 
+``make coverage JOBS=3`` on the tree that holds the global stage gave the same instance
+figures on the same 210 tests. Its global part is measured below.
+
+Global stage
+~~~~~~~~~~~~
+
+These figures were measured with ``make coverage JOBS=3`` on the 60 tests of the global part
+(23 global cases, the chip case ``chip_basic_chip`` and 36 unit tests). 58 passed and were
+counted. ``gl_registers`` and ``gl_switch_edges`` failed as listed in
+``dv/known_failures.txt``, and their data is left out. ``ery_l1global.sv`` holds only
+instances and continuous assignments, so it carries no point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Excluded lines / branches
+   * - ``ery_gl_input.sv``
+     - 133 / 133 (100.0%)
+     - 62 / 62 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_rank.sv``
+     - 93 / 93 (100.0%)
+     - 32 / 32 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_sort.sv``
+     - 49 / 49 (100.0%)
+     - 6 / 6 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_sums.sv``
+     - 156 / 156 (100.0%)
+     - 44 / 44 (100.0%)
+     - 12 / 0
+   * - ``ery_gl_cordic.sv``
+     - 72 / 72 (100.0%)
+     - 14 / 14 (100.0%)
+     - 8 / 2
+   * - ``ery_gl_mass.sv``
+     - 100 / 100 (100.0%)
+     - 10 / 10 (100.0%)
+     - 2 / 4
+   * - ``ery_gl_cos_rom.sv``
+     - 51 / 51 (100.0%)
+     - 0 / 0
+     - 1 / 0
+   * - ``ery_gl_decide.sv``
+     - 202 / 202 (100.0%)
+     - 46 / 46 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_frame.sv``
+     - 103 / 103 (100.0%)
+     - 48 / 48 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_regs.sv``
+     - 184 / 185 (99.5%)
+     - 52 / 52 (100.0%)
+     - 0 / 0
+   * - Total
+     - 1143 / 1144 (99.9%)
+     - 314 / 314 (100.0%)
+     - 23 / 6
+
+All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
+long chip cases of ``dv/tb/tests_chip_long.txt`` are not part of the run.
+
+Run time
+~~~~~~~~
+
+A run from an empty ``build/coverage`` with ``make coverage JOBS=3`` took 35 minutes: 7 minutes
+of verilation, 16 minutes of compiling, 2 minutes of vectors and 10 minutes of runs. The
+chip testbench alone took 431 s to verilate, against 87 s for ``tb_l1calo``, and this did not
+shorten from 2 to 3 jobs. The global part alone (``--part global --jobs 2``) took 20 minutes,
+of which 7 were the chip's verilation and 10 the compiling, mostly of the chip's model. Its 60
+runs take about 2 minutes together. A run that finds the instance models up to date, as after
+a change of the global RTL only, took 24 minutes.
+
 Uncovered items
 ---------------
 
@@ -532,3 +610,7 @@ Uncovered items
        zero. No case uses these values.
      - A top-level case with ``instance_id`` 6 or 7 and energy in the region, with Ex and Ey
        of zero expected from the model
+   * - ``ery_gl_regs.sv`` line 176, the read of ``VERSION``
+     - Only ``gl_registers`` reads ``VERSION`` (``0x0004``), and that case is a known failure,
+       so its data is not counted
+     - A read of ``VERSION`` in a global case that passes, for example in ``gl_basic``
