@@ -50,7 +50,7 @@ PARTS = {
     },
 }
 DEFAULT_LISTS = [name for part in PARTS.values() for name in part["lists"]]
-# Folders of vectors that a test line names, and what the run compares with the model afterwards
+# Plusargs that name a folder of vectors
 CASE_ARGUMENTS = ("+case=", "+glcase=", "+ring=")
 RING_INSTANCES = 6
 # Ternary arms share a line with their statement, so they count as branches only
@@ -138,7 +138,7 @@ def global_config(test, folder):
              # inlined they declare the same transfer_t struct twice in the generated C++
              'no_inline -module "tb_apb_master"']
     # Count lines only in the global stage's RTL, so that the six instances of the chip
-    # testbench do not inflate its model; the cover lists and checkers keep their cover points
+    # testbench do not inflate its model. The cover lists and checkers keep their cover points.
     for name in sorted(set(list_files(test["list"]))):
         if name.startswith(("rtl/chk/", "dv/coverage/")) or GLOBAL_FILE.match(name):
             continue
