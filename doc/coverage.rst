@@ -19,14 +19,16 @@ run on these builds with the same plusargs and seeds as in ``make test``. The RT
      - ``dv/coverage/cover.f``
    * - Global stage
      - ``rtl/ery_gl_*.sv`` and ``rtl/ery_l1global.sv``
-     - ``dv/tb/tests_global.txt``, ``dv/tb/tests_chip.txt``, ``dv/unit/gl_*/tests.txt``
+     - ``dv/tb/tests_global.txt``, ``dv/unit/gl_*/tests.txt``
      - ``dv/coverage/cover_gl.f``
 
 The modules that the global stage reuses from the instance (``ery_link_timer``,
-``ery_ro_counter`` and ``ery_trig_rom``) are counted in the instance part only. The chip
-testbench holds six instances, but its counts of instance files are not used, so the global
+``ery_ro_counter`` and ``ery_trig_rom``) are counted in the instance part only, so the global
 runs never raise the instance figure. The checkers in ``rtl/chk/`` and the testbenches are
-not measured.
+not measured. The chip testbench (``dv/tb/tests_chip.txt``) is not part of the run: its six
+instances take longer to build than every other model together, and it reaches no line of the
+global stage that the global testbench misses. It can be measured by giving its list as an
+argument.
 
 Running it
 ----------
@@ -82,12 +84,11 @@ are placed in ``build/coverage``.
 Chip testbench build
 ~~~~~~~~~~~~~~~~~~~~
 
-Most of a clean run is spent building the chip testbench, which holds six instances and the
-global stage. Its model is built with a configuration file of its own (``global.vlt`` in its
-build folder) that turns line coverage off in every file outside the global stage's RTL, the
-checkers and the cover lists, and that keeps ``tb_apb_master`` out of line. The chip
-testbench holds two APB masters, and inlined they declare the same ``transfer_t`` struct twice
-in the generated C++, which then does not compile.
+When the chip testbench is measured, its model is built with a configuration file of its own
+(``global.vlt`` in its build folder) that turns line coverage off in every file outside the
+global stage's RTL, the checkers and the cover lists, and that keeps ``tb_apb_master`` out of
+line. The chip testbench holds two APB masters, and inlined they declare the same
+``transfer_t`` struct twice in the generated C++, which then does not compile.
 
 Target and counting
 -------------------
@@ -344,10 +345,9 @@ index is missing.
    * - ``frame_with_request``, ``frame_without_request``, ``first_frame_of_menu``
      - A global frame with a request, one without, and the first frame of a menu
 
-Every point is hit by at least one case of ``dv/tb/tests_chip.txt`` and
-``dv/tb/tests_chip_long.txt``. ``chip_basic`` alone, the case of ``make test``, leaves
-``frame_delay_change``, the anomaly pass (type 8) and every absent and cut input unhit. In
-``make coverage`` the cases of ``dv/tb/tests_global.txt`` hit these points.
+In ``make coverage`` the cases of ``dv/tb/tests_global.txt`` hit every point. The chip cases
+print their hits too, and every point is hit by at least one case of ``dv/tb/tests_chip.txt``
+and ``dv/tb/tests_chip_long.txt``.
 
 Exclusions
 ----------
@@ -524,11 +524,10 @@ figures on the same 210 tests. Its global part is measured below.
 Global stage
 ~~~~~~~~~~~~
 
-These figures were measured with ``make coverage JOBS=3`` on the 60 tests of the global part
-(23 global cases, the chip case ``chip_basic_chip`` and 36 unit tests). 58 passed and were
-counted. ``gl_registers`` and ``gl_switch_edges`` failed as listed in
-``dv/known_failures.txt``, and their data is left out. ``ery_l1global.sv`` holds only
-instances and continuous assignments, so it carries no point.
+These figures were measured with ``scripts/coverage.py --part global --jobs 4`` (the global
+part of ``make coverage``) on the 64 tests of the global part (28 global cases and 36 unit
+tests). All 64 passed and were counted. ``ery_l1global.sv`` holds only instances and continuous
+assignments, so it carries no point.
 
 .. list-table::
    :header-rows: 1
@@ -574,27 +573,22 @@ instances and continuous assignments, so it carries no point.
      - 48 / 48 (100.0%)
      - 0 / 0
    * - ``ery_gl_regs.sv``
-     - 184 / 185 (99.5%)
+     - 185 / 185 (100.0%)
      - 52 / 52 (100.0%)
      - 0 / 0
    * - Total
-     - 1143 / 1144 (99.9%)
+     - 1144 / 1144 (100.0%)
      - 314 / 314 (100.0%)
      - 23 / 6
 
 All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
-long chip cases of ``dv/tb/tests_chip_long.txt`` are not part of the run.
+chip cases are not part of the run.
 
 Run time
 ~~~~~~~~
 
-A run from an empty ``build/coverage`` with ``make coverage JOBS=3`` took 35 minutes: 7 minutes
-of verilation, 16 minutes of compiling, 2 minutes of vectors and 10 minutes of runs. The
-chip testbench alone took 431 s to verilate, against 87 s for ``tb_l1calo``, and this did not
-shorten from 2 to 3 jobs. The global part alone (``--part global --jobs 2``) took 20 minutes,
-of which 7 were the chip's verilation and 10 the compiling, mostly of the chip's model. Its 60
-runs take about 2 minutes together. A run that finds the instance models up to date, as after
-a change of the global RTL only, took 24 minutes.
+The global part alone (``--part global --jobs 4``) took 5 minutes 40 seconds from an empty
+build folder, beside other work on the machine. The instance part is unchanged.
 
 Uncovered items
 ---------------
@@ -610,7 +604,3 @@ Uncovered items
        zero. No case uses these values.
      - A top-level case with ``instance_id`` 6 or 7 and energy in the region, with Ex and Ey
        of zero expected from the model
-   * - ``ery_gl_regs.sv`` line 176, the read of ``VERSION``
-     - Only ``gl_registers`` reads ``VERSION`` (``0x0004``), and that case is a known failure,
-       so its data is not counted
-     - A read of ``VERSION`` in a global case that passes, for example in ``gl_basic``

@@ -266,9 +266,6 @@ Global testbench
    * - Zero vector
      - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
        1136, although the specification gives it no meaning.
-   * - Random start state
-     - The simulator option of a random start state names ``ery_l1calo`` only, so every global
-       case starts from the simulator's unknown state.
    * - Counter saturation
      - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.
 

@@ -694,6 +694,12 @@ stage keeps starting crossings with every input absent, and every counter is the
    * - ``gl_list_order``
      - Inputs whose lists break the instance's order. The frame is compared without the lists
        and MHT, which the specification leaves undefined, and every other field must hold
+   * - ``gl_list_order_sparse``
+     - Inputs out of order that send few objects, so that the slots from the count on must stay
+       zero
+   * - ``gl_mass_cosine``
+     - A jet pair on a rounding step of ``DM`` and on the mass threshold at every phi distance
+       from 0 to 48, written by ``scripts/gen_gl_mass_cosine_case.py``
    * - ``gl_soak``
      - 2,000 crossings of random traffic with random input faults in 4 % of the crossings, and
        ``FRAME_DELAY`` writes, menu loads and switches, clears, counter reads, resyncs and source

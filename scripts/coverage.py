@@ -35,7 +35,10 @@ PARTS = {
     },
     "global": {
         "title": "ery_l1global",
-        "lists": ["dv/tb/tests_global.txt", "dv/tb/tests_chip.txt",
+        # The chip testbench is left out: its six instances take longer to build than every
+        # other model together, and it reaches no line of the global stage that the global
+        # testbench does not
+        "lists": ["dv/tb/tests_global.txt",
                   *(name for name in UNIT_LISTS if name.startswith("dv/unit/gl_"))],
         "cover": "dv/coverage/cover_gl.f",
         "files": lambda name: GLOBAL_FILE.match(name),
@@ -60,7 +63,7 @@ BRANCH_ARMS_WITH_LINES = {"if", "else"}
 COMPILE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # Counterparts of the simulator options a test line can ask for with @name. Random reset here
 # also reaches the testbench's own variables, not only the design.
-RUN_OPTIONS = {"random-init": ["+verilator+rand+reset+2"]}
+RUN_OPTIONS = {"random-init": ["+verilator+rand+reset+2"], "gl-random-init": ["+verilator+rand+reset+2"]}
 
 
 def log(text):
