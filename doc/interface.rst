@@ -1777,10 +1777,12 @@ The shadow menu is ``0x0800`` to ``0x0DFF``. A menu switch follows section *Menu
 the crossing start in place of the read start: after a ``MENU_ARM`` write in cycle ``t``, the
 first crossing with crossing ID 0 that starts in cycle ``t + 1`` or later while the ID is locked
 is the first crossing computed with the new menu. If that crossing is skipped, the next crossing
-sent is the first of the new menu instead. From that crossing's start the switch is in flight,
-and it stays in flight until the last beat of the first global frame of the new menu has been
-sent. That frame has bit 13 set and carries the new menu ID, and ``ACTIVE_MENU_ID`` shows it
-from the cycle after its last beat. A switch restarts every prescale counter, so the first
+sent is the first of the new menu instead, and the switch stays armed until it starts. From the
+start of the first crossing of the new menu the switch is in flight, and it stays in flight
+until the last beat of its global frame has been sent. A shadow write or ``MENU_ARM`` whose
+setup phase is in the cycle of that last beat is served, and a ``STATUS`` read whose setup
+phase is in that cycle still shows the switch in flight. That frame has bit 13 set and carries
+the new menu ID, and ``ACTIVE_MENU_ID`` shows it from the cycle after its last beat. A switch restarts every prescale counter, so the first
 crossing of the new menu is the first passing crossing of each condition.
 
 .. list-table:: Defined outcomes where requests meet in the global stage
