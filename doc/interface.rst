@@ -882,9 +882,9 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00020000
+     - 0x00020100
      - Release of the block and its register map, major in bits 31:16 and minor in bits 15:8.
-       Release 2.0 has every feature of this specification.
+       Release 2.1 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO
@@ -1642,9 +1642,9 @@ and reserved bits that read zero. Counters are 32 bits and saturate.
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
      - Release of the global stage and its register map, major in bits 31:16 and minor in
-       bits 15:8.
+       bits 15:8. Release 1.1 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO
