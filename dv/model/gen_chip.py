@@ -139,34 +139,21 @@ def crossing_ids(marks, orbit):
     return ids
 
 
-def reset_starts(commands):
-    """First cycle of every reset of a script, in the model's cycles."""
-    starts, pending, last = [], [], None
-    for cmd in commands:
-        if cmd.kind == "Z":
-            pending.append(cmd.args[1])
-        elif cmd.kind == "X":
-            last = 0 if last is None else last + spec.XING_CYCLES
-            starts += [last + phase for phase in pending]
-            pending = []
-    return starts
-
-
-def frames_by_cycle(commands, prediction):
-    """Beat lists of an instance's sent frames by the cycle of beat 0."""
+def frames_by_cycle(prediction):
+    """Beat lists of an instance's sent frames by the cycle of beat 0. A frame that a reset stops
+    lists the beats up to the one due in the reset's first cycle."""
     frames = {}
-    resets = set(reset_starts(commands))
     for crossing in prediction.crossings:
         if crossing.frame_time is None:
             continue
-
-        # Ports follow a reset from the edge that samples it low, so a frame due in the first cycle of a reset
-        # still drives beat 0 and is cut at beat 1
-        if crossing.lost:
-            if crossing.frame_time in resets and crossing.beats is not None and not crossing.dont_care:
-                frames[crossing.frame_time] = [crossing.beats[0]]
+        if crossing.lost and crossing.reset_beat is None:
             continue
-        frames[crossing.frame_time] = "undefined" if crossing.dont_care else list(crossing.beats)
+        if crossing.dont_care:
+            frames[crossing.frame_time] = "undefined"
+        elif crossing.lost:
+            frames[crossing.frame_time] = list(crossing.beats[:crossing.reset_beat + 1])
+        else:
+            frames[crossing.frame_time] = list(crossing.beats)
     return frames
 
 
@@ -230,7 +217,7 @@ def plan(case, sets, name):
         raise Unplayable("the instances do not share their strobes")
     marks, strobe_count = marks[0]
     ids = crossing_ids(marks, orbit)
-    frames = [frames_by_cycle(commands, prediction) for commands, prediction, _ in sets]
+    frames = [frames_by_cycle(prediction) for _, prediction, _ in sets]
 
     # Global transfers: setup before traffic, then menus and arms under traffic
     schedule = Schedule(api, described.get("writes_per_crossing", 4))

@@ -169,6 +169,7 @@ class Crossing:
     weight_ram: tuple = None
     dont_care: bool = False
     lost: bool = False
+    reset_beat: int = None
     short: bool = False
     read_done: bool = False
     beats: list = None
@@ -1252,10 +1253,14 @@ class Player:
         for cycle in [cycle for cycle in self.outputs_by_cycle if cycle >= t]:
             del self.outputs_by_cycle[cycle]
         for crossing in self.crossings:
-            if crossing.frame_time is None or crossing.frame_time >= t:
+            if crossing.frame_time is None or crossing.frame_time > t:
                 crossing.lost = True
+
+            # The ports follow the reset from the edge that samples it low, so the beat due in its
+            # first cycle is still driven and the frame stops after it
             elif t < crossing.frame_time + spec.FRAME_BEATS:
-                raise CaseError(f"the reset at cycle {t} cuts the frame of crossing {crossing.seq}")
+                crossing.lost = True
+                crossing.reset_beat = t - crossing.frame_time
         for event in self.derand:
             raise CaseError(f"event {event.number} is still in the derandomizer at the reset at cycle {t}")
         self.reset_state()

@@ -50,6 +50,7 @@ module tb_neighbour
   typedef struct {
     int     side;
     longint at;
+    longint frame_end;
   } doubt_t;
 
   line_t  lines           [$];
@@ -220,7 +221,10 @@ module tb_neighbour
     int    word;
     if (!slots.exists(cycle)) begin
       // A word whose frame would fall past the frame window is not listed
-      if (actual !== '0 && cycle < window_end - JETS_LEAD) doubts.push_back('{side: side, at: cycle});
+      if (actual !== '0 && cycle < window_end - JETS_LEAD) begin
+        doubts.push_back('{side: side, at: cycle,
+                           frame_end: cycle + (actual[1] ? PIECES_LEAD : JETS_LEAD) + FRAME_BEATS - 1});
+      end
       return;
     end
     slot = slots[cycle];
@@ -247,10 +251,10 @@ module tb_neighbour
     end
   endfunction
 
-  // Judge a word outside the listed cycles once its frame cycle has passed. A reset before that
-  // cycle cuts the crossing after its word was sent, so the word is not listed.
+  // Judge a word outside the listed cycles once the last beat of its frame has passed. A reset
+  // that starts after the word and by that beat cuts the crossing, so the word is not listed.
   function automatic void settle_doubts(input bit all);
-    while (doubts.size() != 0 && (all || doubts[0].at + JETS_LEAD < cycle)) begin
+    while (doubts.size() != 0 && (all || doubts[0].frame_end < cycle)) begin
       if (last_reset > doubts[0].at) begin
         words_unchecked++;
       end else begin

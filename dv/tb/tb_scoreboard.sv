@@ -80,6 +80,8 @@ module tb_scoreboard
   beats_t frame_beats;
   bit     frame_matched;
   frame_t frame_expected;
+  bit     frame_unlisted = 0;
+  logic   [TRIG_W-1:0] unlisted_header;
 
   // Event capture
   int     word_count = 0;
@@ -294,6 +296,14 @@ module tb_scoreboard
     latency_samples++;
   endfunction
 
+  // Fail an unlisted frame that no reset cut
+  function automatic void judge_unlisted();
+    if (!frame_unlisted) return;
+    frames_extra++;
+    fail($sformatf("unexpected frame at cycle %0d, header %s", frame_cycle, hex128(unlisted_header)));
+    frame_unlisted = 0;
+  endfunction
+
   // Compare a complete frame
   function automatic void finish_frame();
     longint seq;
@@ -340,6 +350,7 @@ module tb_scoreboard
     if (rst_n !== 1'b1) begin
       if (in_frame) frames_cut++;
       in_frame = 0;
+      frame_unlisted = 0;
     end else begin
       due = head_cycle();
       while (due != UNKNOWN && due < cycle && due < window_end) begin
@@ -364,8 +375,10 @@ module tb_scoreboard
           frame_matched  = 1;
           frame_expected = expected_frames.pop_front();
         end else if (in_frame) begin
-          frames_extra++;
-          fail($sformatf("unexpected frame at cycle %0d, header %s", cycle, hex128(trig_data)));
+          // Judge an unlisted frame at its end, because a reset inside it cuts a crossing that
+          // the model does not list
+          frame_unlisted = 1;
+          unlisted_header = trig_data;
         end
       end else if (due == cycle && due < window_end) begin
         frames_missing++;
@@ -390,6 +403,7 @@ module tb_scoreboard
             in_frame = 0;
           end
         end
+        if (!in_frame) judge_unlisted();
       end
     end
   end
@@ -470,6 +484,7 @@ module tb_scoreboard
   // Final checks, after the frame window has closed and the readout has drained
   task automatic finish(input longint crossings, input longint accepts);
     if (in_frame) fail($sformatf("frame at cycle %0d has %0d beats", frame_cycle, beat_count));
+    judge_unlisted();
     foreach (expected_frames[n]) begin
       frames_missing++;
       fail($sformatf(

@@ -123,3 +123,62 @@ def test_random_raises_and_lowers_frame_delay_and_skips_one_crossing():
     for number, condition in case["global"]["menus"]["first"]["conditions"].items():
         if condition.get("kind") == "anomaly":
             assert figures["passed"][int(number)] > 0
+
+
+# Global slots of each list: first bit, slot width, count field and phi field within the slot
+LISTS = {"jet": (128, 34, 48, 21), "eg": (536, 29, 52, 14), "tau": (768, 32, 56, 18), "lrj": (896, 34, 60, 17)}
+# First instance beat of each list and of the sums
+FIRST_BEAT = {"jet": 1, "eg": 4, "tau": 7, "lrj": 8, "sums": 6}
+
+
+def inputs_listed(beats, kind):
+    lsb, width, count_lsb, phi_lsb = LISTS[kind]
+    count = field(beats, count_lsb, 3 if kind in ("tau", "lrj") else 4)
+    return {field(beats, lsb + width * slot + phi_lsb, 7) // 16 for slot in range(count)}
+
+
+def test_cut_beats_cuts_an_input_at_each_beat():
+    case, sets, frames, figures = plan("chip_cut_beats")
+
+    # Frame n starts in cycle 10 n + ALIGN_DELAY + FRAME_OFFSET, and the beat due in a reset's first
+    # cycle is the last one sent
+    offset = case["align_delay"] + 69
+    resets = {}
+    for instance, overrides in case["ring"]["instances"].items():
+        for action in overrides["actions"]:
+            start = 10 * action["at"] + action["reset"][1]
+            crossing, beat = divmod(start - offset, 10)
+            resets.setdefault(crossing, {})[int(instance)] = beat
+    print(f"resets by crossing and input: {resets}")
+    assert sorted(beat for row in resets.values() for beat in row.values()) == [0, 1, 1, 2, 3, 4, 5, 5, 6, 7, 8, 9]
+
+    cut_at = {}
+    for crossing, row in resets.items():
+        beats = frames[crossing]
+        expected = sum(1 << instance for instance, beat in row.items() if beat < 9)
+        assert cut(beats) == expected, f"crossing {crossing}"
+        assert absent(beats) & sum(1 << instance for instance in row) == 0
+        for instance, beat in row.items():
+            if beat < 9:
+                cut_at.setdefault(beat + 1, []).append((crossing, instance))
+    assert sorted(cut_at) == list(range(1, 10))
+    assert sum(1 for beats in frames.values() if cut(beats)) == len(resets)
+
+    # No later beat of a cut input adds to the lists or the ring ET
+    for crossing, row in resets.items():
+        beats = frames[crossing]
+        for kind in LISTS:
+            dropped = {instance for instance, beat in row.items() if beat + 1 <= FIRST_BEAT[kind]}
+            assert not inputs_listed(beats, kind) & dropped, f"crossing {crossing} {kind}"
+        ring_et = 0
+        for instance, (_, prediction, _) in enumerate(sets):
+            if absent(beats) >> instance & 1 or row.get(instance, 9) + 1 <= FIRST_BEAT["sums"]:
+                continue
+            sent = next(c for c in prediction.crossings if c.frame_time == 10 * crossing + offset)
+            ring_et += sent.beats[6] & ((1 << 23) - 1)
+        assert field(beats, 1032, 26) == ring_et, f"crossing {crossing}"
+
+    # Each input is missed once per cut or absent frame, and the cut inputs come back
+    assert figures["missed"] == [sum(1 for beats in frames.values() if (absent(beats) | cut(beats)) >> k & 1)
+                                 for k in range(INPUTS)]
+    assert all(absent(frames[index]) == 0 and cut(frames[index]) == 0 for index in range(96, 110))

@@ -5,7 +5,7 @@ import random
 import numpy as np
 import pytest
 
-from model import cases, spec, stim, system
+from model import cases, gen_chip, spec, stim, system
 
 SIMPLE = {"menu_id": 0x5001, "jet_size": 1, "jet_seed_thr": 32, "jet_thr": 160, "eg_seed_thr": 48, "eg_thr": 96}
 LIGHT = {"pileup_em": 0.5, "pileup_had": 0.5, "jets": 4, "egs": 2}
@@ -798,3 +798,34 @@ def test_spy_timing_words_hold_the_captured_crossing():
         assert timing_word(sent.timing[:, col]) != 0
     towers = [cmd.args[1] for cmd in dump[:384]]
     assert all((towers[12 * row] >> 16) == 0 and (towers[12 * row + 3] & 0xFFFF) == 0 for row in range(32))
+
+
+@pytest.mark.parametrize("beat", range(spec.FRAME_BEATS))
+def test_reset_inside_a_frame_stops_it_after_the_beat_of_its_first_cycle(beat):
+    # With ALIGN_DELAY 40 the frame of crossing n starts in cycle 10 n + 109, so crossing 20's
+    # frame runs from cycle 309 to 318
+    frame = 10 * 20 + 40 + spec.FRAME_OFFSET
+    start = frame + beat
+    case = make_case(crossings=70, align_delay=40,
+                     actions=[{"at": start // 10, "reset": [20, start % 10]}])
+    commands, player = run_player(case)
+    prediction = player.prediction()
+    cut = [c for c in prediction.crossings if c.reset_beat is not None]
+    assert [(c.seq, c.frame_time, c.reset_beat, c.lost) for c in cut] == [(20, frame, beat, True)]
+
+    # Frames 0 to 19 are sent, crossing 20 and later are lost, and the new lock starts again at 0
+    seqs = [f.seq for f in prediction.outputs.frames]
+    assert seqs[:21] == list(range(20)) + [0]
+    assert all(c.lost for c in prediction.crossings if c.epoch == cut[0].epoch and c.seq >= 20)
+
+    # The words of crossing 20 were sent before the reset and stay, nothing is sent in the reset
+    assert player.outputs(frame - spec.NB_JET_LEAD) != (0, 0)
+    assert player.outputs(frame - spec.NB_PIECE_LEAD) != (0, 0)
+    assert all(player.outputs(t) == (0, 0) for t in range(start + 1, start + 20))
+
+    # The global stage sees beats 0 to the beat of the reset's first cycle
+    frames = gen_chip.frames_by_cycle(prediction)
+    assert len(frames[frame]) == beat + 1
+    assert frames[frame] == list(cut[0].beats[:beat + 1])
+    assert (frames[frame][0] >> 72) & 0xFF == 20
+    assert frame + 10 not in frames
