@@ -205,9 +205,23 @@ Chip testbench
    * - Item
      - Reason
    * - Cut inputs
-     - The chip cases cut every input at beat 1 only, by a reset of its instance in the cycle of
-       its beat 0 (``chip_instance_reset``, ``chip_cut_inputs``). The ring model refuses a reset
-       inside a frame, so no chip case cuts an input at beats 2 to 9.
+     - The chip cases cut an input only by a reset of its instance, so its valid falls and stays
+       low. ``chip_cut_beats`` cuts the inputs at each of beats 1 to 9 this way. An instance
+       never raises ``trig_sof`` inside a frame or drops ``trig_valid`` for a single beat, so a
+       cut by a start bit or by one low beat is played only on the global testbench
+       (``gl_absent_cut``).
+   * - Frames cut by an instance reset
+     - The model lists no frame that a reset cuts, so the instance scoreboard only counts it,
+       and a frame it does not list is excused when a reset cuts it before its last beat. On the
+       chip testbench the beats sent before the reset are checked through the global frame, but
+       on the ring and single-instance testbenches a spurious frame that a reset cuts would pass.
+   * - Neighbour words in the first reset cycle
+     - The model clears an instance's neighbour words from the first cycle of a reset, while
+       its trigger frame follows the reset only from the edge that samples it low. With merging
+       on, a reset that starts in the cycle of a piece word, 6 cycles after the jet word of the
+       same crossing, would then make that side absent in the model even if the design still
+       sends the word in that cycle. No case starts a reset there with merging on, and the
+       neighbour check does not compare a word in a reset cycle. This was found by reasoning.
    * - Absent inputs
      - The chip cases make inputs absent by a missing frame, the lock bit, the menu ID and the
        crossing ID. The ring wires instance ``i`` to input ``i`` and every instance sends beat 0

@@ -97,7 +97,9 @@ driver, an AXI4-Stream sink with random ready and a model of the neighbour ports
 instance with all of its models, its script player and its scoreboard forms a harness
 (``tb_harness.sv``), and ``tb_l1calo`` runs one harness. A scoreboard checks every trigger
 frame at its exact cycle and every readout event, and checks that no crossing is lost,
-duplicated or reordered. It measures the latency from the last payload word of the latest link,
+duplicated or reordered. A frame that a reset cuts is counted and not compared. A frame that the
+model does not list fails at its end, unless a reset cuts it first, because the model lists no
+crossing whose frame a reset cuts. It measures the latency from the last payload word of the latest link,
 which must be ``LATENCY`` (72 cycles) with ``ALIGN_DELAY`` at its smallest good value and
 never above 80 cycles. ``dv/model/compare.py`` then writes a structured mismatch
 report (crossing, position, expected, actual, menu) and checks the invariants: every jet is a
@@ -124,8 +126,9 @@ has been played. The neighbour model drives ``nb_low_in`` and
 ``F(n) - 4``, and with zero in every other cycle. In those two cycles it compares both outputs
 with the expected words, reports the first header field or slot that differs, and writes what
 it saw into ``neighbour_actual.txt`` for ``compare.py``. In every other cycle both outputs must
-be zero. A word outside those cycles is accepted only when a reset within the next 10 cycles
-cut the frame of its crossing, and the words of crossings whose frame falls after the end of the
+be zero. A word outside those cycles is accepted only when a reset starts after it and no later
+than the last beat of its crossing's frame, which the word's kind places 10 or 4 cycles after the
+word, and the words of crossings whose frame falls after the end of the
 scoreboard's frame window are not compared. The crossings of ``neighbour.txt`` must be those of the frames
 of ``expect.txt``. A case without a ring drives all-zero words, so an instance with merging on
 sees both sides absent.
@@ -179,8 +182,11 @@ field, the expected and actual values and the menu ID of the expected frame. The
 prints its progress every 25 frames, and a cycle watchdog stops the run when a frame or a read
 is still missing 2,000 cycles after the last frame was due. The closing summary gives the
 frames checked and the hits of the global cover points, because the simulator keeps no cover
-count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
-``dv/tb/tests_chip_long.txt`` runs the other chip cases in ``make test-long``.
+count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` and ``chip_cut_beats`` in ``make test``,
+and ``dv/tb/tests_chip_long.txt`` runs the other chip cases in ``make test-long``.
+``chip_cut_beats`` is in the short list because its run is about as long as that of
+``chip_basic``: 52 s alone, and 123 s against 115 s for ``chip_basic`` when the two ran side by
+side (``dv/run_tests.py`` with 2 jobs).
 
 .. list-table:: Top-level cases (``dv/tests/cases``)
    :header-rows: 1
@@ -192,6 +198,8 @@ count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
      - Random events at N = 3 with light pileup, overlap removal off, identification registers read at start
    * - ``chip_basic``
      - Random jets and e/gamma over a running ring, with the instances and the global stage switching together to a global menu of every condition type, prescales of 0 to 3 and an eta window
+   * - ``chip_cut_beats``
+     - Each instance reset twice under traffic, the resets starting in the cycles of beats 0 to 9 of one of its frames, so the global stage cuts an input at each of beats 1 to 9 and takes the frame whose reset starts at beat 9 whole. Two frames have two inputs cut at different beats, one of them beside an input reset at its beat 9, and each instance is absent until its run menu is switched in again
    * - ``chip_cut_inputs``
      - Instances 0, 1, 2, 4 and 5 reset one after another in the cycle of a frame's beat 0, so the global stage cuts each of those inputs at beat 1 and then shows it absent until its run menu is switched in again
    * - ``chip_instance_reset``
