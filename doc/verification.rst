@@ -721,6 +721,13 @@ To run one case, generate its vectors and run its line::
 The simulator command is ``SIM_CMD`` of ``tools/tools.mk``. The testbench also builds and runs
 with Verilator.
 
+A test line can ask for a simulator option with ``@name``, for example ``@gl-random-init``.
+The runner takes the option's text from the environment variable ``ERY_SIM_OPT_<NAME>`` (here
+``ERY_SIM_OPT_GL_RANDOM_INIT``), which ``tools/tools.mk`` exports. When you run
+``dv/run_tests.py`` outside make, export these variables yourself. A test whose variable is not
+set is not run and fails with the variable's name in its log and in the list of failures at the
+end of the run, and the other tests go on.
+
 Unit testbenches
 ----------------
 

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Regression runner
 
-Runs every line of the given test lists, in parallel, and prints one result line per test
-and a closing 'N passed, N failed' line. A simulation passes only when the simulator exits 0
-and its log holds 'TEST PASSED' and no 'TEST FAILED'. A case simulation (+case=DIR) must also
-pass the model's comparison, and a ring simulation (+ring=DIR) must pass it on each of the six
-instance folders DIR/inst0 to DIR/inst5. A pytest line that names a folder runs each test_*.py
-file of it as a test of its own. Tests named in the known-failures file are reported but do
-not fail the run.
+Runs every line of the given test lists, in parallel, and prints one result line per test,
+the reasons of every failure and a closing 'N passed, N failed' line. A simulation passes only
+when the simulator exits 0 and its log holds 'TEST PASSED' and no 'TEST FAILED'. A case
+simulation (+case=DIR) must also pass the model's comparison, and a ring simulation
+(+ring=DIR) must pass it on each of the six instance folders DIR/inst0 to DIR/inst5. A
+simulation that asks for a simulator option (@name) whose variable ERY_SIM_OPT_NAME is not set
+is not run and fails on its own. A pytest line that names a folder runs each test_*.py file of
+it as a test of its own. Tests named in the known-failures file are reported but do not fail
+the run.
 """
 
 import argparse
@@ -71,25 +73,31 @@ def read_known(path):
     return known
 
 
-def option_text(option):
-    variable = f"ERY_SIM_OPT_{option.upper().replace('-', '_')}"
-    if variable not in os.environ:
-        raise SystemExit(f"simulator option @{option} needs {variable} in the environment")
-    return os.environ[variable]
+def option_variable(option):
+    return f"ERY_SIM_OPT_{option.upper().replace('-', '_')}"
 
 
 def run_sim(test, sim_template, log_dir, timeout):
     plusargs = [arg for arg in test["args"] if not arg.startswith("@")]
     options = [arg[1:] for arg in test["args"] if arg.startswith("@")]
+    log = log_dir / f"{test['name']}.log"
+    start = time.time()
+
+    # Fail this test alone when an option it asks for is not defined
+    missing = [f"simulator option @{option} needs {option_variable(option)} in the environment"
+               for option in options if option_variable(option) not in os.environ]
+    if missing:
+        log.write_text("".join(f"RUNNER: {reason}, so the test was not run\n" for reason in missing))
+        return missing, time.time() - start, log
+
     command = sim_template.format(
         filelist=test["filelist"],
         top=test["top"],
         seed=test["seed"],
         plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
-        options=" ".join(option_text(option).format(seed=test["seed"]) for option in options),
+        options=" ".join(os.environ[option_variable(option)].format(seed=test["seed"])
+                         for option in options),
     )
-    log = log_dir / f"{test['name']}.log"
-    start = time.time()
     try:
         result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
                                 timeout=timeout)
@@ -176,6 +184,7 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
 
     passed = failed = known_failed = 0
+    failures = []
     print(f"Running {len(tests)} test items on {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
@@ -186,7 +195,13 @@ def main():
                 futures[pool.submit(run_sim, test, args.sim, log_dir, args.timeout)] = test
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            result = future.result()
+            try:
+                result = future.result()
+            except Exception as error:
+                # Fail the test whose runner broke, and go on with the others
+                result = ([f"runner error: {error!r}"], 0.0,
+                          log_dir / f"{test['name'].replace('/', '_').replace(':', '_')}.log", 0, 1)
+                result[2].write_text(f"RUNNER: {error!r}\n")
             reasons, seconds, log = result[:3]
             name = test["name"]
             if test["kind"] == "pytest":
@@ -201,6 +216,7 @@ def main():
             elif reasons:
                 failed += max(count_fail, 1)
                 passed += count_pass
+                failures.append(f"{name}: {', '.join(reasons)}")
                 print(f"FAIL   {name:50s} {seconds:7.1f} s  {', '.join(reasons)}  log: "
                       f"{log.relative_to(ROOT)}", flush=True)
             else:
@@ -210,6 +226,10 @@ def main():
 
     if known_failed:
         print(f"{known_failed} known failures, listed in {args.known}")
+    if failures:
+        print("Failed:")
+        for line in sorted(failures):
+            print(f"  {line}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
