@@ -148,11 +148,6 @@ Verification limits
        its sequence number. A crossing whose list never came stays owed until its number comes
        round again, so a list that arrives 256 or more crossings late, or after a resync has
        restarted the numbers, is taken as owed, and only the frame that it lands in is judged.
-   * - Frame epochs of the testbench
-     - The scoreboard starts a new lock in the expected frames only where a sequence number
-       does not rise. A lock with a single crossing followed by a short lock whose first frame
-       has sequence number 1 would be read as one lock, and its frames checked at the wrong
-       cycles. No case makes that sequence, which was found by reasoning.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and

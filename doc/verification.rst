@@ -115,6 +115,12 @@ cycle, the first cycle after a reset included. It also checks the number of drop
 against the model. It cannot follow a resync or a strobe phase step
 (``doc/known_issues.rst``).
 
+The scoreboard pairs each expected frame with a lock by the lock number that the model writes
+on its line of ``expect.txt``. It numbers its own locks from the crossings it plays, opening
+one at every crossing with sequence number 0 and after every reset, and takes the cycle of each
+crossing of a lock from the lock's first crossing. The run fails when its count of locks
+differs from the model's. The format is given in ``dv/model/README.rst``.
+
 The neighbour model (``dv/tb/tb_neighbour.sv``) takes ``F(n)`` of every crossing that has a
 frame from the scoreboard. The scoreboard places the frames of each lock from the testbench's
 own strobes, because crossings go on without a strobe once the phase is locked, and the harness
@@ -296,6 +302,11 @@ count. ``dv/tb/tests_chip.txt`` runs ``chip_basic`` in ``make test``, and
      - Reset in mid-traffic, released at each of the ten strobe phases, with a whole STATUS read whose setup phase is in the first cycle after each release. Phase 0 puts the strobe in that cycle too. Busy is checked every cycle
    * - ``reset_status_first_cycle``
      - The whole STATUS register read in the first cycle after each release, with busy checked every cycle. Since ``reset_phases`` reads the whole register too, the two cases play the same script
+   * - ``resync_single_lock``
+     - Three locks of a single crossing, each ended by a resync and followed by a short lock that
+       a strobe without link frames opens 2, 6 and 9 cycles after its start. The short lock
+       loses its first crossing, so the frame of sequence number 0 is followed by one of
+       sequence number 1 from another lock
    * - ``saturated_inst0``
      - Every tower saturated for many crossings at instance 0, N = 9 then N = 3
    * - ``saturated_inst3``

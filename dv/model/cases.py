@@ -384,6 +384,8 @@ class Builder:
             self.at(index).append(Command("T", [action["ready"]]))
         if "step" in action:
             self.at(index).append(Command("S", [action["step"]]))
+        if "strobe" in action:
+            self.at(index).append(Command("B", [None, action["strobe"]]))
         if action.get("resync"):
             self.spread(index, [Command("W", [system.REG_CTRL, 1, 0xF, None])])
         if "reset" in action:
@@ -532,7 +534,7 @@ class Builder:
 
 def fill(commands, prediction):
     for cmd in commands:
-        if cmd.kind == "X":
+        if cmd.kind in ("X", "B"):
             cmd.args[0] = cmd.dut_seq
         elif cmd.kind == "W":
             if cmd.result is None:

@@ -123,6 +123,8 @@ def format_command(cmd, memo=None):
         return f"{cmd.kind} {a[0]}"
     if cmd.kind in ("Z", "Q"):
         return f"{cmd.kind} {a[0]} {a[1]}"
+    if cmd.kind == "B":
+        return f"B {NO_SEQUENCE if a[0] is None else a[0]} {a[1]}"
     raise ValueError(f"unknown command {cmd.kind}")
 
 
@@ -160,6 +162,8 @@ def parse_command(line, number=0):
             return Command(kind, [int(fields[1])])
         if kind in ("Z", "Q") and len(fields) == 3:
             return Command(kind, [int(fields[1]), int(fields[2])])
+        if kind == "B" and len(fields) == 3:
+            return Command("B", [None if fields[1] == NO_SEQUENCE else int(fields[1]), int(fields[2])])
     except (IndexError, ValueError) as error:
         raise ValueError(f"line {number}: {error}") from error
     raise ValueError(f"line {number}: cannot parse '{line[:60]}'")
@@ -189,6 +193,7 @@ class FrameLine:
     seq: int
     beats: list
     cycle: int = None
+    lock: int = None
 
     @property
     def dont_care(self):
@@ -212,7 +217,8 @@ class Outputs:
 
 def format_frame(frame):
     beats = ["x" * 32 if beat is None else f"{beat:032x}" for beat in frame.beats]
-    text = f"F {frame.seq} " + " ".join(beats)
+    lock = "" if frame.lock is None else f"{frame.lock} "
+    text = f"F {frame.seq} {lock}" + " ".join(beats)
     if frame.cycle is not None:
         text += f" {frame.cycle}"
     return text
@@ -238,18 +244,22 @@ def read_outputs(path, with_cycles=False):
             fields = line.split()
             try:
                 if fields[0] == "F":
-                    expected_fields = 13 if with_cycles else 12
-                    if len(fields) != expected_fields:
-                        raise ValueError(f"F line has {len(fields)} fields, expected {expected_fields}")
+                    # An expected frame names its lock after the sequence number, a recorded one
+                    # ends with its cycle
+                    if len(fields) != 13:
+                        raise ValueError(f"F line has {len(fields)} fields, expected 13")
+                    first = 2 if with_cycles else 3
                     beats = []
-                    for text in fields[2:12]:
+                    for text in fields[first:first + spec.FRAME_BEATS]:
                         if len(text) != 32:
                             raise ValueError("beat is not 32 digits")
                         beats.append(None if set(text.lower()) == {"x"} else int(text, 16))
                     if any(beat is None for beat in beats) and beats[0] is not None:
                         raise ValueError("only a whole frame can be don't care")
                     cycle = int(fields[12]) if with_cycles else None
-                    outputs.frames.append(FrameLine(int(fields[1]), beats if beats[0] is not None else [None] * 10, cycle))
+                    lock = None if with_cycles else int(fields[2])
+                    outputs.frames.append(FrameLine(int(fields[1]), beats if beats[0] is not None else [None] * 10,
+                                                    cycle, lock))
                 elif fields[0] == "E":
                     if len(fields) != 1 + spec.EVENT_WORDS:
                         raise ValueError(f"E line has {len(fields) - 1} words")

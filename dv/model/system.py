@@ -304,6 +304,7 @@ class Player:
         self.ready_changes = {}
         self.resets = []
         self.strobes = {}
+        self.bare = []
         self.probes = []
         self.cut_writes = []
         self.setup = []
@@ -365,6 +366,19 @@ class Player:
                         self.ready_changes[start] = op.args[0]
                     elif op.kind == "Z":
                         self.resets.append((start + op.args[1], start + op.args[1] + op.args[0]))
+                    elif op.kind == "B":
+                        # A strobe without link frames, inside the crossing of its X line
+                        at = start + op.args[1]
+                        if not 0 < op.args[1] < spec.XING_CYCLES:
+                            raise CaseError(f"B phase {op.args[1]} is outside the crossing")
+                        if at in self.strobes:
+                            raise CaseError(f"two strobes in cycle {at}")
+                        if any(other.kind == "Z" for other in pending):
+                            raise CaseError(f"the strobe at cycle {at} shares its crossing with a reset")
+                        if self.bare and self.bare[-1][0] >= at:
+                            raise CaseError(f"the strobes of the crossing at cycle {start} are out of order")
+                        self.strobes[at] = 0
+                        self.bare.append((at, op))
                 if pinned is not None:
                     raise CaseError("an A line with no transfer after it")
                 pending = []
@@ -1234,19 +1248,16 @@ class Player:
 
     def assign_sequence(self):
         starts = {crossing.start: crossing for crossing in self.crossings}
-        for start, cmd in self.xs:
+        for start, cmd in self.xs + self.bare:
             cmd.dut_seq = 0
             if any(low <= start < high for low, high in self.resets):
                 continue
 
-            # A strobe in no crossing, as in a resync's access cycle, gets no sequence number, so
-            # that the testbench opens no lock for it
-            cmd.dut_seq = None
-            for offset in range(spec.XING_CYCLES):
-                crossing = starts.get(start - offset)
-                if crossing is not None:
-                    cmd.dut_seq = crossing.seq
-                    break
+            # Give the sequence number only to a strobe that starts a crossing. The testbench opens
+            # a lock at sequence 0, so a stray strobe inside the first crossing of a lock, or one in
+            # the access cycle of a resync, must not carry it.
+            crossing = starts.get(start)
+            cmd.dut_seq = None if crossing is None else crossing.seq
 
     def enter_reset(self, t):
         for cycle in [cycle for cycle in self.outputs_by_cycle if cycle >= t]:
@@ -1338,16 +1349,25 @@ class Player:
             self.link_errors = [[0] * spec.NUM_LINKS for _ in spec.LINK_ERR_KINDS]
             self.clear_pending = False
 
+    def lock_numbers(self):
+        """Number the locks since the start of the run from 0, in the order they opened."""
+        numbers = {}
+        for crossing in self.crossings:
+            numbers.setdefault(crossing.epoch, len(numbers))
+        return numbers
+
     def prediction(self):
         outputs = Outputs()
+        locks = self.lock_numbers()
         for crossing in self.listed():
+            lock = locks[crossing.epoch]
             if crossing.dont_care:
-                outputs.frames.append(FrameLine(crossing.seq, [None] * spec.FRAME_BEATS))
+                outputs.frames.append(FrameLine(crossing.seq, [None] * spec.FRAME_BEATS, lock=lock))
                 words = None
             else:
                 if crossing.beats is None:
                     raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
-                outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats)))
+                outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats), lock=lock))
                 words = tuple(crossing.words[side][kind] for side in SIDES for kind in (0, 1))
             inputs = tuple(word for side in crossing.inputs for word in side)
             outputs.neighbours.append(NeighbourLine(crossing.seq, inputs, words))
@@ -1364,6 +1384,7 @@ class Player:
                                                     event.dropped, event.target.beats))
         outputs.figures["frames"] = len(outputs.frames)
         outputs.figures["events"] = len(outputs.events)
+        outputs.figures["locks"] = len(locks)
         if self.params["busy_check"]:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,

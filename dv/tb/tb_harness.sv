@@ -440,6 +440,18 @@ module tb_harness
             command.arg[1] = number;
           end
         end
+        "B": begin
+          if (fields.size() != 3) begin
+            parse_error(n + 1, "B needs seq and phase");
+          end else begin
+            if (fields[1] == "-") number = NO_SEQUENCE;
+            else if (!parse_dec(fields[1], number)) parse_error(n + 1, "bad sequence number");
+            command.arg[0] = number;
+            if (!parse_dec(fields[2], number) || number < 1 || number >= XING)
+              parse_error(n + 1, "bad B phase");
+            command.arg[1] = number;
+          end
+        end
         "Z": begin
           if (fields.size() != 3 || !parse_dec(fields[1], number)) begin
             parse_error(n + 1, "Z needs cycles and phase");
@@ -561,6 +573,7 @@ module tb_harness
                                inout bit restart);
     bit reset_here;
     longint pinned;
+    command_t bare[$];
     if (cycle > start - LEAD) begin
       errors++;
       complain($sformatf("crossing at cycle %0d scheduled late (cycle %0d)", start, cycle));
@@ -604,6 +617,7 @@ module tb_harness
           reset_here = 1;
           resets++;
         end
+        "B": bare.push_back(command);
         default: ;
       endcase
 
@@ -619,6 +633,7 @@ module tb_harness
     end
 
     u_timing.schedule_strobe(start, crossing.arg[2] != 0);
+    foreach (bare[b]) u_timing.schedule_strobe(start + bare[b].arg[1], 0);
     links_start = start;
     links_bcid  = BCID_W'(crossing.arg[1]);
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -632,12 +647,22 @@ module tb_harness
     links_timing = timing_sets[crossing.towers];
     ->links_go;
 
-    // Crossings whose strobe falls in a reset are not seen. A strobe in no crossing, as in the
-    // access cycle of a resync, opens no lock, and the restart waits for the next crossing.
+    // Crossings whose strobe falls in a reset are not seen. A strobe that starts no crossing, as
+    // in the access cycle of a resync or off the phase of a lock, carries no sequence number and
+    // opens no lock, and the restart waits for the next crossing.
     if (!u_timing.in_reset(start) && crossing.arg[0] != NO_SEQUENCE) begin
       u_scoreboard.add_crossing(crossing.arg[0], start, restart);
       place_words();
       restart = 0;
+    end
+
+    // Open the lock of a strobe without link frames
+    foreach (bare[b]) begin
+      if (!u_timing.in_reset(start + bare[b].arg[1]) && bare[b].arg[0] != NO_SEQUENCE) begin
+        u_scoreboard.add_crossing(bare[b].arg[0], start + bare[b].arg[1], restart);
+        place_words();
+        restart = 0;
+      end
     end
     if (reset_here) restart = 1;
     crossings++;

@@ -50,7 +50,6 @@ module tb_scoreboard
 
   typedef struct {
     longint base;
-    longint last_seq;
   } epoch_t;
 
   typedef struct {
@@ -127,13 +126,12 @@ module tb_scoreboard
     frame_t          frame;
     event_t          item;
     longint          number;
-    longint          previous;
+    longint          lock;
     int              epoch;
     logic    [127:0] value;
     logic    [127:0] care;
 
     ok = 0;
-    previous = -1;
     epoch = 0;
     read_lines({case_dir, "/expect.txt"}, lines, read_ok);
     if (!read_ok) begin
@@ -143,19 +141,24 @@ module tb_scoreboard
     foreach (lines[n]) begin
       if (is_blank(lines[n])) continue;
       fields = split(lines[n]);
-      if (fields[0] == "F" && fields.size() == FRAME_BEATS + 2 && parse_dec(
+      if (fields[0] == "F" && fields.size() == FRAME_BEATS + 3 && parse_dec(
               fields[1], number
+          ) && parse_dec(
+              fields[2], lock
           )) begin
-        // A sequence number that does not rise starts the frames of the next lock
-        if (previous >= 0 && number <= previous) epoch++;
-        previous    = number;
+        // Take the lock of each frame from the model, which numbers its locks from 0
+        if (lock < epoch || lock > longint'(32'h7fff_ffff)) begin
+          $error("scoreboard: expect.txt line %0d: lock %0d after lock %0d", n + 1, lock, epoch);
+          return;
+        end
+        epoch       = int'(lock);
         frame.seq   = number;
         frame.line  = n + 1;
         frame.epoch = epoch;
         frame.value = '0;
         frame.care  = '0;
         for (int beat = 0; beat < FRAME_BEATS; beat++) begin
-          if (!parse_hex(fields[beat+2], TRIG_W / 4, value, care)) begin
+          if (!parse_hex(fields[beat+3], TRIG_W / 4, value, care)) begin
             $error("scoreboard: expect.txt line %0d: bad beat %0d", n + 1, beat);
             return;
           end
@@ -210,13 +213,12 @@ module tb_scoreboard
     window_end += cycles;
   endtask
 
-  // Record a crossing whose strobe the DUT sees. A new epoch starts after a reset or when the
-  // sequence number jumps.
+  // Record a crossing whose strobe the DUT sees. Every lock starts at sequence number 0, so a
+  // new lock opens there and after a reset, and a gap in the numbers stays in its lock.
   task automatic add_crossing(input longint seq, input longint start, input bit restart);
-    if (restart || epochs.size() == 0 || seq != epochs[$].last_seq + 1) begin
-      epochs.push_back('{base: start - XING * seq, last_seq: seq});
-    end else begin
-      epochs[$].last_seq = seq;
+    if (restart || seq == 0 || epochs.size() == 0) begin
+      if (seq != 0) fail($sformatf("lock opens at cycle %0d with crossing %0d", start, seq));
+      epochs.push_back('{base: start - XING * seq});
     end
     crossing_start[(longint'(epochs.size())-1<<32)+seq] = start;
   endtask
@@ -501,6 +503,7 @@ module tb_scoreboard
     end
 
     check_figure("frames", frames_checked);
+    check_figure("locks", epochs.size());
     check_figure("events", events_checked);
     check_figure("latency", latency);
     check_figure("crossings", crossings);
