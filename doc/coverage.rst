@@ -20,15 +20,18 @@ run on these builds with the same plusargs and seeds as in ``make test``. The RT
    * - Global stage
      - ``rtl/ery_gl_*.sv`` and ``rtl/ery_l1global.sv``
      - ``dv/tb/tests_global.txt``, ``dv/unit/gl_*/tests.txt``
-     - ``dv/coverage/cover_gl.f``
+     - ``dv/coverage/cover_gl.f``, and the checkers of ``rtl/chk/gl_checkers.f``
 
 The modules that the global stage reuses from the instance (``ery_link_timer``,
 ``ery_ro_counter`` and ``ery_trig_rom``) are counted in the instance part only, so the global
 runs never raise the instance figure. The checkers in ``rtl/chk/`` and the testbenches are
-not measured. The chip testbench (``dv/tb/tests_chip.txt``) is not part of the run: its six
-instances take longer to build than every other model together, and it reaches no line of the
-global stage that the global testbench misses. It can be measured by giving its list as an
-argument.
+not measured, but the cover properties of the global checkers are counted and judged.
+
+The chip testbench (``dv/tb/tests_chip.txt``) is not part of the run, because its model holds
+six instances beside the global stage and takes far longer to build than the global models. It
+would add nothing that the run judges, because the global part reaches every line, branch and
+cover point without it (section "Measured figures"). It can be measured by giving its list as
+an argument.
 
 Running it
 ----------
@@ -51,8 +54,9 @@ Run ``make coverage`` from the repository root. It runs ``scripts/coverage.py``,
 #. Merges the data of the passing runs of each part and prints, per part, one row per RTL
    file, the totals and the count of every cover point.
 
-The run fails when a model does not build, a test fails, a cover point of either part is not
-hit, an instrumented RTL file has no data, an exclusion matches nothing, or the line or branch
+The run fails when a model does not build, a test fails, a cover point of either part or of
+the global checkers is not hit, an entry of ``dv/coverage/left_off.txt`` names no cover property,
+an instrumented RTL file has no data, an exclusion matches nothing, or the line or branch
 figure of either part is below the target. A failing test that is listed in
 ``dv/known_failures.txt`` is reported and its data is left out of the figures.
 
@@ -349,6 +353,62 @@ In ``make coverage`` the cases of ``dv/tb/tests_global.txt`` hit every point. Th
 print their hits too, and every point is hit by at least one case of ``dv/tb/tests_chip.txt``
 and ``dv/tb/tests_chip_long.txt``.
 
+Cover points of the global checkers
+-----------------------------------
+
+The bound checkers of the global units in ``rtl/chk/`` hold cover properties of their own.
+``scripts/coverage.py`` reads them from the files of ``rtl/chk/gl_checkers.f`` each time it
+reports, by their labels (``label : cover property``), and judges each one by its file and
+label in the merged data of the global part. A checker added to that list, or a cover property
+added, renamed or removed in a checker, is therefore judged as it stands, with no list to edit.
+The report prints each point as ``<checker>.<label>`` with its count.
+
+A point that must not be judged is listed in ``dv/coverage/left_off.txt`` as its file, its label
+and the reason, and you must also give it in the table below. The run still prints its count,
+and an entry that names no cover property of the checkers fails the run, so it has to be
+changed together with the property. No point is left off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Checker
+     - Cover points
+     - Event
+   * - ``ery_gl_input_chk``
+     - ``c_absent``, ``c_cut``, ``c_skipped``, ``c_first``
+     - An input absent at the taking of a crossing, an input cut, a skipped crossing, and the
+       first crossing of a menu
+   * - ``ery_gl_sort_chk``
+     - ``c_<list>_full``, ``c_<list>_tie``, ``c_<list>_zero_et``, ``c_<list>_empty``, for
+       ``<list>`` ``jet``, ``eg``, ``tau`` and ``lrj``
+     - A full list, objects of equal ET listed, an object of ET 0 beside empty slots, and an
+       empty list
+   * - ``ery_gl_sums_chk``
+     - ``c_met_saturated``, ``c_mht_saturated``, ``c_met_on_x_axis``, ``c_met_on_y_axis``,
+       ``c_met_zero``, ``c_mht_zero``
+     - Saturated MET and MHT, a missing ET vector on each axis, and zero vectors
+   * - ``ery_gl_decide_chk``
+     - ``c_pass``, ``c_fail``, ``c_blocked_pass``, ``c_single_pass``, ``c_count_reached``,
+       ``c_pass_held``, ``c_restart_pending``, ``c_mass_pass``, ``c_mass_below``
+     - A condition of each type passing and failing, a pass at ``P`` = 0 and at ``P`` = 1, an
+       accept at ``P`` above 1, a pass held by the prescale, a menu restart with a count
+       pending, and a dijet mass passing and just below its threshold
+   * - ``ery_gl_frame_chk``
+     - ``c_first_frame``, ``c_request``
+     - The first frame of a menu, and a frame with a request
+   * - ``ery_gl_regs_chk``
+     - ``c_shadow_refused_armed``, ``c_shadow_refused_in_flight``, ``c_clear_with_increment``,
+       ``c_switch_done``
+     - A shadow write refused while a switch is armed and while one is in flight, a counter
+       clear in the cycle of an increment, and the end of a switch
+
+``c_pass`` and ``c_fail`` lie in a generate loop over the condition types, and ``c_absent`` and
+``c_cut`` in one over the inputs, so the data holds one merged count for each, and the run judges
+that count. Each index is judged by the matching points ``g_type[t]`` and ``g_input[i]`` of
+``dv/coverage/cover_global.sv``, which watch the same events (the type points only while the
+shadow menu equals the active one).
+
 Exclusions
 ----------
 
@@ -584,11 +644,19 @@ assignments, so it carries no point.
 All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
 chip cases are not part of the run.
 
+The global part was measured again with ``scripts/coverage.py --part global --jobs 2`` once the
+cover properties of the global checkers were judged. All 64 tests passed and were counted, and
+the figures above were the same. All 41 cover properties of the global checkers were hit. The
+fewest hits were those of ``c_clear_with_increment`` (5), ``c_tau_zero_et`` (13),
+``c_lrj_zero_et`` (17) and ``c_eg_zero_et`` (19).
+
 Run time
 ~~~~~~~~
 
 The global part alone (``--part global --jobs 4``) took 5 minutes 40 seconds from an empty
-build folder, beside other work on the machine. The instance part is unchanged.
+build folder, beside other work on the machine. With ``--jobs 2`` on a heavily loaded machine
+(load average near 40 on 8 cores) it took 29 minutes, 11 of them to compile the models. The
+instance part is unchanged.
 
 Uncovered items
 ---------------

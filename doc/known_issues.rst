@@ -212,9 +212,10 @@ Chip testbench
      - Verilator merges the points of a generate loop into one count, so ``make coverage``
        judges each index of ``g_type`` and ``g_input`` from the hits that
        ``dv/coverage/cover_global.sv`` prints at the end of a run. The run fails, rather than
-       passes, when these lines change form or disagree with the merged data. The cover
-       properties of the global checkers in ``rtl/chk/`` are not on any cover list, so
-       ``make coverage`` does not fail when one of them is not hit.
+       passes, when these lines change form or disagree with the merged data. The loops of the
+       global checkers (``c_pass``, ``c_fail``, ``c_absent`` and ``c_cut``) are judged on their
+       merged count only, and their indices through the matching points of
+       ``cover_global.sv`` (``doc/coverage.rst``).
    * - Global controls under traffic
      - No chip case resets the global stage, resyncs it, clears its counters or writes
        ``ORBIT_LENGTH`` under traffic. The resync that ends each chip case follows the start of

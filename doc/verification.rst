@@ -891,5 +891,5 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator and checks the
-cover points (``doc/coverage.rst``). ``make mutants`` runs the deliberate one-line faults
+cover points, those of the global checkers in ``rtl/chk/`` included (``doc/coverage.rst``). ``make mutants`` runs the deliberate one-line faults
 against the tests that must catch them (``doc/mutants.rst``).

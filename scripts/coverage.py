@@ -17,6 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 UNIT_LISTS = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("dv/unit/*/tests.txt"))
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+LEFT_OFF = "dv/coverage/left_off.txt"
 KNOWN = "dv/known_failures.txt"
 TARGET = 90.0
 MEASURED = re.compile(r"^rtl/(?!chk/)[^/]+\.sv$")
@@ -30,6 +31,7 @@ PARTS = {
         "title": "ery_l1calo",
         "lists": ["dv/tb/tests.txt", *(name for name in UNIT_LISTS if not name.startswith("dv/unit/gl_"))],
         "cover": "dv/coverage/cover.f",
+        "checkers": None,
         "files": lambda name: MEASURED.match(name) and not GLOBAL_FILE.match(name),
         "indexed": [],
     },
@@ -41,6 +43,9 @@ PARTS = {
         "lists": ["dv/tb/tests_global.txt",
                   *(name for name in UNIT_LISTS if name.startswith("dv/unit/gl_"))],
         "cover": "dv/coverage/cover_gl.f",
+        # The cover properties of the bound checkers are judged too. They are read from the
+        # checkers' own list, so a checker or a cover property added there is judged at once.
+        "checkers": "rtl/chk/gl_checkers.f",
         "files": lambda name: GLOBAL_FILE.match(name),
         # Verilator merges the points of a generate loop into one count, so the count of each
         # index is read from the hits that the cover module prints at the end of a run
@@ -448,6 +453,7 @@ def read_points(path):
     points = defaultdict(int)
     spans = {}
     labels = defaultdict(int)
+    placed = defaultdict(int)
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not raw or raw.startswith("#"):
@@ -464,11 +470,12 @@ def read_points(path):
             raise Failure(f"{path}:{number}: point without file, line or type")
         if fields["t"] == "user":
             labels[fields.get("o", "")] += count
+            placed[(fields["f"], fields.get("o", ""))] += count
             continue
         key = (fields["f"], int(fields["l"]), int(fields.get("n", "0")), fields["t"], fields.get("o", ""))
         points[key] += count
         spans[key] = parse_span(fields.get("S", ""))
-    return points, spans, labels
+    return points, spans, labels, placed
 
 
 def parse_span(text):
@@ -714,13 +721,62 @@ def report_cover(labels, counts, indexed):
     return missed
 
 
+def checker_labels(checker_list):
+    """Name the cover properties of the checkers of a list by file and label."""
+    labels = []
+    for name in list_files(checker_list):
+        source = (ROOT / name).read_text()
+        labels += [(name, label) for label in
+                   re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", source, re.MULTILINE)]
+    twice = sorted({item for item in labels if labels.count(item) > 1})
+    if twice:
+        raise Failure("cover labels used twice in one checker: "
+                      + ", ".join(f"{name} {label}" for name, label in twice))
+    return labels
+
+
+def read_left_off():
+    """Cover properties of the checkers that are not judged, each with its reason."""
+    path = ROOT / LEFT_OFF
+    if not path.exists():
+        raise Failure(f"{LEFT_OFF} is missing")
+    left_off = {}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 2)
+        if len(words) < 3:
+            raise Failure(f"{LEFT_OFF}:{number}: expected '<file> <label> <reason>'")
+        left_off[(words[0], words[1])] = f"{LEFT_OFF}:{number}"
+    return left_off
+
+
+def report_checker_cover(labels, placed, left_off):
+    """Print the hits of the checkers' cover properties and return those not hit."""
+    print()
+    print(f"{'checker cover point':60s} {'count':>10s}")
+    missed = []
+    for name, label in labels:
+        point = f"{Path(name).stem}.{label}"
+        count = placed.get((name, label))
+        text = "absent" if count is None else str(count)
+        if (name, label) in left_off:
+            print(f"{point:60s} {text:>10s}  left off ({left_off[(name, label)]})")
+            continue
+        print(f"{point:60s} {text:>10s}")
+        if not count:
+            missed.append(point)
+    return missed
+
+
 def measure_part(part, tests, instrumented, merged, rules, out):
     """Report one part from its own merged data and return its figures and cover misses."""
     spec = PARTS[part]
     builds = {build_name(test) for test in tests if test["part"] == part}
     expected = {name for build in builds for name in instrumented[build] if spec["files"](name)}
     labels = cover_labels(spec["cover"])
-    points, spans, counts = read_points(merged)
+    points, spans, counts, placed = read_points(merged)
     files = measure(points, spans, rules, spec["files"])
     whole = check_exclusions(rules, expected, files)
     files = {name: record for name, record in files.items() if name not in whole}
@@ -728,9 +784,18 @@ def measure_part(part, tests, instrumented, merged, rules, out):
         raise Failure(f"the coverage data of the {part} part holds no point of its RTL")
     line_percent, branch_percent, lines, branches = report(files, out / part,
                                                            f"{part} part ({spec['title']})")
+    missed = report_cover(labels, counts, indexed_counts(part, out))
+    if spec["checkers"]:
+        checker_points = checker_labels(spec["checkers"])
+        left_off = read_left_off()
+        stale = sorted(where for item, where in left_off.items() if item not in checker_points)
+        if stale:
+            raise Failure(f"entries of {LEFT_OFF} name no cover property of {spec['checkers']}: "
+                          + ", ".join(stale))
+        missed += report_checker_cover(checker_points, placed, left_off)
     return {
         "lines": line_percent, "branches": branch_percent, "line_count": lines,
-        "branch_count": branches, "missed": report_cover(labels, counts, indexed_counts(part, out)),
+        "branch_count": branches, "missed": missed,
         "unreached": sorted(expected - set(files) - whole),
     }
 
