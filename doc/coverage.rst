@@ -30,8 +30,11 @@ not measured, but the cover properties of the global checkers are counted and ju
 The chip testbench (``dv/tb/tests_chip.txt``) is not part of the run, because its model holds
 six instances beside the global stage and takes far longer to build than the global models. It
 would add nothing that the run judges, because the global part reaches every line, branch and
-cover point without it (section "Measured figures"). It can be measured by giving its list as
-an argument.
+cover point without it (section "Measured figures"). On a heavily loaded machine (load
+average near 40 on 8 cores), Verilator took 572 s to write the chip model with coverage, 564
+C++ files, where the global testbench took 25 s. The ten models of the global part, 180 C++
+files, compiled in 676 s at ``--jobs 2``, and the chip model's compile at ``--jobs 2`` had 8 of
+its objects after 510 s, when it was stopped. It can be measured by giving its list as an argument.
 
 Running it
 ----------
