@@ -148,11 +148,6 @@ Verification limits
        its sequence number. A crossing whose list never came stays owed until its number comes
        round again, so a list that arrives 256 or more crossings late, or after a resync has
        restarted the numbers, is taken as owed, and only the frame that it lands in is judged.
-   * - Frame epochs of the testbench
-     - The scoreboard starts a new lock in the expected frames only where a sequence number
-       does not rise. A lock with a single crossing followed by a short lock whose first frame
-       has sequence number 1 would be read as one lock, and its frames checked at the wrong
-       cycles. No case makes that sequence, which was found by reasoning.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
@@ -231,9 +226,10 @@ Chip testbench
      - Verilator merges the points of a generate loop into one count, so ``make coverage``
        judges each index of ``g_type`` and ``g_input`` from the hits that
        ``dv/coverage/cover_global.sv`` prints at the end of a run. The run fails, rather than
-       passes, when these lines change form or disagree with the merged data. The cover
-       properties of the global checkers in ``rtl/chk/`` are not on any cover list, so
-       ``make coverage`` does not fail when one of them is not hit.
+       passes, when these lines change form or disagree with the merged data. The loops of the
+       global checkers (``c_pass``, ``c_fail``, ``c_absent`` and ``c_cut``) are judged on their
+       merged count only, and their indices through the matching points of
+       ``cover_global.sv`` (``doc/coverage.rst``).
    * - Global controls under traffic
      - No chip case resets the global stage, resyncs it, clears its counters or writes
        ``ORBIT_LENGTH`` under traffic. The resync that ends each chip case follows the start of
