@@ -7,8 +7,9 @@ interface ery_gl_beat_if;
   logic [GL_BEAT_IDX_W-1:0] beat;
   logic [GL_TAG_W-1:0] tag;
   logic first;
+  logic new_menu;
   logic [GL_INPUTS-1:0][GL_BEAT_W-1:0] data;
 
-  modport source(output valid, output beat, output tag, output first, output data);
-  modport sink(input valid, input beat, input tag, input first, input data);
+  modport source(output valid, output beat, output tag, output first, output new_menu, output data);
+  modport sink(input valid, input beat, input tag, input first, input new_menu, input data);
 endinterface

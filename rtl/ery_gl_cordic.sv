@@ -17,12 +17,17 @@ module ery_gl_cordic
     input logic signed [W-1:0] in_y,
     input logic                in_sat,
 
+    // Mark carried beside the side, cleared in every stage at once
+    input logic in_mark,
+    input logic mark_clear,
+
     // Magnitude and phi
     output logic                  out_valid,
     output logic [    SIDE_W-1:0] out_side,
     output logic [         W-1:0] mag,
     output logic [GL_ANGLE_W-1:0] phi,
-    output logic                  sat
+    output logic                  sat,
+    output logic                  out_mark
 );
 
   localparam int XW = W + 10;
@@ -104,6 +109,19 @@ module ery_gl_cordic
     sat_pipe   <= {sat_pipe[LATENCY-3:0], in_sat};
     x_negative <= {x_negative[LAST-2:0], in_x[W-1]};
     y_negative <= {y_negative[LAST-2:0], in_y[W-1]};
+  end
+
+  // Carry the mark and clear it on request
+  logic [LATENCY-2:0] mark_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_pipe <= '0;
+      out_mark  <= 1'b0;
+    end else begin
+      mark_pipe <= mark_clear ? '0 : {mark_pipe[LATENCY-3:0], in_mark};
+      out_mark  <= mark_pipe[LAST] && !mark_clear;
+    end
   end
 
   // Fold and take iteration 0

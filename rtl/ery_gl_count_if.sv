@@ -11,15 +11,13 @@ interface ery_gl_count_if;
 
   // Last beat of the first frame of a new menu
   logic menu_done;
-  logic [15:0] menu_id;
 
   modport source(
       output sent,
       output passed,
       output accepted,
       output request,
-      output menu_done,
-      output menu_id
+      output menu_done
   );
 
   modport regs(
@@ -27,7 +25,6 @@ interface ery_gl_count_if;
       input passed,
       input accepted,
       input request,
-      input menu_done,
-      input menu_id
+      input menu_done
   );
 endinterface

@@ -72,16 +72,66 @@ module ery_gl_decide
     return total > HITS_W'(count);
   endfunction
 
-  // Each stage keeps its own copy of the menu fields it reads and loads it when the crossing
-  // marked first reaches it. A later stage can still be working on the last crossing of the old
-  // menu while an earlier one already runs the new menu.
+  // Each stage reads the shadow menu for a crossing marked new and the active menu otherwise.
+  // A later stage can still be working on the last crossing of the old menu while an earlier one
+  // already runs the new menu. Crossings come at least ten cycles apart, so a stage's select
+  // holds for every read of its crossing.
+
+  // Pick the fields each stage reads
+  // verilator lint_off UNUSEDSIGNAL
+  // A stage reads only some fields of a condition
+  function automatic jet_cond_t jet_fields(input gl_cond_t cond);
+    return '{
+        kind: cond.cfg.kind,
+        thr: cond.thr,
+        eta_low: cond.cfg.eta_low,
+        eta_high: cond.cfg.eta_high,
+        count: cond.cfg.count,
+        min_deta: cond.cfg.min_deta,
+        mass: cond.mass
+    };
+  endfunction
+
+  function automatic obj_cond_t obj_fields(input gl_cond_t cond);
+    return '{
+        kind: cond.cfg.kind,
+        thr: cond.thr,
+        eta_low: cond.cfg.eta_low,
+        eta_high: cond.cfg.eta_high,
+        count: cond.cfg.count,
+        iso: cond.cfg.iso,
+        hoe: cond.cfg.hoe
+    };
+  endfunction
+
+  function automatic sum_cond_t sum_fields(input gl_cond_t cond);
+    return '{kind: cond.cfg.kind, thr: cond.thr, score: cond.cfg.score};
+  endfunction
+
+  function automatic miss_cond_t miss_fields(input gl_cond_t cond);
+    return '{
+        enable: cond.cfg.enable,
+        kind: cond.cfg.kind,
+        thr: cond.thr,
+        prescale: PRESCALER_W'(cond.prescale)
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Hold a stage select, cleared when the active menu loads
+  function automatic logic next_select(input logic current, input logic arrive,
+                                       input logic new_menu, input logic load);
+    return (arrive ? new_menu : current) && !load;
+  endfunction
 
   // Take the jets and their menu
   logic jet_in_valid;
   logic [GL_TAG_W-1:0] jet_in_tag;
   gl_jet_t [GL_JETS-1:0] jet_in;
   logic [GL_JET_COUNT_W-1:0] jet_in_count;
+  logic [GL_CONDS-1:0] jet_select;
   jet_cond_t [GL_CONDS-1:0] jet_menu;
+  logic mass_select;
   logic [COSH_ROWS-1:0][COSH_W-1:0] jet_cosh;
   logic [COSH_ROWS-1:0][COSH_W-1:0] jet_sinh;
 
@@ -101,27 +151,29 @@ module ery_gl_decide
     end
   end
 
+  // Select per condition to keep the fan-out of each select flop small
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      jet_menu <= '0;
-      jet_cosh <= {COSH_ROWS{GL_COSH_RESET}};
-      jet_sinh <= '0;
-    end else if (lists.jet_valid && lists.jet_first) begin
+      jet_select  <= '0;
+      mass_select <= 1'b0;
+    end else begin
       for (int k = 0; k < GL_CONDS; k++) begin
-        jet_menu[k] <= '{
-            kind: menu.shadow.cond[k].cfg.kind,
-            thr: menu.shadow.cond[k].thr,
-            eta_low: menu.shadow.cond[k].cfg.eta_low,
-            eta_high: menu.shadow.cond[k].cfg.eta_high,
-            count: menu.shadow.cond[k].cfg.count,
-            min_deta: menu.shadow.cond[k].cfg.min_deta,
-            mass: menu.shadow.cond[k].mass
-        };
+        jet_select[k] <= next_select(jet_select[k], lists.jet_valid, lists.jet_new_menu,
+                                     menu.load);
       end
-      jet_cosh <= menu.shadow.cosh;
-      jet_sinh <= menu.shadow.sinh;
+      mass_select <= next_select(mass_select, lists.jet_valid, lists.jet_new_menu, menu.load);
     end
   end
+
+  always_comb begin
+    for (int k = 0; k < GL_CONDS; k++) begin
+      jet_menu[k] = jet_select[k] ? jet_fields(menu.shadow.cond[k])
+                                  : jet_fields(menu.active.cond[k]);
+    end
+  end
+
+  assign jet_cosh = mass_select ? menu.shadow.cosh : menu.active.cosh;
+  assign jet_sinh = mass_select ? menu.shadow.sinh : menu.active.sinh;
 
   // Mark the passing jets
   logic jet_hit_valid;
@@ -215,6 +267,7 @@ module ery_gl_decide
   logic [GL_TAU_COUNT_W-1:0] tau_in_count;
   gl_lrj_t [GL_LRJS-1:0] lrj_in;
   logic [GL_LRJ_COUNT_W-1:0] lrj_in_count;
+  logic [GL_CONDS-1:0] obj_select;
   obj_cond_t [GL_CONDS-1:0] obj_menu;
 
   always_ff @(posedge clk) begin
@@ -239,19 +292,19 @@ module ery_gl_decide
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      obj_menu <= '0;
-    end else if (lists.obj_valid && lists.obj_first) begin
+      obj_select <= '0;
+    end else begin
       for (int k = 0; k < GL_CONDS; k++) begin
-        obj_menu[k] <= '{
-            kind: menu.shadow.cond[k].cfg.kind,
-            thr: menu.shadow.cond[k].thr,
-            eta_low: menu.shadow.cond[k].cfg.eta_low,
-            eta_high: menu.shadow.cond[k].cfg.eta_high,
-            count: menu.shadow.cond[k].cfg.count,
-            iso: menu.shadow.cond[k].cfg.iso,
-            hoe: menu.shadow.cond[k].cfg.hoe
-        };
+        obj_select[k] <= next_select(obj_select[k], lists.obj_valid, lists.obj_new_menu,
+                                     menu.load);
       end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < GL_CONDS; k++) begin
+      obj_menu[k] = obj_select[k] ? obj_fields(menu.shadow.cond[k])
+                                  : obj_fields(menu.active.cond[k]);
     end
   end
 
@@ -320,6 +373,7 @@ module ery_gl_decide
   logic ht_in_sat;
   logic [ANOMALY_SCORE_W-1:0] score_in;
   logic anomaly_in;
+  logic [GL_CONDS-1:0] sum_select;
   sum_cond_t [GL_CONDS-1:0] sum_menu;
 
   always_ff @(posedge clk) begin
@@ -344,15 +398,19 @@ module ery_gl_decide
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_menu <= '0;
-    end else if (sums.sums_valid && sums.sums_first) begin
+      sum_select <= '0;
+    end else begin
       for (int k = 0; k < GL_CONDS; k++) begin
-        sum_menu[k] <= '{
-            kind: menu.shadow.cond[k].cfg.kind,
-            thr: menu.shadow.cond[k].thr,
-            score: menu.shadow.cond[k].cfg.score
-        };
+        sum_select[k] <= next_select(sum_select[k], sums.sums_valid, sums.sums_new_menu,
+                                     menu.load);
       end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < GL_CONDS; k++) begin
+      sum_menu[k] = sum_select[k] ? sum_fields(menu.shadow.cond[k])
+                                  : sum_fields(menu.active.cond[k]);
     end
   end
 
@@ -376,31 +434,13 @@ module ery_gl_decide
     end
   end
 
-  // Read the menu of a first crossing straight from the shadow menu, which is held from the arm
-  // until that crossing's frame is sent. The copy then serves the crossings after it.
-  miss_cond_t [GL_CONDS-1:0] miss_menu;
+  // Read the menu of the missing energy parts in the cycle they arrive
   miss_cond_t [GL_CONDS-1:0] miss_now;
 
   always_comb begin
     for (int k = 0; k < GL_CONDS; k++) begin
-      if (sums.miss_first) begin
-        miss_now[k] = '{
-            enable: menu.shadow.cond[k].cfg.enable,
-            kind: menu.shadow.cond[k].cfg.kind,
-            thr: menu.shadow.cond[k].thr,
-            prescale: PRESCALER_W'(menu.shadow.cond[k].prescale)
-        };
-      end else begin
-        miss_now[k] = miss_menu[k];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_menu <= '0;
-    end else if (sums.miss_valid && sums.miss_first) begin
-      miss_menu <= miss_now;
+      miss_now[k] = sums.miss_new_menu ? miss_fields(menu.shadow.cond[k])
+                                       : miss_fields(menu.active.cond[k]);
     end
   end
 

@@ -81,7 +81,6 @@ module ery_gl_frame
 
   // Store and menu
   frame_t                                     store_q          [TAGS];
-  logic    [    MENU_ID_W-1:0]                active_menu_id_q;
   logic    [    MENU_ID_W-1:0]                start_menu_id;
 
   // Lists with the slots beyond their counts cleared
@@ -104,16 +103,8 @@ module ery_gl_frame
   logic    [   BEAT_SLOTS-1:0][GL_BEAT_W-1:0] frame_beats;
   logic                                       frame_last;
 
-  // Take the menu ID of a new menu at its first crossing
-  assign start_menu_id = xing.first ? menu.shadow.menu_id : active_menu_id_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_menu_id_q <= '0;
-    end else if (xing.start && xing.first) begin
-      active_menu_id_q <= menu.shadow.menu_id;
-    end
-  end
+  // Take the menu ID of the crossing's menu at its start
+  assign start_menu_id = xing.new_menu ? menu.shadow.menu_id : menu.active.menu_id;
 
   // Clear the slots from each count on
   always_comb begin
@@ -250,14 +241,12 @@ module ery_gl_frame
       counts.accepted <= '0;
       counts.request <= 1'b0;
       counts.menu_done <= 1'b0;
-      counts.menu_id <= '0;
     end else begin
       counts.sent <= launch;
       counts.passed <= launch ? frame.passed : '0;
       counts.accepted <= launch ? frame.accepted : '0;
       counts.request <= launch && frame.request;
       counts.menu_done <= frame_last && frame.first;
-      counts.menu_id <= frame.menu_id;
     end
   end
 

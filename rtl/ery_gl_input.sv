@@ -81,7 +81,6 @@ module ery_gl_input
   logic   [       BCID_W-1:0]                take_bcid_q;
   logic                                      take_bcid_locked_q;
   logic                                      take_first_q;
-  logic   [    MENU_ID_W-1:0]                inst_menu_id_q;
   logic   [    MENU_ID_W-1:0]                crossing_inst_menu_id;
   logic   [    GL_INPUTS-1:0]                taken;
   logic                                      run_q;
@@ -239,16 +238,37 @@ module ery_gl_input
     end
   end
 
-  // Use the new menu for the first crossing of a switch
-  assign crossing_inst_menu_id = take_first_q ? menu.shadow.inst_menu_id : inst_menu_id_q;
+  // Mark the crossings of a switch in flight
+  logic switch_q;
+  logic take_new_menu;
+  logic crossing_new_menu_q;
+  logic stage_new_menu;
+
+  assign take_new_menu = take_first_q || switch_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inst_menu_id_q <= '0;
-    end else if (take_q && take_first_q) begin
-      inst_menu_id_q <= menu.shadow.inst_menu_id;
+      switch_q <= 1'b0;
+      crossing_new_menu_q <= 1'b0;
+    end else begin
+      if (take_q && take_first_q) begin
+        switch_q <= 1'b1;
+      end else if (menu.load) begin
+        switch_q <= 1'b0;
+      end
+      if (take_q) begin
+        crossing_new_menu_q <= take_new_menu && !menu.load;
+      end else if (menu.load) begin
+        crossing_new_menu_q <= 1'b0;
+      end
     end
   end
+
+  assign stage_new_menu = take_q ? take_new_menu : crossing_new_menu_q;
+
+  // Read the new menu from the shadow
+  assign crossing_inst_menu_id = take_new_menu ? menu.shadow.inst_menu_id
+                                               : menu.active.inst_menu_id;
 
   // Check beat 0 of each input
   for (genvar i = 0; i < GL_INPUTS; i++) begin : g_take
@@ -301,12 +321,14 @@ module ery_gl_input
       beats.beat  <= '0;
       beats.tag   <= '0;
       beats.first <= 1'b0;
+      beats.new_menu <= 1'b0;
       beats.data  <= '0;
     end else begin
       beats.valid <= stage_valid;
       beats.beat  <= stage_index;
       beats.tag   <= stage_tag;
       beats.first <= stage_valid && stage_first;
+      beats.new_menu <= stage_valid && stage_new_menu && !menu.load;
       for (int i = 0; i < GL_INPUTS; i++) begin
         beats.data[i] <= used[i] ? in_data_q[i] : '0;
       end
@@ -321,6 +343,7 @@ module ery_gl_input
       xing.bcid <= '0;
       xing.bcid_locked <= 1'b0;
       xing.first <= 1'b0;
+      xing.new_menu <= 1'b0;
       xing.absent <= '0;
     end else begin
       xing.start <= take_q;
@@ -328,6 +351,7 @@ module ery_gl_input
       xing.bcid <= take_bcid_q;
       xing.bcid_locked <= take_bcid_locked_q;
       xing.first <= take_q && take_first_q;
+      xing.new_menu <= take_q && take_new_menu && !menu.load;
       xing.absent <= take_q ? ~taken : '0;
     end
   end

@@ -97,6 +97,9 @@ module ery_gl_regs
   logic menu_in_flight;
   logic in_flight_now;
   logic switch_busy;
+
+  // Active menu
+  gl_menu_t active;
   logic [15:0] active_menu_id;
 
   // Counters
@@ -375,7 +378,6 @@ module ery_gl_regs
     if (!rst_n) begin
       menu_armed     <= 1'b0;
       menu_in_flight <= 1'b0;
-      active_menu_id <= '0;
     end else begin
       if (arm_now) begin
         menu_armed <= 1'b1;
@@ -386,11 +388,27 @@ module ery_gl_regs
       if (menu_in_flight && counts.menu_done) begin
         menu_in_flight <= 1'b0;
       end
-      if (counts.menu_done) begin
-        active_menu_id <= counts.menu_id;
-      end
     end
   end
+
+  // Load the active menu at the last beat of the switch's first frame
+  // Every stage reads the shadow for a crossing of a switch in flight and the active copy
+  // otherwise. The stages clear their crossings' marks in this same cycle, because software may
+  // write the shadow again from the cycle after.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= '0;
+      for (int index = 0; index < COSH_ROWS; index++) begin
+        active.cosh[index] <= GL_COSH_RESET;
+      end
+    end else if (counts.menu_done) begin
+      active <= shadow;
+    end
+  end
+
+  assign menu.active = active;
+  assign menu.load = counts.menu_done;
+  assign active_menu_id = active.menu_id;
 
   assign ctrl.orbit_length = orbit_length;
   assign ctrl.frame_delay = frame_delay;

@@ -7,6 +7,7 @@ module ery_gl_sort
     input logic clk,
     input logic rst_n,
 
+    ery_gl_menu_if.unit   menu,
     ery_gl_beat_if.sink   beats,
     ery_gl_list_if.source lists
 );
@@ -203,6 +204,31 @@ module ery_gl_sort
       end
     end
   end
+
+  // Carry the crossing's new menu mark beside its tag, cleared when the active menu loads
+  logic jet_new_menu_q;
+  logic obj_new_menu_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jet_new_menu_q <= 1'b0;
+      obj_new_menu_q <= 1'b0;
+    end else begin
+      if (jet_take && jet_group == JET_GROUP_W'(JET_GROUPS - 1)) begin
+        jet_new_menu_q <= beats.new_menu && !menu.load;
+      end else if (menu.load) begin
+        jet_new_menu_q <= 1'b0;
+      end
+      if (lrj_take) begin
+        obj_new_menu_q <= beats.new_menu && !menu.load;
+      end else if (menu.load) begin
+        obj_new_menu_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lists.jet_new_menu = jet_new_menu_q;
+  assign lists.obj_new_menu = obj_new_menu_q;
 
   assign lists.jet_tag   = jet_tag_q;
   assign lists.jet_first = jet_first_q;

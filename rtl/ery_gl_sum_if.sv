@@ -8,6 +8,7 @@ interface ery_gl_sum_if;
   logic sums_valid;
   logic [GL_TAG_W-1:0] sums_tag;
   logic sums_first;
+  logic sums_new_menu;
   logic [GL_ET_W-1:0] et;
   logic et_sat;
   logic [GL_HT_W-1:0] ht;
@@ -23,6 +24,7 @@ interface ery_gl_sum_if;
   logic miss_valid;
   logic [GL_TAG_W-1:0] miss_tag;
   logic miss_first;
+  logic miss_new_menu;
   logic [GL_MET_W-1:0] met;
   logic [GL_ANGLE_W-1:0] met_phi;
   logic met_sat;
@@ -34,6 +36,7 @@ interface ery_gl_sum_if;
       output sums_valid,
       output sums_tag,
       output sums_first,
+      output sums_new_menu,
       output et,
       output et_sat,
       output ht,
@@ -47,6 +50,7 @@ interface ery_gl_sum_if;
       output miss_valid,
       output miss_tag,
       output miss_first,
+      output miss_new_menu,
       output met,
       output met_phi,
       output met_sat,
@@ -59,6 +63,7 @@ interface ery_gl_sum_if;
       input sums_valid,
       input sums_tag,
       input sums_first,
+      input sums_new_menu,
       input et,
       input et_sat,
       input ht,
@@ -72,6 +77,7 @@ interface ery_gl_sum_if;
       input miss_valid,
       input miss_tag,
       input miss_first,
+      input miss_new_menu,
       input met,
       input met_phi,
       input met_sat,

@@ -53,6 +53,19 @@ module ery_gl_sums
     end
   end
 
+  // Keep the crossing's new menu mark, cleared when the active menu loads
+  logic crossing_new_menu;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crossing_new_menu <= 1'b0;
+    end else if (beat_first) begin
+      crossing_new_menu <= beats.new_menu && !menu.load;
+    end else if (menu.load) begin
+      crossing_new_menu <= 1'b0;
+    end
+  end
+
   // Add pairs of inputs
   logic pair_valid;
   logic [PAIRS-1:0][GL_ET_W-1:0] pair_et;
@@ -181,22 +194,20 @@ module ery_gl_sums
     end
   end
 
-  // Load the active MHT jet threshold
-  // The crossing marked first already uses the shadow value.
-  logic [WSUM_W-1:0] active_mht_thr;
-  logic [WSUM_W-1:0] mht_thr_now;
-  logic menu_load;
-
-  assign menu_load   = lists.jet_valid && lists.jet_first;
-  assign mht_thr_now = menu_load ? menu.shadow.mht_jet_thr : active_mht_thr;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_mht_thr <= '0;
-    end else if (menu_load) begin
-      active_mht_thr <= menu.shadow.mht_jet_thr;
+      sums.sums_new_menu <= 1'b0;
+    end else if (score_valid) begin
+      sums.sums_new_menu <= crossing_new_menu && !menu.load;
+    end else if (menu.load) begin
+      sums.sums_new_menu <= 1'b0;
     end
   end
+
+  // Read the MHT jet threshold of the crossing's menu
+  logic [WSUM_W-1:0] mht_thr_now;
+
+  assign mht_thr_now = lists.jet_new_menu ? menu.shadow.mht_jet_thr : menu.active.mht_jet_thr;
 
   // Select the jets of MHT and look up their coefficients
   // The list is held from its cycle, at the latest E(n) + 12, and read in E(n) + 13. The next
@@ -399,6 +410,7 @@ module ery_gl_sums
   // verilator lint_off UNUSEDSIGNAL
   logic mht_out_valid;
   logic [SIDE_W-1:0] mht_out_side;
+  logic mht_out_mark;
   // verilator lint_on UNUSEDSIGNAL
 
   ery_gl_cordic #(
@@ -412,11 +424,14 @@ module ery_gl_sums
       .in_x(met_x),
       .in_y(met_y),
       .in_sat(met_sat),
+      .in_mark(sums.sums_new_menu),
+      .mark_clear(menu.load),
       .out_valid(sums.miss_valid),
       .out_side(miss_side),
       .mag(sums.met),
       .phi(sums.met_phi),
-      .sat(sums.met_sat)
+      .sat(sums.met_sat),
+      .out_mark(sums.miss_new_menu)
   );
 
   ery_gl_cordic #(
@@ -430,11 +445,14 @@ module ery_gl_sums
       .in_x(mht_x),
       .in_y(mht_y),
       .in_sat(mht_sat),
+      .in_mark(1'b0),
+      .mark_clear(1'b0),
       .out_valid(mht_out_valid),
       .out_side(mht_out_side),
       .mag(sums.mht),
       .phi(sums.mht_phi),
-      .sat(sums.mht_sat)
+      .sat(sums.mht_sat),
+      .out_mark(mht_out_mark)
   );
 
   assign sums.miss_tag   = miss_side[SIDE_W-1:1];

@@ -10,6 +10,7 @@ interface ery_gl_xing_if;
   logic [BCID_W-1:0] bcid;
   logic bcid_locked;
   logic first;
+  logic new_menu;
   logic [GL_INPUTS-1:0] absent;
 
   // Cut inputs, once the last beat is in
@@ -23,6 +24,7 @@ interface ery_gl_xing_if;
       output bcid,
       output bcid_locked,
       output first,
+      output new_menu,
       output absent,
       output done,
       output done_tag,
@@ -35,6 +37,7 @@ interface ery_gl_xing_if;
       input bcid,
       input bcid_locked,
       input first,
+      input new_menu,
       input absent,
       input done,
       input done_tag,

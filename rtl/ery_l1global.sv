@@ -64,6 +64,7 @@ module ery_l1global
   ery_gl_sort u_sort (
       .clk  (clk),
       .rst_n(rst_n),
+      .menu (menu),
       .beats(beats),
       .lists(lists)
   );

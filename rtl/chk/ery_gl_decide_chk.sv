@@ -8,6 +8,16 @@ module ery_gl_decide_chk
     input logic clk,
     input logic rst_n,
     input gl_menu_t shadow,
+    input gl_menu_t active,
+
+    // Stage selects and the tags of the crossings they serve
+    input logic [GL_CONDS-1:0] jet_select,
+    input logic mass_select,
+    input logic [GL_TAG_W-1:0] jet_stage_tag,
+    input logic [GL_CONDS-1:0] obj_select,
+    input logic [GL_TAG_W-1:0] obj_stage_tag,
+    input logic [GL_CONDS-1:0] sum_select,
+    input logic [GL_TAG_W-1:0] sum_stage_tag,
 
     input logic jet_valid,
     input logic [GL_TAG_W-1:0] jet_tag,
@@ -38,6 +48,7 @@ module ery_gl_decide_chk
     input logic miss_valid,
     input logic [GL_TAG_W-1:0] miss_tag,
     input logic miss_first,
+    input logic miss_new_menu,
     input logic [GL_MET_W-1:0] met,
     input logic met_sat,
     input logic [GL_MHT_W-1:0] mht,
@@ -358,6 +369,48 @@ module ery_gl_decide_chk
       and (sums_valid |-> sums_first_agrees) and (miss_valid |-> miss_first_agrees))
   else $error("parts of one crossing disagree on the first flag");
 
+  // Check that every stage reads the menu of its crossing's record, from the shadow or the
+  // active copy, in every cycle that the record is open
+  gl_menu_t jet_read;
+  gl_menu_t mass_read;
+  gl_menu_t obj_read;
+  gl_menu_t sum_read;
+  gl_menu_t miss_read;
+
+  assign jet_read  = jet_select[0] ? shadow : active;
+  assign mass_read = mass_select ? shadow : active;
+  assign obj_read  = obj_select[0] ? shadow : active;
+  assign sum_read  = sum_select[0] ? shadow : active;
+  assign miss_read = miss_new_menu ? shadow : active;
+
+  a_select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_select == {GL_CONDS{jet_select[0]}} && mass_select == jet_select[0]
+      && obj_select == {GL_CONDS{obj_select[0]}} && sum_select == {GL_CONDS{sum_select[0]}})
+  else $error("copies of a stage select disagree");
+
+  a_jet_menu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_seen_q[jet_stage_tag] |-> jet_read.cond == menu_q[jet_stage_tag].cond
+      && mass_read.cosh == menu_q[jet_stage_tag].cosh
+      && mass_read.sinh == menu_q[jet_stage_tag].sinh)
+  else $error("jet stage of tag %0d reads a menu other than its crossing's", $sampled(jet_stage_tag));
+
+  a_obj_menu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obj_seen_q[obj_stage_tag] |-> obj_read.cond == menu_q[obj_stage_tag].cond)
+  else $error("object stage of tag %0d reads a menu other than its crossing's", $sampled(obj_stage_tag));
+
+  a_sum_menu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sums_seen_q[sum_stage_tag] |-> sum_read.cond == menu_q[sum_stage_tag].cond)
+  else $error("sum stage of tag %0d reads a menu other than its crossing's", $sampled(sum_stage_tag));
+
+  a_miss_menu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_valid |-> miss_read.cond == menu_q[miss_tag].cond)
+  else $error("missing energy of tag %0d reads a menu other than its crossing's", $sampled(miss_tag));
+
   // Check the trigger word
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) trig_valid == $past(miss_valid && rst_n, TRIG_LAG))
@@ -460,6 +513,14 @@ bind ery_gl_decide ery_gl_decide_chk u_decide_chk (
     .clk(clk),
     .rst_n(rst_n),
     .shadow(menu.shadow),
+    .active(menu.active),
+    .jet_select(jet_select),
+    .mass_select(mass_select),
+    .jet_stage_tag(jet_in_tag),
+    .obj_select(obj_select),
+    .obj_stage_tag(obj_in_tag),
+    .sum_select(sum_select),
+    .sum_stage_tag(sum_in_tag),
     .jet_valid(lists.jet_valid),
     .jet_tag(lists.jet_tag),
     .jet_first(lists.jet_first),
@@ -486,6 +547,7 @@ bind ery_gl_decide ery_gl_decide_chk u_decide_chk (
     .miss_valid(sums.miss_valid),
     .miss_tag(sums.miss_tag),
     .miss_first(sums.miss_first),
+    .miss_new_menu(sums.miss_new_menu),
     .met(sums.met),
     .met_sat(sums.met_sat),
     .mht(sums.mht),

@@ -13,11 +13,13 @@ module ery_gl_frame_chk
     input logic [   BCID_W-1:0] xing_bcid,
     input logic                 xing_bcid_locked,
     input logic                 xing_first,
+    input logic                 xing_new_menu,
     input logic [GL_INPUTS-1:0] xing_absent,
     input logic                 xing_done,
     input logic [ GL_TAG_W-1:0] xing_done_tag,
     input logic [GL_INPUTS-1:0] xing_cut,
     input logic [         15:0] shadow_menu_id,
+    input logic [         15:0] active_menu_id,
 
     // Lists
     input logic                         jet_valid,
@@ -71,7 +73,6 @@ module ery_gl_frame_chk
     input logic [GL_CONDS-1:0] count_accepted,
     input logic                count_request,
     input logic                count_menu_done,
-    input logic [        15:0] count_menu_id,
 
     // Global frame
     input logic                 gl_valid,
@@ -329,10 +330,25 @@ module ery_gl_frame_chk
     count_menu_done == (gl_valid && beat_q == GL_BEATS - 1 && expect_frame[sending_tag_q][13]))
   else $error("menu_done %0b not at the last beat of a first frame", $sampled(count_menu_done));
 
+  logic [15:0] sending_menu_id;
+
+  assign sending_menu_id = expect_frame[sending_tag_q][31:16];
+
   a_menu_done_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-    count_menu_done |-> count_menu_id == expect_frame[sending_tag_q][31:16])
-  else $error("menu_done carries menu ID %h", $sampled(count_menu_id));
+    count_menu_done |=> active_menu_id == $past(sending_menu_id))
+  else $error("active menu loaded with menu ID %h", $sampled(active_menu_id));
+
+  // The copy that the unit read at the crossing start must hold its menu's ID
+  logic [15:0] start_menu_id;
+
+  assign start_menu_id = xing_first ? shadow_menu_id : menu_id_q;
+
+  a_menu_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xing_start |-> (xing_new_menu ? shadow_menu_id : active_menu_id) == start_menu_id)
+  else $error("crossing start read the %s menu ID, its menu has %h",
+              $sampled(xing_new_menu) ? "shadow" : "active", $sampled(start_menu_id));
 
   // Cover a frame of a new menu and a request
   c_first_frame :
@@ -351,11 +367,13 @@ bind ery_gl_frame ery_gl_frame_chk u_gl_frame_chk (
     .xing_bcid(xing.bcid),
     .xing_bcid_locked(xing.bcid_locked),
     .xing_first(xing.first),
+    .xing_new_menu(xing.new_menu),
     .xing_absent(xing.absent),
     .xing_done(xing.done),
     .xing_done_tag(xing.done_tag),
     .xing_cut(xing.cut),
     .shadow_menu_id(menu.shadow.menu_id),
+    .active_menu_id(menu.active.menu_id),
     .jet_valid(lists.jet_valid),
     .jet_tag(lists.jet_tag),
     .jet_first(lists.jet_first),
@@ -401,7 +419,6 @@ bind ery_gl_frame ery_gl_frame_chk u_gl_frame_chk (
     .count_accepted(counts.accepted),
     .count_request(counts.request),
     .count_menu_done(counts.menu_done),
-    .count_menu_id(counts.menu_id),
     .gl_valid(gl_valid),
     .gl_sof(gl_sof),
     .gl_data(gl_data),

@@ -17,6 +17,7 @@ module ery_gl_input_chk
     input logic                     skipped,
     input logic [    GL_INPUTS-1:0] missed,
     input logic [             15:0] shadow_inst_menu_id,
+    input logic [             15:0] active_inst_menu_id,
 
     // Input flops and queue
     input logic [           GL_INPUTS-1:0]                in_valid_q,
@@ -31,6 +32,7 @@ module ery_gl_input_chk
     input logic [GL_BEAT_IDX_W-1:0]                beat_index,
     input logic [     GL_TAG_W-1:0]                beat_tag,
     input logic                                    beat_first,
+    input logic                                    beat_new_menu,
     input logic [    GL_INPUTS-1:0][GL_BEAT_W-1:0] beat_data,
 
     // Crossing context
@@ -38,6 +40,7 @@ module ery_gl_input_chk
     input logic [ GL_TAG_W-1:0] xing_start_tag,
     input logic [   BCID_W-1:0] xing_bcid,
     input logic                 xing_first,
+    input logic                 xing_new_menu,
     input logic [GL_INPUTS-1:0] xing_absent,
     input logic                 xing_done,
     input logic [ GL_TAG_W-1:0] xing_done_tag,
@@ -237,6 +240,22 @@ module ery_gl_input_chk
     end
   end
 
+  // The copy that the unit read for the crossing must hold its menu's ID
+  a_menu_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xing_start |-> (xing_new_menu ? shadow_inst_menu_id : active_inst_menu_id) == crossing_menu_id)
+  else $error("crossing read the %s menu, whose INST_MENU_ID is not its menu's",
+              $sampled(xing_new_menu) ? "shadow" : "active");
+
+  a_new_menu_of_first :
+  assert property (@(posedge clk) disable iff (!rst_n) xing_start && xing_first |-> xing_new_menu)
+  else $error("first crossing of a switch not marked new");
+
+  a_beat_new_menu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_valid && beat_index == '0 |-> beat_new_menu == xing_new_menu)
+  else $error("beat 0 and xing.start disagree on the new menu mark");
+
   a_taking_rule :
   assert property (@(posedge clk) disable iff (!rst_n) xing_start |-> xing_absent == expect_absent)
   else
@@ -361,6 +380,7 @@ bind ery_gl_input ery_gl_input_chk u_gl_input_chk (
     .skipped(ctrl.skipped),
     .missed(ctrl.missed),
     .shadow_inst_menu_id(menu.shadow.inst_menu_id),
+    .active_inst_menu_id(menu.active.inst_menu_id),
     .in_valid_q(in_valid_q),
     .in_sof_q(in_sof_q),
     .in_data_q(in_data_q),
@@ -371,11 +391,13 @@ bind ery_gl_input ery_gl_input_chk u_gl_input_chk (
     .beat_index(beats.beat),
     .beat_tag(beats.tag),
     .beat_first(beats.first),
+    .beat_new_menu(beats.new_menu),
     .beat_data(beats.data),
     .xing_start(xing.start),
     .xing_start_tag(xing.start_tag),
     .xing_bcid(xing.bcid),
     .xing_first(xing.first),
+    .xing_new_menu(xing.new_menu),
     .xing_absent(xing.absent),
     .xing_done(xing.done),
     .xing_done_tag(xing.done_tag),

@@ -32,7 +32,8 @@ module ery_gl_regs_chk
     input logic        menu_in_flight,
     input logic        menu_started,
     input logic        menu_done,
-    input logic [15:0] menu_id,
+    input gl_menu_t    active,
+    input logic        menu_load,
     input logic [15:0] active_menu_id,
 
     // Events and counters
@@ -222,8 +223,18 @@ module ery_gl_regs_chk
 
   a_active_menu_id :
   assert property (@(posedge clk)
-                   rst_n |=> active_menu_id == ($past(menu_done) ? $past(menu_id) : $past(active_menu_id)))
+                   rst_n |=> active_menu_id == ($past(menu_done) ? $past(shadow.menu_id) : $past(active_menu_id)))
   else $error("ACTIVE_MENU_ID is %h", $sampled(active_menu_id));
+
+  // Load the active menu from the shadow exactly at the end of a switch
+  a_active_menu :
+  assert property (@(posedge clk)
+                   rst_n |=> active == ($past(menu_done) ? $past(shadow) : $past(active)))
+  else $error("active menu changed outside the end of a switch");
+
+  a_menu_load :
+  assert property (@(posedge clk) disable iff (!rst_n) menu_load == menu_done)
+  else $error("active menu load %0b at menu_done %0b", $sampled(menu_load), $sampled(menu_done));
 
   // Reads return the value held in the setup phase
   a_read_status :
@@ -302,7 +313,8 @@ bind ery_gl_regs ery_gl_regs_chk u_gl_regs_chk (
     .menu_in_flight(menu_in_flight),
     .menu_started(ctrl.menu_started),
     .menu_done(counts.menu_done),
-    .menu_id(counts.menu_id),
+    .active(active),
+    .menu_load(menu.load),
     .active_menu_id(active_menu_id),
     .phase_locked(ctrl.phase_locked),
     .bcid_locked(ctrl.bcid_locked),

@@ -7,6 +7,7 @@ module ery_gl_sums_chk
     input logic clk,
     input logic rst_n,
     input logic [WSUM_W-1:0] shadow_mht_thr,
+    input logic [WSUM_W-1:0] active_mht_thr,
 
     // Beats
     input logic                                beat_valid,
@@ -19,6 +20,7 @@ module ery_gl_sums_chk
     input logic                        jet_valid,
     input logic [      GL_TAG_W-1:0]   jet_tag,
     input logic                        jet_first,
+    input logic                        jet_new_menu,
     input gl_jet_t [GL_JETS-1:0]       jets,
     input logic [GL_JET_COUNT_W-1:0]   jet_count,
 
@@ -184,6 +186,13 @@ module ery_gl_sums_chk
         if (jet_first) begin
           active_thr <= shadow_mht_thr;
         end
+
+        // Check the copy that the unit reads for the crossing
+        a_mht_thr_copy :
+        assert ((jet_new_menu ? shadow_mht_thr : active_mht_thr) == thr)
+        else $error("jet list of tag %0d reads the %s MHT threshold %h, its menu has %h", jet_tag,
+                    jet_new_menu ? "shadow" : "active",
+                    jet_new_menu ? shadow_mht_thr : active_mht_thr, thr);
         foreach (crossings[index]) begin
           if (crossings[index].tag == jet_tag && !crossings[index].jets_seen && match < 0) begin
             match = index;
@@ -319,6 +328,7 @@ bind ery_gl_sums ery_gl_sums_chk u_sums_chk (
     .clk(clk),
     .rst_n(rst_n),
     .shadow_mht_thr(menu.shadow.mht_jet_thr),
+    .active_mht_thr(menu.active.mht_jet_thr),
     .beat_valid(beats.valid),
     .beat_index(beats.beat),
     .beat_tag(beats.tag),
@@ -327,6 +337,7 @@ bind ery_gl_sums ery_gl_sums_chk u_sums_chk (
     .jet_valid(lists.jet_valid),
     .jet_tag(lists.jet_tag),
     .jet_first(lists.jet_first),
+    .jet_new_menu(lists.jet_new_menu),
     .jets(lists.jets),
     .jet_count(lists.jet_count),
     .sums_valid(sums.sums_valid),

@@ -45,6 +45,8 @@ module tb_gl_cordic #(
   logic signed [W-1:0] in_x = '0;
   logic signed [W-1:0] in_y = '0;
   logic in_sat = 1'b0;
+  logic in_mark = 1'b0;
+  logic out_mark;
   logic out_valid;
   logic [SIDE_W-1:0] out_side;
   logic [W-1:0] mag;
@@ -62,11 +64,14 @@ module tb_gl_cordic #(
       .in_x(in_x),
       .in_y(in_y),
       .in_sat(in_sat),
+      .in_mark(in_mark),
+      .mark_clear(1'b0),
       .out_valid(out_valid),
       .out_side(out_side),
       .mag(mag),
       .phi(phi),
-      .sat(sat)
+      .sat(sat),
+      .out_mark(out_mark)
   );
 
   always #1 clk = !clk;
@@ -205,6 +210,7 @@ module tb_gl_cordic #(
       @(negedge clk);
       in_valid = 1'b1;
       in_side = SIDE_W'(index);
+      in_mark = ^index;
       in_x = W'(vector.x);
       in_y = W'(vector.y);
       in_sat = vector.sat;
@@ -240,7 +246,8 @@ module tb_gl_cordic #(
         end else begin
           automatic result_t result = expected.pop_front();
           automatic vector_t vector = sent[result.index];
-          if (out_side !== SIDE_W'(result.index) || mag !== W'(result.mag)
+          if (out_side !== SIDE_W'(result.index) || out_mark !== ^result.index
+              || mag !== W'(result.mag)
               || phi !== GL_ANGLE_W'(result.phi) || sat !== result.sat) begin
             $error("(%0d, %0d, sat %0d): side %0d mag %0d phi %0d sat %0d, expected side %0d mag %0d phi %0d",
                    vector.x, vector.y, vector.sat, out_side, mag, phi, sat, result.index,

@@ -60,6 +60,8 @@ module tb_gl_decide;
   int errors = 0;
   int edges = 0;
   gl_menu_t active_menu = '0;
+  int switch_target = -1;
+  longint switch_done = -1;
 
   ery_gl_menu_if menu ();
   ery_gl_list_if lists ();
@@ -305,6 +307,27 @@ module tb_gl_decide;
     rst_n <= cycle >= 4 && !(cycle >= reset_start && cycle < reset_end);
   end
 
+  // End each switch once the first crossing's trigger word is out, and load the active menu then
+  initial begin
+    menu.load = 1'b0;
+    menu.active = '0;
+    for (int r = 0; r < COSH_ROWS; r++) begin
+      menu.active.cosh[r] = GL_COSH_RESET;
+    end
+  end
+
+  always @(posedge clk) begin
+    menu.load <= cycle + 1 == switch_done;
+    if (!rst_n) begin
+      menu.active <= '0;
+      for (int r = 0; r < COSH_ROWS; r++) begin
+        menu.active.cosh[r] <= GL_COSH_RESET;
+      end
+    end else if (menu.load) begin
+      menu.active <= menu.shadow;
+    end
+  end
+
   // Write each new menu a condition at a time, then mark the first crossing after the arm. The
   // shadow menu is held from the arm until the first crossing's trigger word is out.
   initial begin
@@ -352,7 +375,9 @@ module tb_gl_decide;
       end
       first[target] = 1'b1;
       switches++;
-      free_from = start_cycle[target] + last_lag + 1;
+      switch_target = target;
+      switch_done = start_cycle[target] + last_lag;
+      free_from = switch_done + 1;
     end
   end
 
@@ -364,6 +389,8 @@ module tb_gl_decide;
     sums.miss_valid <= 1'b0;
     for (int n = 0; n < crossings; n++) begin
       automatic logic [GL_TAG_W-1:0] tag = GL_TAG_W'(n);
+      automatic logic new_menu = switch_target >= 0 && n >= switch_target
+                              && cycle + 1 <= switch_done;
       if (dropped[n]) begin
         continue;
       end
@@ -377,6 +404,7 @@ module tb_gl_decide;
         lists.jet_valid <= 1'b1;
         lists.jet_tag   <= tag;
         lists.jet_first <= first[n];
+        lists.jet_new_menu <= new_menu;
         lists.jets      <= content[n].jets;
         lists.jet_count <= content[n].jet_count;
       end
@@ -384,6 +412,7 @@ module tb_gl_decide;
         lists.obj_valid <= 1'b1;
         lists.obj_tag   <= tag;
         lists.obj_first <= first[n];
+        lists.obj_new_menu <= new_menu;
         lists.egs       <= content[n].egs;
         lists.eg_count  <= content[n].eg_count;
         lists.taus      <= content[n].taus;
@@ -395,6 +424,7 @@ module tb_gl_decide;
         sums.sums_valid   <= 1'b1;
         sums.sums_tag     <= tag;
         sums.sums_first   <= first[n];
+        sums.sums_new_menu <= new_menu;
         sums.et           <= content[n].et;
         sums.et_sat       <= content[n].et_sat;
         sums.ht           <= content[n].ht;
@@ -406,6 +436,7 @@ module tb_gl_decide;
         sums.miss_valid <= 1'b1;
         sums.miss_tag   <= tag;
         sums.miss_first <= first[n];
+        sums.miss_new_menu <= new_menu;
         sums.met        <= content[n].met;
         sums.met_sat    <= content[n].met_sat;
         sums.mht        <= content[n].mht;

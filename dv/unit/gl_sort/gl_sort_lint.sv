@@ -9,15 +9,19 @@ module gl_sort_lint
     input  logic    [ GL_BEAT_IDX_W-1:0]                beat_index,
     input  logic    [      GL_TAG_W-1:0]                beat_tag,
     input  logic                                        beat_first,
+    input  logic                                        beat_new_menu,
+    input  logic                                        menu_load,
     input  logic    [     GL_INPUTS-1:0][GL_BEAT_W-1:0] beat_data,
     output logic                                        jet_valid,
     output logic    [      GL_TAG_W-1:0]                jet_tag,
     output logic                                        jet_first,
+    output logic                                        jet_new_menu,
     output gl_jet_t [       GL_JETS-1:0]                jets,
     output logic    [GL_JET_COUNT_W-1:0]                jet_count,
     output logic                                        obj_valid,
     output logic    [      GL_TAG_W-1:0]                obj_tag,
     output logic                                        obj_first,
+    output logic                                        obj_new_menu,
     output gl_eg_t  [        GL_EGS-1:0]                egs,
     output logic    [ GL_EG_COUNT_W-1:0]                eg_count,
     output gl_tau_t [       GL_TAUS-1:0]                taus,
@@ -26,6 +30,7 @@ module gl_sort_lint
     output logic    [GL_LRJ_COUNT_W-1:0]                lrj_count
 );
 
+  ery_gl_menu_if menu ();
   ery_gl_beat_if beats ();
   ery_gl_list_if lists ();
 
@@ -33,16 +38,20 @@ module gl_sort_lint
   assign beats.beat  = beat_index;
   assign beats.tag   = beat_tag;
   assign beats.first = beat_first;
+  assign beats.new_menu = beat_new_menu;
+  assign menu.load   = menu_load;
   assign beats.data  = beat_data;
 
   assign jet_valid   = lists.jet_valid;
   assign jet_tag     = lists.jet_tag;
   assign jet_first   = lists.jet_first;
+  assign jet_new_menu = lists.jet_new_menu;
   assign jets        = lists.jets;
   assign jet_count   = lists.jet_count;
   assign obj_valid   = lists.obj_valid;
   assign obj_tag     = lists.obj_tag;
   assign obj_first   = lists.obj_first;
+  assign obj_new_menu = lists.obj_new_menu;
   assign egs         = lists.egs;
   assign eg_count    = lists.eg_count;
   assign taus        = lists.taus;
@@ -53,6 +62,7 @@ module gl_sort_lint
   ery_gl_sort u_sort (
       .clk  (clk),
       .rst_n(rst_n),
+      .menu (menu),
       .beats(beats),
       .lists(lists)
   );

@@ -1,5 +1,6 @@
 rtl/ery_pkg.sv
 rtl/ery_gl_pkg.sv
+rtl/ery_gl_menu_if.sv
 rtl/ery_gl_beat_if.sv
 rtl/ery_gl_list_if.sv
 rtl/ery_gl_rank.sv

@@ -18,6 +18,7 @@ module tb_gl_sort;
     int unsigned start;
     logic [GL_TAG_W-1:0] tag;
     logic first;
+    logic new_menu;
     int count[LISTS];
     logic [ITEM_MAX-1:0] item[LISTS][LIST_MAX];
   } expect_t;
@@ -36,12 +37,14 @@ module tb_gl_sort;
   expect_t jet_expected[$];
   expect_t obj_expected[$];
 
+  ery_gl_menu_if menu ();
   ery_gl_beat_if beats ();
   ery_gl_list_if lists ();
 
   ery_gl_sort dut (
       .clk  (clk),
       .rst_n(rst_n),
+      .menu (menu),
       .beats(beats),
       .lists(lists)
   );
@@ -301,6 +304,7 @@ module tb_gl_sort;
     beats.beat  = '0;
     beats.tag   = '0;
     beats.first = 1'b0;
+    beats.new_menu = 1'b0;
     beats.data  = '0;
   endtask
 
@@ -309,6 +313,7 @@ module tb_gl_sort;
     expect_t expected = fill_crossing(mode);
     expected.tag   = tag;
     expected.first = $urandom_range(7) == 0;
+    expected.new_menu = expected.first || $urandom_range(3) == 0;
     for (int b = 0; b < GL_BEATS; b++) begin
       @(negedge clk);
       if (b == cut_at) begin
@@ -328,6 +333,7 @@ module tb_gl_sort;
       beats.beat  = GL_BEAT_IDX_W'(b);
       beats.tag   = tag;
       beats.first = expected.first;
+      beats.new_menu = expected.new_menu;
       for (int i = 0; i < GL_INPUTS; i++) begin
         beats.data[i] = frame[i][b];
       end
@@ -383,7 +389,8 @@ module tb_gl_sort;
           $error("cycle %0d: jet list %0d cycles after beat 0", cycle, cycle - expected.start);
           errors++;
         end
-        if (lists.jet_tag !== expected.tag || lists.jet_first !== expected.first) begin
+        if (lists.jet_tag !== expected.tag || lists.jet_first !== expected.first
+            || lists.jet_new_menu !== expected.new_menu) begin
           $error("cycle %0d: jet tag %0d, expected %0d", cycle, lists.jet_tag, expected.tag);
           errors++;
         end
@@ -401,7 +408,8 @@ module tb_gl_sort;
           $error("cycle %0d: object lists %0d cycles after beat 0", cycle, cycle - expected.start);
           errors++;
         end
-        if (lists.obj_tag !== expected.tag || lists.obj_first !== expected.first) begin
+        if (lists.obj_tag !== expected.tag || lists.obj_first !== expected.first
+            || lists.obj_new_menu !== expected.new_menu) begin
           $error("cycle %0d: object tag %0d, expected %0d", cycle, lists.obj_tag, expected.tag);
           errors++;
         end
@@ -478,6 +486,8 @@ module tb_gl_sort;
     beats.beat  = '0;
     beats.tag   = '0;
     beats.first = 1'b0;
+    beats.new_menu = 1'b0;
+    menu.load = 1'b0;
     beats.data  = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -16,13 +16,16 @@ module tb_gl_sums;
     gl_jet_t [GL_JETS-1:0] jets;
     logic [GL_JET_COUNT_W-1:0] jet_count;
     logic [WSUM_W-1:0] shadow_thr;
+    logic [WSUM_W-1:0] active_thr;
     logic [GL_TAG_W-1:0] tag;
     logic first;
+    logic new_menu;
   } crossing_t;
 
   typedef struct {
     logic [GL_TAG_W-1:0] tag;
     logic first;
+    logic new_menu;
     longint et;
     bit et_sat;
     longint ht;
@@ -195,6 +198,9 @@ module tb_gl_sums;
       end
       crossing.jet_count = crossing.jet_count > 2 ? GL_JET_COUNT_W'(2) : crossing.jet_count;
     end
+
+    // Mark a first crossing new, and some later ones of its switch
+    crossing.new_menu = crossing.first || $urandom_range(3) == 0;
     return crossing;
   endfunction
 
@@ -207,6 +213,7 @@ module tb_gl_sums;
     cordic_result_t vector;
     result.tag = crossing.tag;
     result.first = crossing.first;
+    result.new_menu = crossing.new_menu;
     for (int input_index = 0; input_index < GL_INPUTS; input_index++) begin
       logic [GL_BEAT_W-1:0] sums_beat;
       longint score;
@@ -228,7 +235,7 @@ module tb_gl_sums;
     result.met = vector.mag;
     result.met_phi = vector.phi;
 
-    threshold = longint'(crossing.first ? crossing.shadow_thr : active_thr);
+    threshold = longint'(crossing.new_menu ? crossing.shadow_thr : crossing.active_thr);
     for (int slot = 0; slot < int'(crossing.jet_count); slot++) begin
       if (longint'(crossing.jets[slot].et) >= threshold) begin
         ax += longint'(crossing.jets[slot].et) * table_value(1'b0, int'(crossing.jets[slot].phi));
@@ -247,6 +254,7 @@ module tb_gl_sums;
     beats.beat = '0;
     beats.tag = '0;
     beats.first = 1'b0;
+    beats.new_menu = 1'b0;
     beats.data = '0;
   endtask
 
@@ -255,16 +263,20 @@ module tb_gl_sums;
     lists.jet_valid = 1'b0;
     lists.jet_tag = '0;
     lists.jet_first = 1'b0;
+    lists.jet_new_menu = 1'b0;
     lists.jets = '0;
     lists.jet_count = '0;
     menu.shadow.mht_jet_thr = WSUM_W'($urandom);
+    menu.active.mht_jet_thr = WSUM_W'($urandom);
     if (jet_due.size() != 0 && jet_due[0] == cycle) begin
       automatic crossing_t crossing = jet_queue.pop_front();
       void'(jet_due.pop_front());
       menu.shadow.mht_jet_thr = crossing.shadow_thr;
+      menu.active.mht_jet_thr = crossing.active_thr;
       lists.jet_valid = 1'b1;
       lists.jet_tag = crossing.tag;
       lists.jet_first = crossing.first;
+      lists.jet_new_menu = crossing.new_menu;
       lists.jets = crossing.jets;
       lists.jet_count = crossing.jet_count;
     end
@@ -275,10 +287,15 @@ module tb_gl_sums;
     crossing_t crossing = make_crossing(mode);
     expect_t result;
     crossing.tag = tag;
-    result = make_expect(crossing);
+
+    // Hold the shadow through a switch, and give the active copy the old menu meanwhile
     if (crossing.first) begin
       active_thr = crossing.shadow_thr;
+    end else if (crossing.new_menu) begin
+      crossing.shadow_thr = active_thr;
     end
+    crossing.active_thr = crossing.new_menu ? WSUM_W'($urandom) : active_thr;
+    result = make_expect(crossing);
     sums_expected.push_back(result);
     miss_expected.push_back(result);
     for (int step = 0; step < gap; step++) begin
@@ -293,6 +310,7 @@ module tb_gl_sums;
         beats.beat = GL_BEAT_IDX_W'(step);
         beats.tag = crossing.tag;
         beats.first = crossing.first;
+        beats.new_menu = crossing.new_menu;
         beats.data = crossing.beat[step];
       end
     end
@@ -308,6 +326,7 @@ module tb_gl_sums;
       end else begin
         automatic expect_t result = sums_expected.pop_front();
         if (sums.sums_tag !== result.tag || sums.sums_first !== result.first
+            || sums.sums_new_menu !== result.new_menu
             || longint'(sums.et) != result.et || sums.et_sat !== result.et_sat
             || longint'(sums.ht) != result.ht || sums.ht_sat !== result.ht_sat
             || longint'(sums.ex) != result.ex || sums.ex_sat !== result.ex_sat
@@ -326,6 +345,7 @@ module tb_gl_sums;
       end else begin
         automatic expect_t result = miss_expected.pop_front();
         if (sums.miss_tag !== result.tag || sums.miss_first !== result.first
+            || sums.miss_new_menu !== result.new_menu
             || longint'(sums.met) != result.met || int'(sums.met_phi) != result.met_phi
             || sums.met_sat !== result.met_sat) begin
           $error("cycle %0d: MET %0d phi %0d sat %0d, expected %0d %0d %0d", cycle, sums.met,
@@ -403,6 +423,8 @@ module tb_gl_sums;
              crossings, jet_lag);
     clear_beats();
     menu.shadow = '0;
+    menu.active = '0;
+    menu.load = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
