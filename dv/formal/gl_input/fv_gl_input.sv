@@ -29,6 +29,8 @@ module fv_gl_input
   assign ctrl.resync = resync;
   assign ctrl.menu_armed = menu_armed;
   assign menu.shadow = '0;
+  assign menu.active = '0;
+  assign menu.load = 1'b0;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;

@@ -8,8 +8,10 @@ module fv_gl_prescale #(
     input logic clk,
     input logic rst_n,
     input ery_gl_pkg::gl_menu_t shadow,
+    input ery_gl_pkg::gl_menu_t active,
     input logic miss_valid,
     input logic miss_first,
+    input logic miss_new_menu,
     input logic [ery_gl_pkg::GL_TAG_W-1:0] miss_tag
 );
   import ery_gl_pkg::*;
@@ -23,6 +25,7 @@ module fv_gl_prescale #(
   logic word_due_q;
   logic restart_q;
   logic [PRESCALER_W-1:0] menu_prescale_q;
+  logic [PRESCALER_W-1:0] selected;
   logic [PRESCALER_W-1:0] prescale_q;
   logic [PASSES_W-1:0] passes_q;
   logic [PASSES_W-1:0] passes_now;
@@ -52,19 +55,31 @@ module fv_gl_prescale #(
   always_comb begin
     for (int k = 0; k < GL_CONDS; k++) begin
       assume (shadow.cond[k].prescale < PRESCALE_W'(1 << PRESCALER_W));
+      assume (active.cond[k].prescale < PRESCALE_W'(1 << PRESCALER_W));
+    end
+  end
+
+  // Mark the first crossing of a switch new, and any other as the stages may
+  always_comb begin
+    if (miss_first) begin
+      assume (miss_new_menu);
     end
   end
 
   // Drive the unit
   assign menu.shadow = shadow;
+  assign menu.active = active;
+  assign menu.load = 1'b0;
   assign lists.jet_valid = 1'b0;
   assign lists.jet_tag = '0;
   assign lists.jet_first = 1'b0;
+  assign lists.jet_new_menu = 1'b0;
   assign lists.jets = '0;
   assign lists.jet_count = '0;
   assign lists.obj_valid = 1'b0;
   assign lists.obj_tag = '0;
   assign lists.obj_first = 1'b0;
+  assign lists.obj_new_menu = 1'b0;
   assign lists.egs = '0;
   assign lists.eg_count = '0;
   assign lists.taus = '0;
@@ -74,6 +89,7 @@ module fv_gl_prescale #(
   assign sums.sums_valid = 1'b0;
   assign sums.sums_tag = '0;
   assign sums.sums_first = 1'b0;
+  assign sums.sums_new_menu = 1'b0;
   assign sums.et = '0;
   assign sums.et_sat = 1'b0;
   assign sums.ht = '0;
@@ -87,6 +103,7 @@ module fv_gl_prescale #(
   assign sums.miss_valid = miss_valid;
   assign sums.miss_tag = miss_tag;
   assign sums.miss_first = miss_first;
+  assign sums.miss_new_menu = miss_new_menu;
   assign sums.met = '0;
   assign sums.met_phi = '0;
   assign sums.met_sat = 1'b0;
@@ -104,6 +121,16 @@ module fv_gl_prescale #(
       .sums (sums),
       .trig (trig)
   );
+
+  // Keep the factor of a switch in whichever copy a later crossing reads
+  assign selected = miss_new_menu ? PRESCALER_W'(shadow.cond[CHECKED].prescale)
+                                  : PRESCALER_W'(active.cond[CHECKED].prescale);
+
+  always_comb begin
+    if (armed_q && rst_n && miss_valid && !miss_first) begin
+      assume (selected == menu_prescale_q);
+    end
+  end
 
   // Take the factor of each crossing
   always_ff @(posedge clk) begin
