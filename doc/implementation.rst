@@ -1322,6 +1322,60 @@ of ``ery_gl_decide`` 256) and are built from registers, so the netlist has no ma
 The constraints are those of the block (see Constraints), and no timing exception was added
 for the global stage.
 
+Global menu
+~~~~~~~~~~~
+
+The global stage holds two copies of its menu, both in ``ery_gl_regs``: the shadow menu that
+software writes, and the active menu that the stages read for the crossings of the menu in
+use. The active menu takes the whole shadow in the cycle of the last beat of the first global
+frame of a switch (``counts.menu_done``), so ``ACTIVE_MENU_ID`` is its ``menu_id`` field. No
+unit keeps a copy of its own.
+
+Each crossing carries a new-menu mark beside its tag, from ``ery_gl_input`` through
+``ery_gl_sort``, ``ery_gl_sums`` (and the mark channel of the MET CORDIC) to
+``ery_gl_decide``, and on ``xing`` to ``ery_gl_frame``. The mark is set when the crossing is
+taken, for the first crossing of a switch and for every later crossing taken while that switch
+is in flight. A unit reads the shadow for a marked crossing and the active menu otherwise. The
+shadow is held from the arm until the active menu loads, so the two agree for every marked
+crossing. In the cycle that the active menu loads, every unit clears every mark it holds
+(``menu.load``), because a shadow write whose setup phase is in that cycle lands one cycle
+later, and a second switch can be armed and start soon after with a short ``ORBIT_LENGTH``.
+
+``ery_gl_decide`` registers the select of each stage when the stage takes its crossing's part,
+once per condition (32 flops each for the jet, object and sum stages), so that one select flop
+drives at most 85 multiplexers. The dijet mass tables have one select flop of their own for
+their 1,280 multiplexers, and the missing energy stage reads with the mark straight from the
+CORDIC, as it did with the first flag before. Synthesis meets the clock with these fan-outs
+(Global synthesis).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Menu state, bits
+     - Before
+     - After
+   * - Shadow menu (``ery_gl_regs``)
+     - 4,949
+     - 4,949
+   * - Active menu (``ery_gl_regs``)
+     - 16 (``ACTIVE_MENU_ID``)
+     - 4,949
+   * - Stage copies of ``ery_gl_decide`` (jet with the cosh and sinh tables, object, sum and
+       missing energy stages)
+     - 8,736
+     - 0
+   * - Copies of ``MHT_JET_THR`` (``ery_gl_sums``), the menu ID (``ery_gl_frame``) and the
+       instance menu ID (``ery_gl_input``)
+     - 53
+     - 0
+   * - Total
+     - 13,754
+     - 9,898
+
+The marks and selects add 123 flops outside the menu state (97 of them the selects of
+``ery_gl_decide`` and 18 the mark channel of the MET CORDIC), and ``ery_gl_frame`` no longer
+reports the menu ID with ``menu_done``.
+
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
@@ -1356,6 +1410,38 @@ synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and
      - -299 ps (total -22,954 ps)
    * - Peak memory of synthesis
      - 1,935 MB
+
+With one active menu in place of the stage copies (see Global menu), ``make synth-global
+IMPL=build/impl IMPL_CORES=2`` gave the figures below, against a run of the same command on
+the RTL just before the change. The latest path of the layout estimate is then the path from
+the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` (12 ps to spare),
+and the worst path with ideal clocks is in the dijet mass (``u_decide.u_mass.row_sinh`` to
+``u_decide.u_mass.ss_low_2``). Neither runs through a menu multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make synth-global``)
+     - Stage copies
+     - One active menu
+   * - Cells
+     - 308,820
+     - 305,269
+   * - Registers
+     - 54,313
+     - 50,499
+   * - Area
+     - 45,057 um2
+     - 44,137 um2
+   * - Worst setup slack, layout estimate
+     - 77 ps
+     - 12 ps
+   * - Worst setup slack, ideal clock and unbuffered nets
+     - -182 ps (total -10,426 ps)
+     - -216 ps (total -21,452 ps)
+   * - Registers of ``u_decide``, ``u_regs``, ``u_frame``, ``u_sums``, ``u_input``
+     - 16,222, 7,393, 10,288, 6,143, 2,099
+     - 7,520, 12,326, 10,256, 6,142, 2,087
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
@@ -1562,3 +1648,7 @@ The following was not run, and it is not counted as passed.
        own, so the summary table of ``make pnr`` was not written for them.
    * - Other global cases on the netlist
      - Not run. The global netlist runs only the case ``gl_basic``.
+   * - Layout of the global units after the change to one active menu
+     - Not run. The rows of Global layout are of the RTL with stage copies, and
+       ``ery_gl_decide``, ``ery_gl_regs``, ``ery_gl_sums``, ``ery_gl_sort``, ``ery_gl_input``
+       and ``ery_gl_frame`` have changed since.

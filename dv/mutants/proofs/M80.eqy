@@ -22,7 +22,7 @@ setundef -init -zero
 # Leave the sums stage's menu out, so that it falls into the partitions of the pass bits
 # that read it, with its load and reset on both sides
 [match ery_gl_decide_ports]
-gold-nomatch /u_decide\.sum_menu.*/
+gold-nomatch /u_decide\.sum_select.*/
 
 # Match the mass unit's ports by name
 [match ery_gl_mass]
