@@ -703,6 +703,15 @@ core. Spread over 8 jobs it comes to about a minute, but this is an estimate, be
 run of ``make mutants`` with the global rows has not been made. No row of the global draw is waived, and the two waivers of the table stay M17 and
 M25.
 
+When the stage copies of the global menu gave way to one active menu, the rows of the changed
+files followed their lines. M73 and M74, on the load of the MHT threshold copy of
+``ery_gl_sums``, moved to the select of that threshold (``mht_thr_now``, now a swapped
+ternary) and to the load of the crossing's new-menu mark in the same unit. M80, on the reset
+of the sum stage copy, moved to the reset of that stage's select (``sum_select``), and its
+eqy proof leaves ``sum_select`` out of matching in place of ``sum_menu``. The other global
+rows only changed line numbers. These rows were not run again after the move, and the M80
+proof was not run again either.
+
 .. list-table::
    :header-rows: 1
 
