@@ -706,7 +706,8 @@ M25.
 When the stage copies of the global menu gave way to one active menu, the rows of the changed
 files followed their lines. M73 and M74, on the load of the MHT threshold copy of
 ``ery_gl_sums``, moved to the select of that threshold (``mht_thr_now``, now a swapped
-ternary) and to the load of the crossing's new-menu mark in the same unit. M80, on the reset
+ternary) and to the clear of the crossing's new-menu mark in the same unit, which is the term that
+keeps a crossing from reading a shadow written after its switch. M80, on the reset
 of the sum stage copy, moved to the reset of that stage's select (``sum_select``), and its
 eqy proof leaves ``sum_select`` out of matching in place of ``sum_menu``. The other global
 rows only changed line numbers. These rows were not run again after the move, and the M80
