@@ -710,8 +710,10 @@ ternary) and to the clear of the crossing's new-menu mark in the same unit, whic
 keeps a crossing from reading a shadow written after its switch. M80, on the reset
 of the sum stage copy, moved to the reset of that stage's select (``sum_select``), and its
 eqy proof leaves ``sum_select`` out of matching in place of ``sum_menu``. The other global
-rows only changed line numbers. These rows were not run again after the move, and the M80
-proof was not run again either.
+rows only changed line numbers. ``scripts/run_mutants.py --only`` over the 23 rows of the
+changed files (M62 to M67, M72 to M76, M79, M80 and M82 to M91) then closed with 21 killed and
+M66 and M80 counted equivalent by their proofs. The M80 proof was not run again on its new
+line, so that row stands on the earlier proof and on its survival of ``gl_soak``.
 
 .. list-table::
    :header-rows: 1
