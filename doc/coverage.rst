@@ -529,6 +529,13 @@ part of ``make coverage``) on the 64 tests of the global part (28 global cases a
 tests). All 64 passed and were counted. ``ery_l1global.sv`` holds only instances and continuous
 assignments, so it carries no point.
 
+These figures are of the RTL with a menu copy in each stage. The global part was not measured
+again after the change to one active menu and the new-menu mark, which added lines to
+``ery_gl_input.sv``, ``ery_gl_sort.sv``, ``ery_gl_sums.sv``, ``ery_gl_cordic.sv``,
+``ery_gl_decide.sv`` and ``ery_gl_regs.sv``. The clear of a mark in the cycle that the active
+menu loads is reached only by the global cases, because the unit testbenches of the sort, sums
+and CORDIC keep ``menu.load`` and ``mark_clear`` low.
+
 .. list-table::
    :header-rows: 1
 
