@@ -16,7 +16,6 @@ module ery_gl_decide
     ery_gl_trig_if.source trig
 );
 
-  localparam int TAGS = 2 ** GL_TAG_W;
   localparam int PAIRS = MASS_JETS * (MASS_JETS - 1) / 2;
   localparam int MASS_Q_W = 2 * WSUM_W + DM_W - GL_MASS_SHIFT;
   localparam int OBJECTS = GL_EGS;
@@ -148,7 +147,7 @@ module ery_gl_decide
   end
 
   // Count jets, keep by tag
-  cond_bits_t jet_store[TAGS];
+  cond_bits_t jet_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (jet_hit_valid) begin
@@ -189,7 +188,7 @@ module ery_gl_decide
   );
 
   // Judge pairs, keep by tag
-  cond_bits_t mass_store[TAGS];
+  cond_bits_t mass_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (mass_valid) begin
@@ -301,7 +300,7 @@ module ery_gl_decide
   end
 
   // Count objects, keep by tag
-  cond_bits_t obj_store[TAGS];
+  cond_bits_t obj_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (obj_hit_valid) begin
@@ -357,7 +356,7 @@ module ery_gl_decide
   end
 
   // Judge sums, keep by tag
-  cond_bits_t sum_store[TAGS];
+  cond_bits_t sum_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (sum_in_valid) begin

@@ -287,7 +287,7 @@ module ery_gl_input
       alive_q <= used;
       cut_q   <= take_q ? '0 : cut_q | cut_now;
       if (take_q) begin
-        next_tag_q <= next_tag_q + 1'b1;
+        next_tag_q <= next_tag_q == GL_TAG_W'(GL_TAGS - 1) ? '0 : next_tag_q + 1'b1;
         crossing_tag_q <= next_tag_q;
         crossing_first_q <= take_first_q;
       end

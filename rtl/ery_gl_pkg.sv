@@ -17,7 +17,11 @@ package ery_gl_pkg;
   localparam int FRAME_DELAY_MAX = 159;
   localparam int FRAME_DELAY_RESET = 109;
   localparam int GL_QUEUE_DEPTH = 16;
-  localparam int GL_TAG_W = 3;
+
+  // A crossing holds its tag from xing.start in E(n) + 2 until its last frame beat is read in
+  // E(n) + 48, so at most five crossings 10 cycles apart are in flight
+  localparam int GL_TAGS = 5;
+  localparam int GL_TAG_W = $clog2(GL_TAGS);
 
   // Input frame fields
   localparam int IN_LOCKED_BIT = 56;

@@ -218,7 +218,7 @@ module ery_gl_input_chk
       menu_inst_id <= '0;
       next_tag <= '0;
     end else if (xing_start) begin
-      next_tag <= next_tag + 1'b1;
+      next_tag <= next_tag == GL_TAG_W'(GL_TAGS - 1) ? '0 : next_tag + 1'b1;
       if (xing_first) begin
         menu_inst_id <= shadow_inst_menu_id;
       end

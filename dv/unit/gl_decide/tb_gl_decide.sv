@@ -363,7 +363,7 @@ module tb_gl_decide;
     sums.sums_valid <= 1'b0;
     sums.miss_valid <= 1'b0;
     for (int n = 0; n < crossings; n++) begin
-      automatic logic [GL_TAG_W-1:0] tag = GL_TAG_W'(n);
+      automatic logic [GL_TAG_W-1:0] tag = GL_TAG_W'(n % GL_TAGS);
       if (dropped[n]) begin
         continue;
       end
