@@ -22,7 +22,6 @@ module ery_gl_frame
     output logic                 gl_request
 );
 
-  localparam int TAGS = 2 ** GL_TAG_W;
   localparam int BEAT_SLOTS = 2 ** GL_BEAT_IDX_W;
   localparam int MENU_ID_W = 16;
   localparam int FRAME_USED_W = 1245;
@@ -79,8 +78,47 @@ module ery_gl_frame
     $error("global frame layout holds %0d bits", $bits(frame_t));
   end
 
+  // Crossing fields of an entry
+  typedef struct packed {
+    logic [BCID_W-1:0]    bcid;
+    logic                 bcid_locked;
+    logic                 first;
+    logic [MENU_ID_W-1:0] menu_id;
+    logic [GL_INPUTS-1:0] absent;
+  } start_t;
+
+  // Store entry, the frame less its spare bits and trigger word
+  typedef struct packed {
+    start_t                     start;
+    logic [GL_INPUTS-1:0]       cut;
+    gl_jet_t [GL_JETS-1:0]      jets;
+    logic [GL_JET_COUNT_W-1:0]  jet_count;
+    gl_eg_t [GL_EGS-1:0]        egs;
+    logic [GL_EG_COUNT_W-1:0]   eg_count;
+    gl_tau_t [GL_TAUS-1:0]      taus;
+    logic [GL_TAU_COUNT_W-1:0]  tau_count;
+    gl_lrj_t [GL_LRJS-1:0]      lrjs;
+    logic [GL_LRJ_COUNT_W-1:0]  lrj_count;
+    logic [GL_ET_W-1:0]         et;
+    logic                       et_sat;
+    logic [GL_HT_W-1:0]         ht;
+    logic                       ht_sat;
+    logic [GL_EXY_W-1:0]        ex;
+    logic                       ex_sat;
+    logic [GL_EXY_W-1:0]        ey;
+    logic                       ey_sat;
+    logic [ANOMALY_SCORE_W-1:0] score;
+    logic                       anomaly_flag;
+    logic [GL_MET_W-1:0]        met;
+    logic [GL_ANGLE_W-1:0]      met_phi;
+    logic                       met_sat;
+    logic [GL_MHT_W-1:0]        mht;
+    logic [GL_ANGLE_W-1:0]      mht_phi;
+    logic                       mht_sat;
+  } entry_t;
+
   // Store and menu
-  frame_t                                     store_q          [TAGS];
+  entry_t                                     store_q          [GL_TAGS];
   logic    [    MENU_ID_W-1:0]                active_menu_id_q;
   logic    [    MENU_ID_W-1:0]                start_menu_id;
 
@@ -100,6 +138,7 @@ module ery_gl_frame
   logic                                       frame_valid;
   logic    [GL_BEAT_IDX_W-1:0]                frame_index;
   logic    [     GL_TAG_W-1:0]                frame_tag;
+  entry_t                                     entry;
   frame_t                                     frame;
   logic    [   BEAT_SLOTS-1:0][GL_BEAT_W-1:0] frame_beats;
   logic                                       frame_last;
@@ -131,62 +170,53 @@ module ery_gl_frame
     end
   end
 
-  // Fill each store entry as the parts of its crossing arrive
-  for (genvar tag = 0; tag < TAGS; tag++) begin : g_store
+  // Fill each store entry as the parts of its crossing arrive.
+  // The entries have no reset, because every part is written before the launch reads them.
+  for (genvar tag = 0; tag < GL_TAGS; tag++) begin : g_store
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        store_q[tag] <= '0;
-      end else begin
-        if (xing.start && xing.start_tag == GL_TAG_W'(tag)) begin
-          store_q[tag] <= '{
-              bcid: xing.bcid,
-              bcid_locked: xing.bcid_locked,
-              first: xing.first,
-              menu_id: start_menu_id,
-              absent: xing.absent,
-              default: '0
-          };
-        end
-        if (xing.done && xing.done_tag == GL_TAG_W'(tag)) begin
-          store_q[tag].cut <= xing.cut;
-        end
-        if (lists.jet_valid && lists.jet_tag == GL_TAG_W'(tag)) begin
-          store_q[tag].jets <= jets;
-          store_q[tag].jet_count <= lists.jet_count;
-        end
-        if (lists.obj_valid && lists.obj_tag == GL_TAG_W'(tag)) begin
-          store_q[tag].egs <= egs;
-          store_q[tag].eg_count <= lists.eg_count;
-          store_q[tag].taus <= taus;
-          store_q[tag].tau_count <= lists.tau_count;
-          store_q[tag].lrjs <= lrjs;
-          store_q[tag].lrj_count <= lists.lrj_count;
-        end
-        if (sums.sums_valid && sums.sums_tag == GL_TAG_W'(tag)) begin
-          store_q[tag].et <= sums.et;
-          store_q[tag].et_sat <= sums.et_sat;
-          store_q[tag].ht <= sums.ht;
-          store_q[tag].ht_sat <= sums.ht_sat;
-          store_q[tag].ex <= sums.ex;
-          store_q[tag].ex_sat <= sums.ex_sat;
-          store_q[tag].ey <= sums.ey;
-          store_q[tag].ey_sat <= sums.ey_sat;
-          store_q[tag].score <= sums.score;
-          store_q[tag].anomaly_flag <= sums.anomaly_flag;
-        end
-        if (sums.miss_valid && sums.miss_tag == GL_TAG_W'(tag)) begin
-          store_q[tag].met <= sums.met;
-          store_q[tag].met_phi <= sums.met_phi;
-          store_q[tag].met_sat <= sums.met_sat;
-          store_q[tag].mht <= sums.mht;
-          store_q[tag].mht_phi <= sums.mht_phi;
-          store_q[tag].mht_sat <= sums.mht_sat;
-        end
-        if (trig.valid && trig.tag == GL_TAG_W'(tag)) begin
-          store_q[tag].passed   <= trig.passed;
-          store_q[tag].accepted <= trig.accepted;
-          store_q[tag].request  <= |trig.accepted;
-        end
+      if (xing.start && xing.start_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].start <= '{
+            bcid: xing.bcid,
+            bcid_locked: xing.bcid_locked,
+            first: xing.first,
+            menu_id: start_menu_id,
+            absent: xing.absent
+        };
+      end
+      if (xing.done && xing.done_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].cut <= xing.cut;
+      end
+      if (lists.jet_valid && lists.jet_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].jets <= jets;
+        store_q[tag].jet_count <= lists.jet_count;
+      end
+      if (lists.obj_valid && lists.obj_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].egs <= egs;
+        store_q[tag].eg_count <= lists.eg_count;
+        store_q[tag].taus <= taus;
+        store_q[tag].tau_count <= lists.tau_count;
+        store_q[tag].lrjs <= lrjs;
+        store_q[tag].lrj_count <= lists.lrj_count;
+      end
+      if (sums.sums_valid && sums.sums_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].et <= sums.et;
+        store_q[tag].et_sat <= sums.et_sat;
+        store_q[tag].ht <= sums.ht;
+        store_q[tag].ht_sat <= sums.ht_sat;
+        store_q[tag].ex <= sums.ex;
+        store_q[tag].ex_sat <= sums.ex_sat;
+        store_q[tag].ey <= sums.ey;
+        store_q[tag].ey_sat <= sums.ey_sat;
+        store_q[tag].score <= sums.score;
+        store_q[tag].anomaly_flag <= sums.anomaly_flag;
+      end
+      if (sums.miss_valid && sums.miss_tag == GL_TAG_W'(tag)) begin
+        store_q[tag].met <= sums.met;
+        store_q[tag].met_phi <= sums.met_phi;
+        store_q[tag].met_sat <= sums.met_sat;
+        store_q[tag].mht <= sums.mht;
+        store_q[tag].mht_phi <= sums.mht_phi;
+        store_q[tag].mht_sat <= sums.mht_sat;
       end
     end
   end
@@ -195,11 +225,14 @@ module ery_gl_frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       launch_q <= '0;
-      launch_tag_q <= '0;
     end else begin
       launch_q <= {launch_q[LAUNCH_STAGES-2:0], xing.start};
-      launch_tag_q <= {launch_tag_q[LAUNCH_STAGES-2:0], xing.start_tag};
     end
+  end
+
+  // Carry the tags without reset, since launch_q qualifies them
+  always_ff @(posedge clk) begin
+    launch_tag_q <= {launch_tag_q[LAUNCH_STAGES-2:0], xing.start_tag};
   end
 
   assign launch = launch_q[LAUNCH_STAGES-1];
@@ -208,11 +241,51 @@ module ery_gl_frame
   assign frame_valid = launch || sending_q;
   assign frame_index = launch ? '0 : index_q;
   assign frame_tag = launch ? launch_tag_q[LAUNCH_STAGES-1] : tag_q;
-  assign frame = store_q[frame_tag];
+  assign entry = store_q[frame_tag];
+
+  // Rebuild the frame around the entry.
+  // The trigger word is read from ery_gl_decide, which holds it from E(n) + 35 until the word of
+  // the next crossing, at least 10 cycles later and so after beat 0 in E(n) + 39.
+  always_comb begin
+    frame = '0;
+    frame.bcid = entry.start.bcid;
+    frame.bcid_locked = entry.start.bcid_locked;
+    frame.first = entry.start.first;
+    frame.menu_id = entry.start.menu_id;
+    frame.absent = entry.start.absent;
+    frame.request = |trig.accepted;
+    frame.cut = entry.cut;
+    frame.jet_count = entry.jet_count;
+    frame.eg_count = entry.eg_count;
+    frame.tau_count = entry.tau_count;
+    frame.lrj_count = entry.lrj_count;
+    frame.passed = trig.passed;
+    frame.accepted = trig.accepted;
+    frame.jets = entry.jets;
+    frame.egs = entry.egs;
+    frame.taus = entry.taus;
+    frame.lrjs = entry.lrjs;
+    frame.et = entry.et;
+    frame.et_sat = entry.et_sat;
+    frame.ht = entry.ht;
+    frame.ht_sat = entry.ht_sat;
+    frame.ex = entry.ex;
+    frame.ex_sat = entry.ex_sat;
+    frame.ey = entry.ey;
+    frame.ey_sat = entry.ey_sat;
+    frame.met = entry.met;
+    frame.met_phi = entry.met_phi;
+    frame.met_sat = entry.met_sat;
+    frame.mht = entry.mht;
+    frame.mht_phi = entry.mht_phi;
+    frame.mht_sat = entry.mht_sat;
+    frame.score = entry.score;
+    frame.anomaly_flag = entry.anomaly_flag;
+  end
 
   // Pad the frame to every value of the beat index
   assign frame_beats = (BEAT_SLOTS * GL_BEAT_W)'(frame);
-  assign frame_last = sending_q && index_q == LAST_BEAT;
+  assign frame_last  = sending_q && index_q == LAST_BEAT;
 
   // Step through the ten beats
   always_ff @(posedge clk) begin

@@ -80,7 +80,6 @@ module ery_gl_frame_chk
     input logic                 gl_request
 );
 
-  localparam int TAGS = 2 ** GL_TAG_W;
   localparam int START_TO_FRAME = GL_LATENCY - 2;
 
   // Parts of a crossing seen since its start
@@ -95,12 +94,12 @@ module ery_gl_frame_chk
     PARTS
   } part_e;
 
-  logic [TAGS-1:0] open_q;
-  int arrivals_q[TAGS][PARTS];
-  logic [TAGS-1:0] first_q;
-  logic [TAGS-1:0] first_agrees_q;
-  logic [GL_FRAME_W-1:0] partial_q[TAGS][PARTS];
-  logic [GL_FRAME_W-1:0] expect_frame[TAGS];
+  logic [GL_TAGS-1:0] open_q;
+  int arrivals_q[GL_TAGS][PARTS];
+  logic [GL_TAGS-1:0] first_q;
+  logic [GL_TAGS-1:0] first_agrees_q;
+  logic [GL_FRAME_W-1:0] partial_q[GL_TAGS][PARTS];
+  logic [GL_FRAME_W-1:0] expect_frame[GL_TAGS];
   logic [15:0] menu_id_q;
 
   logic [GL_TAG_W-1:0] start_tags_q[START_TO_FRAME];
@@ -109,6 +108,7 @@ module ery_gl_frame_chk
   logic [GL_TAG_W-1:0] sending_tag_q;
   int beat_q;
   logic all_parts;
+  logic [GL_TAGS-1:0] busy_q;
 
   // Place a field at its bit offset of F
   function automatic void put(ref logic [GL_FRAME_W-1:0] frame, input int lsb, input int width,
@@ -125,7 +125,7 @@ module ery_gl_frame_chk
       first_q <= '0;
       first_agrees_q <= '0;
       menu_id_q <= '0;
-      for (int t = 0; t < TAGS; t++) begin
+      for (int t = 0; t < GL_TAGS; t++) begin
         for (int p = 0; p < PARTS; p++) begin
           partial_q[t][p]  <= '0;
           arrivals_q[t][p] <= 0;
@@ -255,9 +255,23 @@ module ery_gl_frame_chk
 
   assign frame_tag = start_tags_q[START_TO_FRAME-1];
 
+  // Hold each entry busy from its start until the last beat of its frame is on gl_data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      if (gl_valid && beat_q == GL_BEATS - 1) begin
+        busy_q[sending_tag_q] <= 1'b0;
+      end
+      if (xing_start) begin
+        busy_q[xing_start_tag] <= 1'b1;
+      end
+    end
+  end
+
   // Merge the parts of each crossing
   always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < GL_TAGS; t++) begin
       expect_frame[t] = '0;
       for (int p = 0; p < PARTS; p++) begin
         expect_frame[t] |= partial_q[t][p];
@@ -292,6 +306,24 @@ module ery_gl_frame_chk
   a_request_sof :
   assert property (@(posedge clk) disable iff (!rst_n) gl_request |-> gl_sof)
   else $error("gl_request without gl_sof");
+
+  // Check that a start never takes an entry whose frame is still being sent
+  a_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xing_start |-> xing_start_tag < GL_TAG_W'(GL_TAGS) && !busy_q[xing_start_tag])
+  else $error("crossing start overwrites the entry of tag %0d in flight", $sampled(xing_start_tag));
+
+  a_part_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!xing_done || busy_q[xing_done_tag]) && (!jet_valid || busy_q[jet_tag])
+        && (!obj_valid || busy_q[obj_tag]) && (!sums_valid || busy_q[sums_tag])
+        && (!miss_valid || busy_q[miss_tag]) && (!trig_valid || busy_q[trig_tag]))
+  else $error("a crossing part arrived for an entry with no crossing in flight");
+
+  // Check that the trigger word of the launched crossing is still held at beat 0
+  a_trig_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gl_sof |-> $past(trig_tag) == frame_tag)
+  else $error("trigger word of another tag held at beat 0 of tag %0d", $sampled(frame_tag));
 
   // Check that every part of the frame came once under its tag
   a_parts_in :
