@@ -403,6 +403,17 @@ module ery_gl_decide
     end
   end
 
+  // Read the parts kept for the crossing, selecting by tag so that no index runs past the stores
+  cond_bits_t kept;
+
+  always_comb begin
+    kept = '0;
+    for (int tag = 0; tag < GL_TAGS; tag++) begin
+      kept |= sums.miss_tag == GL_TAG_W'(tag)
+          ? jet_store[tag] | mass_store[tag] | obj_store[tag] | sum_store[tag] : '0;
+    end
+  end
+
   // Combine the parts
   cond_bits_t pass_now;
 
@@ -414,9 +425,7 @@ module ery_gl_decide
         COND_MHT: miss_pass = sums.mht_sat || GL_THR_W'(sums.mht) >= miss_now[k].thr;
         default: miss_pass = 1'b0;
       endcase
-      pass_now[k] = miss_now[k].enable && (miss_pass || jet_store[sums.miss_tag][k]
-          || mass_store[sums.miss_tag][k] || obj_store[sums.miss_tag][k]
-          || sum_store[sums.miss_tag][k]);
+      pass_now[k] = miss_now[k].enable && (miss_pass || kept[k]);
     end
   end
 

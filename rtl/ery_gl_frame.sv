@@ -241,7 +241,14 @@ module ery_gl_frame
   assign frame_valid = launch || sending_q;
   assign frame_index = launch ? '0 : index_q;
   assign frame_tag = launch ? launch_tag_q[LAUNCH_STAGES-1] : tag_q;
-  assign entry = store_q[frame_tag];
+
+  // Read the entry by tag so that no index runs past the store
+  always_comb begin
+    entry = '0;
+    for (int tag = 0; tag < GL_TAGS; tag++) begin
+      entry |= frame_tag == GL_TAG_W'(tag) ? store_q[tag] : '0;
+    end
+  end
 
   // Rebuild the frame around the entry.
   // The trigger word is read from ery_gl_decide, which holds it from E(n) + 35 until the word of
