@@ -1316,46 +1316,116 @@ Each is read from ``rtl/ery_l1global.f`` with the unit as the top, so no unit fi
 needed. The interfaces of the global stage have no parameters, so a unit with interface
 ports is its own top without a wrapper. ``ery_gl_rank``, ``ery_gl_cordic``,
 ``ery_gl_mass`` and ``ery_gl_cos_rom`` are laid out inside the unit that instantiates them.
-Its stores are small (the crossing queue of ``ery_gl_input`` has 352 bits, and each store
-of ``ery_gl_decide`` 256) and are built from registers, so the netlist has no macro.
+Its stores are small (the crossing queue of ``ery_gl_input`` has 352 bits, each store of
+``ery_gl_decide`` 160 and the frame store of ``ery_gl_frame`` 5,900) and are built from
+registers, so the netlist has no macro.
 
 The constraints are those of the block (see Constraints), and no timing exception was added
 for the global stage.
 
+Crossing tags and the frame store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ery_gl_input`` gives each sent crossing a tag with its ``xing.start`` in cycle ``E(n) + 2``.
+The tag counts from 0 to ``GL_TAGS - 1`` (``GL_TAGS`` = 5, a 3-bit ``GL_TAG_W``) and then wraps,
+and every part of the crossing carries it through ``ery_gl_sort``, ``ery_gl_sums`` and
+``ery_gl_decide`` to ``ery_gl_frame``. A crossing needs its tag until the last beat of its
+frame is read from the store in ``E(n) + 48``. Sent crossings start at least 10 cycles apart,
+so no more than five are in flight at once, and the next crossing with the same tag starts in
+``E(n) + 52`` at the earliest.
+
+``ery_gl_frame`` keeps one entry of 1,180 bits per tag, and ``ery_gl_decide`` keeps 32 bits
+per tag in each of its four result stores. An entry is filled as the parts of its crossing
+arrive, each under its tag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycle
+     - Fields of the frame
+     - Stored
+   * - ``xing.start``
+     - ``E(n) + 2``
+     - Crossing ID and its lock, first crossing of a menu, menu ID, absent inputs
+     - Yes
+   * - Jet list
+     - ``E(n) + 10``
+     - Jet count and slots
+     - Yes
+   * - ``xing.done``
+     - ``E(n) + 12``
+     - Cut inputs
+     - Yes
+   * - Ring sums
+     - ``E(n) + 13``
+     - Ring ET, HT, Ex, Ey, anomaly score and flag
+     - Yes
+   * - Other lists
+     - ``E(n) + 15``
+     - E/gamma, tau and large-radius counts and slots
+     - Yes
+   * - MET and MHT
+     - ``E(n) + 34``
+     - MET and MHT with their phi and saturation
+     - Yes
+   * - Trigger word
+     - ``E(n) + 35``
+     - Trigger words before and after prescale, trigger request
+     - No
+
+Beat 0 is read in ``E(n) + 39`` and beat ``b`` in ``E(n) + 39 + b``. The trigger word is not
+stored, because ``ery_gl_decide`` holds it in its output registers until the word of the next
+crossing, 10 cycles later at the earliest, so ``ery_gl_frame`` reads it there at beat 0. The
+spare bits of the frame are constant zero and are not stored either. The entries have no
+reset, because each is read only after every part of its crossing has written it, and the
+launch pipeline that decides when an entry is read is reset.
+
+The frame checker (``rtl/chk/ery_gl_frame_chk.sv``) asserts these rules in simulation: a start
+never takes an entry whose frame has not yet shown its last beat on ``gl_data``
+(``a_entry_free``), every part arrives for an entry in flight (``a_part_in_flight``), and the
+trigger word read at beat 0 carries the tag of the frame (``a_trig_held``).
+
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by the synthesis step of ``make gate-sim-global``, which
-runs ``make synth-global``. ``make synth``, which runs both syntheses, was also run on
-the same RTL and passed, with the same global figures and the block figures of its release
-column. The latest path of the layout estimate is the product of the two jet ETs in
-the dijet mass of ``ery_gl_decide`` (``u_decide.u_mass.jet_et`` to
-``u_decide.u_mass.et_low_2``, 16 ps to spare). Next come a path between two units, from the
-beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
-(``u_input.beats.data`` to ``u_sums.pair_ht``, 22 ps), which the unit layouts see only as a
-port budget, and the steps of the MET CORDIC in ``ery_gl_sums`` (28 ps). The worst path with
-ideal clocks and unbuffered nets is also in the dijet mass (``u_decide.u_mass.dm_4`` to
-``u_decide.u_mass.partial_5``). The latest path has moved between these units from one
-synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and
-``ery_gl_sums`` meet the clock at both corners (see Global layout).
+The figures below were measured by ``make synth-global`` with ``IMPL=build/impl`` and
+``IMPL_CORES=2``, once on the RTL before the frame store was sized (eight entries that hold
+the whole frame, each with reset) and once on the RTL of this revision (five entries, see
+Crossing tags and the frame store). ``make synth`` was not run on this revision. The latest
+path of the layout estimate is now the input of the MET CORDIC in ``ery_gl_sums``
+(``u_sums.met_y`` to ``u_sums.u_met_cordic.y_stage[1]``, 5 ps to spare), and it was a later
+step of the same CORDIC before (``y_stage[12]`` to ``y_stage[13]``, 77 ps). The worst path
+with ideal clocks and unbuffered nets is in the dijet mass of ``ery_gl_decide`` in both runs
+(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.et_low_2``). Neither path is in the RTL
+that the store change touched. The latest path has moved between these units from one
+synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and ``ery_gl_sums``
+met the clock at both corners on the RTL before the store change (see Global layout).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure (``make synth-global``)
-     - ``ery_l1global``
+     - Eight entries with reset
+     - Five entries
    * - Cells
-     - 308,245
+     - 308,820
+     - 294,575
    * - Registers
      - 54,313
+     - 49,886
    * - Area
-     - 45,003 um2
+     - 45,057 um2
+     - 42,621 um2
    * - Worst setup slack, layout estimate
-     - 16 ps
+     - 77 ps
+     - 5 ps
    * - Worst setup slack, ideal clock and unbuffered nets
-     - -299 ps (total -22,954 ps)
+     - -182 ps (total -10,426 ps)
+     - -290 ps (total -36,967 ps)
    * - Peak memory of synthesis
-     - 1,935 MB
+     - 1,904 MB
+     - 1,812 MB
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
@@ -1364,27 +1434,37 @@ synth-l1calo`` does for the block.
    :header-rows: 1
 
    * - Instance (``make synth-global``)
-     - Registers
+     - Registers, eight entries with reset
+     - Registers, five entries
    * - ``u_decide``
      - 16,222
+     - 15,834
    * - ``u_sort``
+     - 12,168
      - 12,168
    * - ``u_frame``
      - 10,288
+     - 6,249
    * - ``u_regs``
+     - 7,393
      - 7,393
    * - ``u_sums``
      - 6,143
+     - 6,143
    * - ``u_input``
+     - 2,099
      - 2,099
    * - Total
      - 54,313
+     - 49,886
 
 Global layout
 ~~~~~~~~~~~~~
 
 Each row was measured by its own ``make pnr-<unit>`` with ``IMPL_CORES=2``, at most two
-side by side and beside other work on the machine, on the RTL of this revision. The whole
+side by side and beside other work on the machine, on the RTL before the frame store was
+sized to five entries. The layouts of ``ery_gl_input``, ``ery_gl_decide`` and
+``ery_gl_frame`` were not run again on the RTL of this revision (see Not run). The whole
 ``make pnr`` was not run over these tops (see Not run). The cells, area and registers are those
 of the synthesis of each unit, and the routed cells those of the routed netlist without fill,
 decap and tap cells.
@@ -1520,7 +1600,8 @@ Global netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of ``make synth-global`` was simulated by ``make gate-sim-global`` with the ASAP7
-cell models, without timing. Every register starts unknown.
+cell models, without timing. Every register starts unknown. The results below are of the
+netlist with eight frame entries, and ``make gate-sim-global`` was not run again with five.
 
 .. list-table::
    :header-rows: 1
@@ -1558,7 +1639,11 @@ The following was not run, and it is not counted as passed.
        between its units are covered only by the port budgets of the constraints.
    * - ``make pnr`` over the global units
      - Not run as one command in this revision. Each global unit was laid out, checked and
-       proved by its own ``make pnr-<unit>``, and ``make gate-sim-global`` was run on its
-       own, so the summary table of ``make pnr`` was not written for them.
+       proved by its own ``make pnr-<unit>`` on the RTL with eight frame entries, and
+       ``make gate-sim-global`` was run on its own, so the summary table of ``make pnr`` was
+       not written for them.
    * - Other global cases on the netlist
      - Not run. The global netlist runs only the case ``gl_basic``.
+   * - Layout of ``ery_gl_input``, ``ery_gl_decide`` and ``ery_gl_frame`` with five tags
+     - Not run. Their rows in Global layout are of the RTL with eight frame entries. Only
+       ``make synth-global`` was run on the RTL with five.
