@@ -16,7 +16,6 @@ module ery_gl_decide
     ery_gl_trig_if.source trig
 );
 
-  localparam int TAGS = 2 ** GL_TAG_W;
   localparam int PAIRS = MASS_JETS * (MASS_JETS - 1) / 2;
   localparam int MASS_Q_W = 2 * WSUM_W + DM_W - GL_MASS_SHIFT;
   localparam int OBJECTS = GL_EGS;
@@ -200,7 +199,7 @@ module ery_gl_decide
   end
 
   // Count jets, keep by tag
-  cond_bits_t jet_store[TAGS];
+  cond_bits_t jet_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (jet_hit_valid) begin
@@ -241,7 +240,7 @@ module ery_gl_decide
   );
 
   // Judge pairs, keep by tag
-  cond_bits_t mass_store[TAGS];
+  cond_bits_t mass_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (mass_valid) begin
@@ -354,7 +353,7 @@ module ery_gl_decide
   end
 
   // Count objects, keep by tag
-  cond_bits_t obj_store[TAGS];
+  cond_bits_t obj_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (obj_hit_valid) begin
@@ -415,7 +414,7 @@ module ery_gl_decide
   end
 
   // Judge sums, keep by tag
-  cond_bits_t sum_store[TAGS];
+  cond_bits_t sum_store[GL_TAGS];
 
   always_ff @(posedge clk) begin
     if (sum_in_valid) begin
@@ -444,6 +443,17 @@ module ery_gl_decide
     end
   end
 
+  // Read the parts kept for the crossing, selecting by tag so that no index runs past the stores
+  cond_bits_t kept;
+
+  always_comb begin
+    kept = '0;
+    for (int tag = 0; tag < GL_TAGS; tag++) begin
+      kept |= sums.miss_tag == GL_TAG_W'(tag)
+          ? jet_store[tag] | mass_store[tag] | obj_store[tag] | sum_store[tag] : '0;
+    end
+  end
+
   // Combine the parts
   cond_bits_t pass_now;
 
@@ -455,9 +465,7 @@ module ery_gl_decide
         COND_MHT: miss_pass = sums.mht_sat || GL_THR_W'(sums.mht) >= miss_now[k].thr;
         default: miss_pass = 1'b0;
       endcase
-      pass_now[k] = miss_now[k].enable && (miss_pass || jet_store[sums.miss_tag][k]
-          || mass_store[sums.miss_tag][k] || obj_store[sums.miss_tag][k]
-          || sum_store[sums.miss_tag][k]);
+      pass_now[k] = miss_now[k].enable && (miss_pass || kept[k]);
     end
   end
 
