@@ -64,6 +64,12 @@ Mutants
        equivalence checker. M25 is waived on its written argument, because eqy leaves
        partitions of the lane multiplier undecided and the equivalence checker gave no answer
        at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
+   * - Mark load of the sums unit
+     - M74 follows the line of the old MHT threshold copy to the clear of the new-menu mark in
+       ``rtl/ery_gl_sums.sv``. The same inverted condition on the mark's load at beat 0 was run
+       too and survived every global case it was run against, because the mark is read only one
+       cycle after beat 9, when both versions hold the same value. No equivalence proof was run
+       for it, and no test can see it at the ports (``doc/mutants.rst``).
    * - Start state of the mutant proofs
      - The equivalence checker's proofs (M28, M43, M52) start both designs with one reset
        cycle and give registers without a reset the same contents in both. The eqy proofs

@@ -706,8 +706,14 @@ M25.
 When the stage copies of the global menu gave way to one active menu, the rows of the changed
 files followed their lines. M73 and M74, on the load of the MHT threshold copy of
 ``ery_gl_sums``, moved to the select of that threshold (``mht_thr_now``, now a swapped
-ternary) and to the clear of the crossing's new-menu mark in the same unit, which is the term that
-keeps a crossing from reading a shadow written after its switch. M80, on the reset
+ternary) and to the clear of the crossing's new-menu mark in the same unit, which acts on the
+load of the active menu as the old line acted on the load of the copy. The load of that mark at
+beat 0 (``else if (beat_first)``) also took over part of the old line's job, and the same fault
+placed there survived ``gl_sums_random``, ``gl_switch_edges``, ``gl_prescale_switch`` and
+``gl_soak``. It changes the mark only in cycles where nothing reads it: inverted, the mark is
+loaded on beats 1 to 9 instead of beat 0, with the same value, and cleared between crossings,
+while the only reader takes it one cycle after beat 9. The row stands on the clear, and the
+survivor on the load is listed in ``doc/known_issues.rst``. M80, on the reset
 of the sum stage copy, moved to the reset of that stage's select (``sum_select``), and its
 eqy proof leaves ``sum_select`` out of matching in place of ``sum_menu``. The other global
 rows only changed line numbers. ``scripts/run_mutants.py --only`` over the 23 rows of the
