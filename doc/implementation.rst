@@ -535,10 +535,11 @@ the owner's address and the request's, and the read-modify-write access of
 ``rtl/ery_ram_rmw.sv``. Its ``owner_read`` input is the network's read strobe here and the
 matrix's row read in ``ery_olr``. A request holds
 ``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
-without a network read. A read returns word ``word`` of the row in ``rdata`` with ``ack``. A
-write merges ``wdata`` into the row under the byte strobes ``wstrb`` and writes the whole row
-back, in the next cycle without a network read, so a crossing never sees a partly written
-row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
+without a network read. No access reads or writes the RAM while ``rst_n`` is low, so a request
+held through a reset starts its row read after the reset. A read returns word ``word`` of the
+row in ``rdata`` with ``ack``. A write merges ``wdata`` into the row under the byte strobes
+``wstrb`` and writes the whole row back, in the next cycle without a network read, so a
+crossing never sees a partly written row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
 is acknowledged within 20 cycles of its request, inside the 24 the interface allows. The unit
 reports the bank of the read copy on ``active_bank``, and the register file refuses writes to
 it.
@@ -559,14 +560,14 @@ until the next marker.
 the delta-eta table and the weight RAM alike. It asserts that the access neither reads nor
 writes the RAM in a cycle the owner reads, that it never reads and writes in one cycle, that it
 writes only for a write request, that the request holds until ``ack``, and that ``ack`` comes
-within 24 wait states, only with a request and for one cycle. From the second cycle of a reset
-on it asserts that the access neither acknowledges nor writes.
+within 24 wait states, only with a request and for one cycle. It asserts that the access neither
+reads nor writes the RAM in any cycle of a reset, and acknowledges nothing from the second cycle
+of a reset on.
 
 ``rtl/chk/ery_ram_written_chk.sv`` copies every row that the RAM writes and marks every byte
 that a write request sets since the start of the run, per bank and row. It takes them from the
-RAM's own enable, write enable, address and row, so a write in the first cycle of a reset
-counts and a write cut before its row write does not. It asserts that each row written holds
-the copy merged with the request's word. The anomaly checker and the overlap-removal checker
+RAM's own enable, write enable, address and row, so a write cut before its row write does not
+count. It asserts that each row written holds the copy merged with the request's word. The anomaly checker and the overlap-removal checker
 each instantiate it for their RAM, judge crossings against its copy and assert that a
 crossing reads only written bytes. It is not reset, because the RAM keeps its words across a
 reset. The overlap-removal checker

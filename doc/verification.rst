@@ -804,8 +804,8 @@ the testbench from the specification.
        must hold its old value or the bytes written, the bytes written once ``pready`` was
        seen, and every other word its own value. A transfer of the cut row has its setup phase
        in the first cycle after each reset, and a request held through a reset must be neither
-       acknowledged nor written in it and served after it. The last row of each bank is first
-       written by cut writes. The RAM, the owner's reads, the read data and the checkers' row
+       read, acknowledged nor written in it and served after it. The access must read or write
+       the RAM in no cycle of a reset. The last row of each bank is first written by cut writes. The RAM, the owner's reads, the read data and the checkers' row
        copy with its written bytes are compared with a model in the testbench after every
        access.
 
@@ -830,9 +830,9 @@ Two checkers follow cases that only a resync or a fault upstream can give:
 
 The overlap removal and anomaly checkers judge each crossing against their own copy of the
 delta-eta table and the weight rows. The copy follows the RAM's own writes (enable, write
-enable, address and row), a write in the first cycle of a reset included, because the RAM keeps
-its words across a reset. Every row written must equal the copy merged with the request's word
-in each byte written since the start of the run.
+enable, address and row) and is not reset, because the RAM keeps its words across a reset.
+Every row written must equal the copy merged with the request's word in each byte written since
+the start of the run.
 
 .. list-table::
    :header-rows: 1

@@ -34,8 +34,9 @@ module ery_ram_rmw
   ram_access_e state;
   logic [APB_DATA_W-1:0] read_word;
 
-  assign ram_read  = state == RAM_ACCESS_IDLE && req && !owner_read;
-  assign ram_write = state == RAM_ACCESS_WRITE && !owner_read;
+  // Start no RAM cycle in a reset, since a request may be held through it
+  assign ram_read  = rst_n && state == RAM_ACCESS_IDLE && req && !owner_read;
+  assign ram_write = rst_n && state == RAM_ACCESS_WRITE && !owner_read;
 
   // Request sequence
   always_ff @(posedge clk) begin

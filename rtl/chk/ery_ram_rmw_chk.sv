@@ -48,6 +48,11 @@ module ery_ram_rmw_chk
   a_idle_in_reset :
   assert property (@(posedge clk) held_in_reset && !rst_n |-> !ack && !ram_write);
 
+  // No RAM cycle starts in a reset
+  a_no_ram_cycle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ram_read && !ram_write)
+  else $error("RAM %s in reset", ram_write ? "write" : "read");
+
   // The owner has the RAM in its read cycles
   a_no_write_on_owner_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(owner_read && ram_write));

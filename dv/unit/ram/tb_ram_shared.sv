@@ -207,6 +207,10 @@ module tb_ram_shared #(
   // Follow the access through the RAM port
   wire access_read = u_dut.u_ram.en && !u_dut.u_ram.we && !owner_read;
   wire ram_write = u_dut.u_ram.en && u_dut.u_ram.we;
+
+  // Step the access is due to take in this cycle, which a reset holds back
+  wire read_due = u_dut.u_access.state == RAM_ACCESS_IDLE && access.req === 1'b1 && !owner_read;
+  wire write_due = u_dut.u_access.state == RAM_ACCESS_WRITE && !owner_read;
   int reset_cycles = 0;
   logic read_done = 1'b0;
   logic write_done = 1'b0;
@@ -217,15 +221,22 @@ module tb_ram_shared #(
     if (pready === 1'b1) return PLACE_PREADY;
     if (access.req !== 1'b1) return PLACE_IDLE;
     if (access.ack === 1'b1) return PLACE_ACK;
-    if (ram_write) return PLACE_WRITE;
+    if (write_due) return PLACE_WRITE;
     if (read_done) return owner_read ? PLACE_WRITE_HELD : PLACE_MERGE;
-    if (access_read) return PLACE_READ;
+    if (read_due) return PLACE_READ;
     return PLACE_READ_HELD;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n && reset_cycles == 0) reset_place <= place_now();
     reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+
+    // The access reads and writes the RAM in no cycle of a reset
+    if (!rst_n && (access_read || ram_write !== 1'b0)) begin
+      errors++;
+      $error("RAM %s by the access in cycle %0d, the %0d. cycle of a reset",
+             ram_write ? "write" : "read", cycle, reset_cycles + 1);
+    end
 
     // Nothing is acknowledged or written from the second cycle of a reset on
     if (!rst_n && reset_cycles > 0) begin
