@@ -198,8 +198,9 @@ module ery_lrmerge
   end
 
   // Withhold the jet word of a crossing whose predecessor has not yet sent its piece word
-  // Crossings closer than the two words happen only after a resync. The older crossing's
-  // piece word is then sent, and the neighbours see the newer crossing's side as absent.
+  // Crossings that have frames start at least 10 cycles apart, since a lock within 10 cycles of
+  // the last crossing start loses its first crossing, so close crossings never reach the ports.
+  // The withholding only keeps the unit safe.
   logic jets_withheld;
 
   always_comb begin
