@@ -577,6 +577,66 @@ bank 1 and selects it before it fills bank 0.
 ``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
 lists.
 
+APB port
+~~~~~~~~
+
+Both register files serve the APB4 bus through one port unit, ``rtl/ery_apb_port.sv``:
+``ery_ro_regfile`` in ``ery_readout`` and ``ery_gl_regs`` in the global stage. The port
+handles the transfer phases, the byte-strobe rule, the wait states and the response, and each
+register file keeps its own register map. The two are joined by the interface
+``rtl/ery_apb_req_if.sv``, with modport ``port`` on the port side and ``regs`` on the register
+file's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+     - Meaning
+   * - ``setup``
+     - Port
+     - Setup phase of a transfer.
+   * - ``accept``
+     - Port
+     - Setup phase of a transfer that is not refused.
+   * - ``write``, ``addr``, ``wdata``, ``strb``
+     - Port
+     - ``pwrite``, the byte address with bits 1:0 cleared, ``pwdata`` and ``pstrb``.
+   * - ``commit``
+     - Port
+     - Access phase of an accepted register write. The register file writes in this cycle.
+   * - ``refused``
+     - Register file
+     - The map refuses the transfer of this setup phase.
+   * - ``byte_writes``
+     - Register file
+     - The address takes byte strobes. A write elsewhere with ``pstrb`` other than
+       ``4'b1111`` is refused by the port.
+   * - ``rdata``
+     - Register file
+     - Read value in the setup phase.
+   * - ``hold``
+     - Register file
+     - The transfer waits in its access phase until ``done``.
+   * - ``done``, ``done_rdata``
+     - Register file
+     - Ends a held transfer. ``pready`` rises in the next cycle with ``done_rdata`` on
+       ``prdata``.
+
+``pready``, ``pslverr`` and ``prdata`` are registers of the port. A register transfer is
+answered in the cycle after its setup phase, so it takes no wait state. A refused transfer
+gets ``pslverr`` and reads zero, and ``commit`` stays low for it, so it changes nothing. The
+readout register file holds delta-eta table, weight RAM and spy reads with ``hold``. It starts
+the RAM request or the spy read on ``accept`` and raises ``done`` when the RAM acknowledges or
+the spy data arrive. The global register file has no held transfer, and it ties ``hold``,
+``done`` and ``byte_writes`` low.
+
+To give another unit a register file, you instantiate ``ery_apb_port`` and an
+``ery_apb_req_if`` in it, decode ``addr`` into ``refused`` and ``rdata`` in the setup phase,
+and write the registers on ``commit``. A command that needs the data of the setup phase is
+taken on ``accept`` and issued on ``commit``, as ``CTRL`` is. The port is laid out inside
+``ery_readout`` and ``ery_gl_regs``, which read it from their file lists.
+
 Constraints
 -----------
 

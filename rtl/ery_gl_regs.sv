@@ -12,10 +12,7 @@ module ery_gl_regs
     input  logic                  psel,
     input  logic                  penable,
     input  logic                  pwrite,
-    // verilator lint_off UNUSEDSIGNAL
-    // Bits 1:0 of the byte address are ignored
     input  logic [APB_ADDR_W-1:0] paddr,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [APB_DATA_W-1:0] pwdata,
     input  logic [APB_STRB_W-1:0] pstrb,
     // verilator lint_off UNUSEDSIGNAL
@@ -33,7 +30,6 @@ module ery_gl_regs
 );
 
   localparam int WORD_LSB = 2;
-  localparam logic [APB_STRB_W-1:0] FULL_STRB = '1;
   localparam int TYPE_W = $bits(cond_type_e);
   localparam int PRESCALE_LSB = 0;
 
@@ -56,12 +52,7 @@ module ery_gl_regs
   localparam int COND_FIELD_LSB = $clog2(GL_REG_COND_STRIDE);
   localparam int COND_SPAN_LSB = COND_FIELD_LSB + INDEX_W;
 
-  // Transfer
   logic [APB_ADDR_W-1:0] addr;
-  logic setup;
-  logic access;
-  logic commit;
-  logic write_now;
 
   // Decode results
   logic mapped;
@@ -88,6 +79,7 @@ module ery_gl_regs
   gl_menu_t shadow;
   logic [BCID_W-1:0] orbit_length;
   logic [FRAME_DELAY_W-1:0] frame_delay;
+  logic ctrl_write;
   logic resync_command;
   logic arm_command;
   logic clear_command;
@@ -133,9 +125,24 @@ module ery_gl_regs
     return cfg;
   endfunction
 
-  assign addr = {paddr[APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
-  assign setup = psel && !penable;
-  assign access = psel && penable;
+  ery_apb_req_if request ();
+
+  ery_apb_port u_port (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .request(request)
+  );
+
+  assign addr = request.addr;
   // A write set up in the cycle of the switch frame's last beat has its access phase after the
   // switch, so it is served, while a STATUS read set up there still shows the switch in flight
   assign in_flight_now = menu_in_flight && !counts.menu_done;
@@ -182,13 +189,13 @@ module ery_gl_regs
       GL_REG_STATUS: read_value = status;
       GL_REG_ORBIT_LENGTH: begin
         writable = 1'b1;
-        legal = pwdata[BCID_W-1:0] >= BCID_W'(ORBIT_LENGTH_MIN);
+        legal = request.wdata[BCID_W-1:0] >= BCID_W'(ORBIT_LENGTH_MIN);
         read_value = APB_DATA_W'(orbit_length);
       end
       GL_REG_FRAME_DELAY: begin
         writable = 1'b1;
-        legal = pwdata[FRAME_DELAY_W-1:0] >= FRAME_DELAY_W'(FRAME_DELAY_MIN)
-             && pwdata[FRAME_DELAY_W-1:0] <= FRAME_DELAY_W'(FRAME_DELAY_MAX);
+        legal = request.wdata[FRAME_DELAY_W-1:0] >= FRAME_DELAY_W'(FRAME_DELAY_MIN)
+             && request.wdata[FRAME_DELAY_W-1:0] <= FRAME_DELAY_W'(FRAME_DELAY_MAX);
         read_value = APB_DATA_W'(frame_delay);
       end
       GL_REG_ACTIVE_MENU_ID: read_value = APB_DATA_W'(active_menu_id);
@@ -252,7 +259,7 @@ module ery_gl_regs
           menu_hit = 1'b1;
           case (cond_field)
             GL_REG_COND_CFG[COND_FIELD_LSB-1:0]: begin
-              legal = pwdata[GL_COND_TYPE_LSB+:TYPE_W] < TYPE_W'(COND_TYPES);
+              legal = request.wdata[GL_COND_TYPE_LSB+:TYPE_W] < TYPE_W'(COND_TYPES);
               read_value = cfg_word(shadow.cond[cond_index].cfg);
             end
             GL_REG_COND_THR[COND_FIELD_LSB-1:0]: read_value = shadow.cond[cond_index].thr;
@@ -273,46 +280,36 @@ module ery_gl_regs
   // Refuse the transfer
   always_comb begin
     refused = !mapped;
-    if (pwrite) begin
-      if (!writable || !legal || pstrb != FULL_STRB) begin
+    if (request.write) begin
+      if (!writable || !legal) begin
         refused = 1'b1;
       end
       if (menu_hit && switch_busy) begin
         refused = 1'b1;
       end
-      if (addr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM] && switch_busy) begin
+      if (addr == GL_REG_CTRL && request.wdata[GL_CTRL_MENU_ARM] && switch_busy) begin
         refused = 1'b1;
       end
     end
   end
 
   // Answer every register in the cycle after its setup phase
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
-      prdata  <= '0;
-      commit  <= 1'b0;
-    end else begin
-      pready  <= setup;
-      pslverr <= setup && refused;
-      prdata  <= setup && !pwrite && !refused ? read_value : '0;
-      commit  <= setup && pwrite && !refused;
-    end
-  end
-
-  // Write in the access phase
-  assign write_now = commit && access && pwrite;
+  assign request.refused = refused;
+  assign request.byte_writes = 1'b0;
+  assign request.rdata = read_value;
+  assign request.hold = 1'b0;
+  assign request.done = 1'b0;
+  assign request.done_rdata = '0;
 
   // Hold the settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       orbit_length <= BCID_W'(ORBIT_LENGTH_RESET);
       frame_delay  <= FRAME_DELAY_W'(FRAME_DELAY_RESET);
-    end else if (write_now) begin
+    end else if (request.commit) begin
       case (addr)
-        GL_REG_ORBIT_LENGTH: orbit_length <= pwdata[BCID_W-1:0];
-        GL_REG_FRAME_DELAY: frame_delay <= pwdata[FRAME_DELAY_W-1:0];
+        GL_REG_ORBIT_LENGTH: orbit_length <= request.wdata[BCID_W-1:0];
+        GL_REG_FRAME_DELAY: frame_delay <= request.wdata[FRAME_DELAY_W-1:0];
         default: ;
       endcase
     end
@@ -325,24 +322,24 @@ module ery_gl_regs
       for (int index = 0; index < COSH_ROWS; index++) begin
         shadow.cosh[index] <= GL_COSH_RESET;
       end
-    end else if (write_now) begin
+    end else if (request.commit) begin
       case (addr)
-        GL_REG_MENU_ID: shadow.menu_id <= pwdata[15:0];
-        GL_REG_INST_MENU_ID: shadow.inst_menu_id <= pwdata[15:0];
-        GL_REG_MHT_JET_THR: shadow.mht_jet_thr <= pwdata[WSUM_W-1:0];
+        GL_REG_MENU_ID: shadow.menu_id <= request.wdata[15:0];
+        GL_REG_INST_MENU_ID: shadow.inst_menu_id <= request.wdata[15:0];
+        GL_REG_MHT_JET_THR: shadow.mht_jet_thr <= request.wdata[WSUM_W-1:0];
         default: begin
           if (cosh_hit) begin
-            shadow.cosh[row] <= pwdata[COSH_W-1:0];
+            shadow.cosh[row] <= request.wdata[COSH_W-1:0];
           end
           if (sinh_hit) begin
-            shadow.sinh[row] <= pwdata[COSH_W-1:0];
+            shadow.sinh[row] <= request.wdata[COSH_W-1:0];
           end
           if (cond_hit) begin
             case (cond_field)
-              GL_REG_COND_CFG[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].cfg <= word_cfg(pwdata);
-              GL_REG_COND_THR[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].thr <= pwdata;
-              GL_REG_COND_MASS[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].mass <= pwdata;
-              default: shadow.cond[cond_index].prescale <= pwdata[PRESCALE_LSB+:PRESCALE_W];
+              GL_REG_COND_CFG[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].cfg <= word_cfg(request.wdata);
+              GL_REG_COND_THR[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].thr <= request.wdata;
+              GL_REG_COND_MASS[COND_FIELD_LSB-1:0]: shadow.cond[cond_index].mass <= request.wdata;
+              default: shadow.cond[cond_index].prescale <= request.wdata[PRESCALE_LSB+:PRESCALE_W];
             endcase
           end
         end
@@ -353,22 +350,24 @@ module ery_gl_regs
   assign menu.shadow = shadow;
 
   // Take the CTRL commands of an accepted write in its setup phase
+  assign ctrl_write = request.accept && request.write && addr == GL_REG_CTRL;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resync_command <= 1'b0;
       arm_command    <= 1'b0;
       clear_command  <= 1'b0;
-    end else if (setup) begin
-      resync_command <= pwrite && !refused && addr == GL_REG_CTRL && pwdata[GL_CTRL_RESYNC];
-      arm_command    <= pwrite && !refused && addr == GL_REG_CTRL && pwdata[GL_CTRL_MENU_ARM];
-      clear_command  <= pwrite && !refused && addr == GL_REG_CTRL && pwdata[GL_CTRL_COUNTER_CLEAR];
+    end else if (request.setup) begin
+      resync_command <= ctrl_write && request.wdata[GL_CTRL_RESYNC];
+      arm_command    <= ctrl_write && request.wdata[GL_CTRL_MENU_ARM];
+      clear_command  <= ctrl_write && request.wdata[GL_CTRL_COUNTER_CLEAR];
     end
   end
 
   // Issue them in the access phase
-  assign ctrl.resync = access && commit && resync_command;
-  assign arm_now = access && commit && arm_command;
-  assign clear_now = access && commit && clear_command;
+  assign ctrl.resync = request.commit && resync_command;
+  assign arm_now = request.commit && arm_command;
+  assign clear_now = request.commit && clear_command;
 
   // Track the menu switch
   always_ff @(posedge clk) begin

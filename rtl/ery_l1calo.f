@@ -13,6 +13,7 @@ rtl/ery_raw_if.sv
 rtl/ery_sorted_if.sv
 rtl/ery_sums_if.sv
 rtl/ery_ram_access_if.sv
+rtl/ery_apb_req_if.sv
 rtl/ery_score_if.sv
 rtl/ery_win_if.sv
 rtl/ery_rho_if.sv
@@ -53,6 +54,7 @@ rtl/ery_sums.sv
 rtl/ery_anomaly.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
+rtl/ery_apb_port.sv
 rtl/ery_ro_regfile.sv
 rtl/ery_ro_wait.sv
 rtl/ery_ro_hold.sv

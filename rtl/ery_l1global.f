@@ -9,6 +9,7 @@ rtl/ery_gl_list_if.sv
 rtl/ery_gl_sum_if.sv
 rtl/ery_gl_trig_if.sv
 rtl/ery_gl_count_if.sv
+rtl/ery_apb_req_if.sv
 rtl/ery_link_timer.sv
 rtl/ery_ro_counter.sv
 rtl/ery_trig_rom.sv
@@ -21,5 +22,6 @@ rtl/ery_gl_sums.sv
 rtl/ery_gl_mass.sv
 rtl/ery_gl_decide.sv
 rtl/ery_gl_frame.sv
+rtl/ery_apb_port.sv
 rtl/ery_gl_regs.sv
 rtl/ery_l1global.sv

@@ -1,4 +1,4 @@
-// Readout register file and APB4 slave
+// Readout register file
 
 module ery_ro_regfile
   import ery_pkg::*;
@@ -15,10 +15,7 @@ module ery_ro_regfile
     input  logic                  psel,
     input  logic                  penable,
     input  logic                  pwrite,
-    // verilator lint_off UNUSEDSIGNAL
-    // Bits 1:0 of the byte address are ignored
     input  logic [APB_ADDR_W-1:0] paddr,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [APB_DATA_W-1:0] pwdata,
     input  logic [APB_STRB_W-1:0] pstrb,
     output logic [APB_DATA_W-1:0] prdata,
@@ -92,7 +89,6 @@ module ery_ro_regfile
   localparam int DETA_ROW_LSB = WORD_LSB + DETA_WORD_W;
   localparam int SPY_SPAN_LSB = SPY_INDEX_W + WORD_LSB;
   localparam int CAL_OFFSET_W = OFFSET_W;
-  localparam logic [APB_STRB_W-1:0] FULL_STRB = '1;
   localparam int CTRL_BITS = CTRL_SPY_ARM + 1;
   localparam int LRJ_MERGE_ENABLE = 0;
   localparam int BIAS_SPAN = 4 * ANOMALY_HIDDEN;
@@ -106,8 +102,6 @@ module ery_ro_regfile
   localparam int REQUEST_WORD_W = DETA_WORD_W > ANOMALY_WORD_W ? DETA_WORD_W : ANOMALY_WORD_W;
 
   logic [APB_ADDR_W-1:0] addr;
-  logic setup;
-  logic access;
   logic switch_busy;
   logic menu_in_flight;
 
@@ -155,9 +149,8 @@ module ery_ro_regfile
   logic [REQUEST_WORD_W-1:0] window_word;
 
   // Transfer state
-  logic commit;
-  logic write_now;
   logic spy_wait;
+  logic spy_finish;
   logic [CTRL_BITS-1:0] command;
   logic [CTRL_BITS-1:0] command_now;
 
@@ -173,9 +166,24 @@ module ery_ro_regfile
   logic ram_ack;
   logic [APB_DATA_W-1:0] ram_rdata;
 
-  assign addr = {paddr[APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
-  assign setup = psel && !penable;
-  assign access = psel && penable;
+  ery_apb_req_if request ();
+
+  ery_apb_port u_port (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .request(request)
+  );
+
+  assign addr = request.addr;
   assign switch_busy = menu_armed || menu_in_flight;
 
   // Decode the windows
@@ -273,12 +281,12 @@ module ery_ro_regfile
       REG_INSTANCE: read_value = APB_DATA_W'(instance_id);
       REG_ORBIT_LENGTH: begin
         writable = 1'b1;
-        legal = pwdata[BCID_W-1:0] >= BCID_W'(ORBIT_LENGTH_MIN);
+        legal = request.wdata[BCID_W-1:0] >= BCID_W'(ORBIT_LENGTH_MIN);
         read_value = APB_DATA_W'(orbit_length);
       end
       REG_ALIGN_DELAY: begin
         writable = 1'b1;
-        legal = pwdata[ALIGN_DELAY_W-1:0] >= ALIGN_DELAY_W'(ALIGN_DELAY_MIN);
+        legal = request.wdata[ALIGN_DELAY_W-1:0] >= ALIGN_DELAY_W'(ALIGN_DELAY_MIN);
         read_value = APB_DATA_W'(align_delay);
       end
       REG_LINK_ENABLE: begin
@@ -288,13 +296,13 @@ module ery_ro_regfile
       REG_LINK_LOCKED: read_value = APB_DATA_W'(link_locked);
       REG_L1_LATENCY: begin
         writable = 1'b1;
-        legal = pwdata[L1_LATENCY_W-1:0] >= L1_LATENCY_W'(L1_LATENCY_MIN)
-             && pwdata[L1_LATENCY_W-1:0] <= L1_LATENCY_W'(L1_LATENCY_MAX);
+        legal = request.wdata[L1_LATENCY_W-1:0] >= L1_LATENCY_W'(L1_LATENCY_MIN)
+             && request.wdata[L1_LATENCY_W-1:0] <= L1_LATENCY_W'(L1_LATENCY_MAX);
         read_value = APB_DATA_W'(l1_latency);
       end
       REG_BUSY_THRESHOLD: begin
         writable = 1'b1;
-        legal = pwdata[BUSY_THR_W-1:0] <= BUSY_THR_W'(DERAND_EVENTS);
+        legal = request.wdata[BUSY_THR_W-1:0] <= BUSY_THR_W'(DERAND_EVENTS);
         read_value = APB_DATA_W'(busy_threshold);
       end
       REG_SPY_BCID: begin
@@ -365,10 +373,10 @@ module ery_ro_regfile
       end
       REG_OBJ_COUNTS: begin
         menu_hit = 1'b1;
-        legal = pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_JETS)
-             && pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_EGS)
-             && pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_TAUS)
-             && pwdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_LRJETS);
+        legal = request.wdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_JETS)
+             && request.wdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_EGS)
+             && request.wdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_TAUS)
+             && request.wdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W] <= OBJ_COUNT_W'(OUT_LRJETS);
         read_value[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W] = shadow.jet_count;
         read_value[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W] = shadow.eg_count;
         read_value[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W] = shadow.tau_count;
@@ -384,7 +392,7 @@ module ery_ro_regfile
       end
       REG_TAU_CFG: begin
         menu_hit = 1'b1;
-        legal = pwdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W] >= TAU_CONE_MIN;
+        legal = request.wdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W] >= TAU_CONE_MIN;
         read_value[TAU_CFG_CONE_LSB+:SIZE_CODE_W] = shadow.tau_cone;
         read_value[TAU_CFG_PU_ENABLE] = shadow.tau_pu_enable;
         read_value[TAU_CFG_ISO_ONLY] = shadow.tau_iso_only;
@@ -420,7 +428,7 @@ module ery_ro_regfile
       end
       REG_OOT_CFG: begin
         menu_hit = 1'b1;
-        legal = pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W] <= OOT_MODE_W'(OOT_ALL);
+        legal = request.wdata[OOT_CFG_MODE_LSB+:OOT_MODE_W] <= OOT_MODE_W'(OOT_ALL);
         read_value[OOT_CFG_MODE_LSB+:OOT_MODE_W] = shadow.oot_mode;
       end
       REG_OOT_THR: begin
@@ -516,17 +524,14 @@ module ery_ro_regfile
   // Refuse the transfer
   always_comb begin
     refused = !mapped;
-    if (pwrite) begin
+    if (request.write) begin
       if (!writable || !legal) begin
-        refused = 1'b1;
-      end
-      if (!ram_hit && pstrb != FULL_STRB) begin
         refused = 1'b1;
       end
       if (menu_hit && switch_busy) begin
         refused = 1'b1;
       end
-      if (addr == REG_CTRL && pwdata[CTRL_MENU_ARM] && switch_busy) begin
+      if (addr == REG_CTRL && request.wdata[CTRL_MENU_ARM] && switch_busy) begin
         refused = 1'b1;
       end
       if (ram_bank_in_use) begin
@@ -537,16 +542,13 @@ module ery_ro_regfile
     end
   end
 
-  // Answer the transfer
-  assign ram_ack   = (table_req && table_access.ack) || (weight_req && weight_access.ack);
+  // Hold the transfer for a RAM access or a spy read
+  assign ram_ack = (table_req && table_access.ack) || (weight_req && weight_access.ack);
   assign ram_rdata = table_req ? table_access.rdata : weight_access.rdata;
+  assign spy_finish = spy_wait && spy_rd_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pready        <= 1'b0;
-      pslverr       <= 1'b0;
-      prdata        <= '0;
-      commit        <= 1'b0;
       table_req     <= 1'b0;
       weight_req    <= 1'b0;
       request_write <= 1'b0;
@@ -559,53 +561,44 @@ module ery_ro_regfile
       spy_rd_index  <= '0;
       spy_wait      <= 1'b0;
     end else begin
-      pready     <= 1'b0;
-      pslverr    <= 1'b0;
-      prdata     <= '0;
-      commit     <= 1'b0;
       spy_rd_req <= 1'b0;
 
-      // Decode in the setup phase
-      if (setup) begin
-        if (refused) begin
-          pready  <= 1'b1;
-          pslverr <= 1'b1;
-        end else if (ram_hit) begin
-          table_req     <= table_hit;
-          weight_req    <= weight_hit;
-          request_write <= pwrite;
-          request_bank  <= window_bank;
-          request_row   <= window_row;
-          request_word  <= window_word;
-          request_wdata <= pwdata;
-          request_wstrb <= pwrite ? pstrb : '0;
-        end else if (spy_hit && spy_done) begin
-          spy_rd_req   <= 1'b1;
-          spy_rd_index <= spy_index;
-          spy_wait     <= 1'b1;
-        end else begin
-          pready <= 1'b1;
-          prdata <= pwrite ? '0 : read_value;
-          commit <= pwrite;
-        end
+      // Start in the setup phase
+      if (request.accept && ram_hit) begin
+        table_req     <= table_hit;
+        weight_req    <= weight_hit;
+        request_write <= request.write;
+        request_bank  <= window_bank;
+        request_row   <= window_row;
+        request_word  <= window_word;
+        request_wdata <= request.wdata;
+        request_wstrb <= request.write ? request.strb : '0;
+      end else if (request.accept && spy_hit && spy_done) begin
+        spy_rd_req   <= 1'b1;
+        spy_rd_index <= spy_index;
+        spy_wait     <= 1'b1;
       end
 
       // Finish a RAM access
       if (ram_ack) begin
         table_req  <= 1'b0;
         weight_req <= 1'b0;
-        pready     <= 1'b1;
-        prdata     <= request_write ? '0 : ram_rdata;
       end
 
       // Finish a spy read
-      if (spy_wait && spy_rd_valid) begin
+      if (spy_finish) begin
         spy_wait <= 1'b0;
-        pready   <= 1'b1;
-        prdata   <= spy_rd_data;
       end
     end
   end
+
+  // Answer the port
+  assign request.refused = refused;
+  assign request.byte_writes = ram_hit;
+  assign request.rdata = read_value;
+  assign request.hold = ram_hit || (spy_hit && spy_done);
+  assign request.done = ram_ack || spy_finish;
+  assign request.done_rdata = spy_finish ? spy_rd_data : request_write ? '0 : ram_rdata;
 
   // Drive both RAMs from the one request
   assign table_access.req = table_req;
@@ -623,9 +616,6 @@ module ery_ro_regfile
   assign weight_access.wdata = request_wdata;
   assign weight_access.wstrb = request_wstrb;
 
-  // Write in the access phase
-  assign write_now = commit && access && pwrite;
-
   // Hold the settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -635,14 +625,14 @@ module ery_ro_regfile
       l1_latency     <= L1_LATENCY_W'(L1_LATENCY_RESET);
       busy_threshold <= BUSY_THR_W'(BUSY_THRESHOLD_RESET);
       spy_bcid       <= '0;
-    end else if (write_now) begin
+    end else if (request.commit) begin
       case (addr)
-        REG_ORBIT_LENGTH: orbit_length <= pwdata[BCID_W-1:0];
-        REG_ALIGN_DELAY: align_delay <= pwdata[ALIGN_DELAY_W-1:0];
-        REG_LINK_ENABLE: link_enable <= pwdata[NUM_LINKS-1:0];
-        REG_L1_LATENCY: l1_latency <= pwdata[L1_LATENCY_W-1:0];
-        REG_BUSY_THRESHOLD: busy_threshold <= pwdata[BUSY_THR_W-1:0];
-        REG_SPY_BCID: spy_bcid <= pwdata[BCID_W-1:0];
+        REG_ORBIT_LENGTH: orbit_length <= request.wdata[BCID_W-1:0];
+        REG_ALIGN_DELAY: align_delay <= request.wdata[ALIGN_DELAY_W-1:0];
+        REG_LINK_ENABLE: link_enable <= request.wdata[NUM_LINKS-1:0];
+        REG_L1_LATENCY: l1_latency <= request.wdata[L1_LATENCY_W-1:0];
+        REG_BUSY_THRESHOLD: busy_threshold <= request.wdata[BUSY_THR_W-1:0];
+        REG_SPY_BCID: spy_bcid <= request.wdata[BCID_W-1:0];
         default: ;
       endcase
     end
@@ -652,99 +642,99 @@ module ery_ro_regfile
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow <= MENU_RESET;
-    end else if (write_now) begin
+    end else if (request.commit) begin
       case (addr)
-        REG_MENU_ID:        shadow.menu_id <= pwdata[15:0];
+        REG_MENU_ID:        shadow.menu_id <= request.wdata[15:0];
         REG_JET_CFG: begin
-          shadow.jet_size  <= pwdata[JET_CFG_SIZE_LSB+:SIZE_CODE_W];
-          shadow.pu_enable <= pwdata[JET_CFG_PU_ENABLE];
+          shadow.jet_size  <= request.wdata[JET_CFG_SIZE_LSB+:SIZE_CODE_W];
+          shadow.pu_enable <= request.wdata[JET_CFG_PU_ENABLE];
         end
-        REG_JET_SEED_THR:   shadow.jet_seed_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_JET_THR:        shadow.jet_thr <= pwdata[WSUM_W-1:0];
-        REG_PU_THR:         shadow.pu_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_EG_SEED_THR:    shadow.eg_seed_thr <= pwdata[CAL_ET_W-1:0];
-        REG_EG_THR:         shadow.eg_thr <= pwdata[EG_ET_W-1:0];
+        REG_JET_SEED_THR:   shadow.jet_seed_thr <= request.wdata[TOWER_ET_W-1:0];
+        REG_JET_THR:        shadow.jet_thr <= request.wdata[WSUM_W-1:0];
+        REG_PU_THR:         shadow.pu_thr <= request.wdata[TOWER_ET_W-1:0];
+        REG_EG_SEED_THR:    shadow.eg_seed_thr <= request.wdata[CAL_ET_W-1:0];
+        REG_EG_THR:         shadow.eg_thr <= request.wdata[EG_ET_W-1:0];
         REG_EG_CUTS: begin
-          shadow.eg_hoe_cut <= pwdata[EG_CUTS_HOE_LSB+:EG_CUT_W];
-          shadow.eg_iso_cut <= pwdata[EG_CUTS_ISO_LSB+:EG_CUT_W];
+          shadow.eg_hoe_cut <= request.wdata[EG_CUTS_HOE_LSB+:EG_CUT_W];
+          shadow.eg_iso_cut <= request.wdata[EG_CUTS_ISO_LSB+:EG_CUT_W];
         end
         REG_OLR_CFG: begin
-          shadow.olr_enable       <= pwdata[OLR_CFG_ENABLE];
-          shadow.olr_jet_priority <= pwdata[OLR_CFG_JET_PRIORITY];
-          shadow.olr_qual_et      <= pwdata[OLR_CFG_QUAL_ET];
-          shadow.olr_qual_iso     <= pwdata[OLR_CFG_QUAL_ISO];
-          shadow.olr_qual_hoe     <= pwdata[OLR_CFG_QUAL_HOE];
-          shadow.olr_bank         <= pwdata[OLR_CFG_BANK];
+          shadow.olr_enable       <= request.wdata[OLR_CFG_ENABLE];
+          shadow.olr_jet_priority <= request.wdata[OLR_CFG_JET_PRIORITY];
+          shadow.olr_qual_et      <= request.wdata[OLR_CFG_QUAL_ET];
+          shadow.olr_qual_iso     <= request.wdata[OLR_CFG_QUAL_ISO];
+          shadow.olr_qual_hoe     <= request.wdata[OLR_CFG_QUAL_HOE];
+          shadow.olr_bank         <= request.wdata[OLR_CFG_BANK];
         end
-        REG_OLR_CUT:        shadow.olr_cut <= pwdata[DR2_W-1:0];
-        REG_OLR_EG_MIN_ET:  shadow.olr_eg_min_et <= pwdata[EG_ET_W-1:0];
+        REG_OLR_CUT:        shadow.olr_cut <= request.wdata[DR2_W-1:0];
+        REG_OLR_EG_MIN_ET:  shadow.olr_eg_min_et <= request.wdata[EG_ET_W-1:0];
         REG_OBJ_COUNTS: begin
-          shadow.jet_count <= pwdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W];
-          shadow.eg_count  <= pwdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W];
-          shadow.tau_count <= pwdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W];
-          shadow.lrj_count <= pwdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W];
+          shadow.jet_count <= request.wdata[OBJ_COUNTS_JETS_LSB+:OBJ_COUNT_W];
+          shadow.eg_count  <= request.wdata[OBJ_COUNTS_EGS_LSB+:OBJ_COUNT_W];
+          shadow.tau_count <= request.wdata[OBJ_COUNTS_TAUS_LSB+:OBJ_COUNT_W];
+          shadow.lrj_count <= request.wdata[OBJ_COUNTS_LRJETS_LSB+:OBJ_COUNT_W];
         end
-        REG_SUM_TOWER_THR:  shadow.sum_tower_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_HT_THR:         shadow.ht_thr <= pwdata[WSUM_W-1:0];
+        REG_SUM_TOWER_THR:  shadow.sum_tower_thr <= request.wdata[TOWER_ET_W-1:0];
+        REG_HT_THR:         shadow.ht_thr <= request.wdata[WSUM_W-1:0];
         REG_TAU_CFG: begin
-          shadow.tau_cone      <= pwdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W];
-          shadow.tau_pu_enable <= pwdata[TAU_CFG_PU_ENABLE];
-          shadow.tau_iso_only  <= pwdata[TAU_CFG_ISO_ONLY];
+          shadow.tau_cone      <= request.wdata[TAU_CFG_CONE_LSB+:SIZE_CODE_W];
+          shadow.tau_pu_enable <= request.wdata[TAU_CFG_PU_ENABLE];
+          shadow.tau_iso_only  <= request.wdata[TAU_CFG_ISO_ONLY];
         end
-        REG_TAU_SEED_THR:   shadow.tau_seed_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_TAU_THR:        shadow.tau_thr <= pwdata[TAU_ET_W-1:0];
+        REG_TAU_SEED_THR:   shadow.tau_seed_thr <= request.wdata[TOWER_ET_W-1:0];
+        REG_TAU_THR:        shadow.tau_thr <= request.wdata[TAU_ET_W-1:0];
         REG_TAU_ISO: begin
-          shadow.tau_iso_cut   <= pwdata[TAU_ISO_CUT_LSB+:TAU_CUT_W];
-          shadow.tau_iso_shift <= pwdata[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W];
+          shadow.tau_iso_cut   <= request.wdata[TAU_ISO_CUT_LSB+:TAU_CUT_W];
+          shadow.tau_iso_shift <= request.wdata[TAU_ISO_SHIFT_LSB+:TAU_SHIFT_W];
         end
-        REG_LRJ_SUBJET_THR: shadow.lrj_subjet_thr <= pwdata[WSUM_W-1:0];
-        REG_LRJ_SEED_THR:   shadow.lrj_seed_thr <= pwdata[WSUM_W-1:0];
-        REG_LRJ_THR:        shadow.lrj_thr <= pwdata[WSUM_W-1:0];
-        REG_LRJ_CUT:        shadow.lrj_cut <= pwdata[DR2_W-1:0];
-        REG_OOT_CFG:        shadow.oot_mode <= pwdata[OOT_CFG_MODE_LSB+:OOT_MODE_W];
-        REG_OOT_THR:        shadow.oot_thr <= pwdata[TOWER_ET_W-1:0];
-        REG_LRJ_MERGE:      shadow.lrj_merge <= pwdata[LRJ_MERGE_ENABLE];
+        REG_LRJ_SUBJET_THR: shadow.lrj_subjet_thr <= request.wdata[WSUM_W-1:0];
+        REG_LRJ_SEED_THR:   shadow.lrj_seed_thr <= request.wdata[WSUM_W-1:0];
+        REG_LRJ_THR:        shadow.lrj_thr <= request.wdata[WSUM_W-1:0];
+        REG_LRJ_CUT:        shadow.lrj_cut <= request.wdata[DR2_W-1:0];
+        REG_OOT_CFG:        shadow.oot_mode <= request.wdata[OOT_CFG_MODE_LSB+:OOT_MODE_W];
+        REG_OOT_THR:        shadow.oot_thr <= request.wdata[TOWER_ET_W-1:0];
+        REG_LRJ_MERGE:      shadow.lrj_merge <= request.wdata[LRJ_MERGE_ENABLE];
         REG_ANOMALY_CFG: begin
-          shadow.anomaly_enable <= pwdata[ANOMALY_CFG_ENABLE];
-          shadow.anomaly_bank   <= pwdata[ANOMALY_CFG_BANK];
-          shadow.anomaly_shift1 <= pwdata[ANOMALY_CFG_SHIFT1_LSB+:ANOMALY_SHIFT_W];
-          shadow.anomaly_shift2 <= pwdata[ANOMALY_CFG_SHIFT2_LSB+:ANOMALY_SHIFT_W];
+          shadow.anomaly_enable <= request.wdata[ANOMALY_CFG_ENABLE];
+          shadow.anomaly_bank   <= request.wdata[ANOMALY_CFG_BANK];
+          shadow.anomaly_shift1 <= request.wdata[ANOMALY_CFG_SHIFT1_LSB+:ANOMALY_SHIFT_W];
+          shadow.anomaly_shift2 <= request.wdata[ANOMALY_CFG_SHIFT2_LSB+:ANOMALY_SHIFT_W];
         end
-        REG_ANOMALY_THR:    shadow.anomaly_thr <= pwdata[ANOMALY_SCORE_W-1:0];
-        REG_ANOMALY_OFFSET: shadow.anomaly_offset <= pwdata[ANOMALY_OFFSET_W-1:0];
+        REG_ANOMALY_THR:    shadow.anomaly_thr <= request.wdata[ANOMALY_SCORE_W-1:0];
+        REG_ANOMALY_OFFSET: shadow.anomaly_offset <= request.wdata[ANOMALY_OFFSET_W-1:0];
         default: begin
           if (dphi_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
-              shadow.dphi2[4*dphi_word+lane] <= pwdata[DPHI2_W*lane+:DPHI2_W];
+              shadow.dphi2[4*dphi_word+lane] <= request.wdata[DPHI2_W*lane+:DPHI2_W];
             end
           end
           if (lrj_deta_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
-              shadow.lrj_deta2[4*lrj_deta_word+lane] <= pwdata[DETA2_W*lane+:DETA2_W];
+              shadow.lrj_deta2[4*lrj_deta_word+lane] <= request.wdata[DETA2_W*lane+:DETA2_W];
             end
           end
           if (cal_hit) begin
             if (cal_had) begin
-              shadow.cal[cal_row].had_gain   <= pwdata[CAL_GAIN_LSB+:GAIN_W];
-              shadow.cal[cal_row].had_offset <= pwdata[CAL_OFFSET_LSB+:CAL_OFFSET_W];
+              shadow.cal[cal_row].had_gain   <= request.wdata[CAL_GAIN_LSB+:GAIN_W];
+              shadow.cal[cal_row].had_offset <= request.wdata[CAL_OFFSET_LSB+:CAL_OFFSET_W];
             end else begin
-              shadow.cal[cal_row].em_gain   <= pwdata[CAL_GAIN_LSB+:GAIN_W];
-              shadow.cal[cal_row].em_offset <= pwdata[CAL_OFFSET_LSB+:CAL_OFFSET_W];
+              shadow.cal[cal_row].em_gain   <= request.wdata[CAL_GAIN_LSB+:GAIN_W];
+              shadow.cal[cal_row].em_offset <= request.wdata[CAL_OFFSET_LSB+:CAL_OFFSET_W];
             end
           end
           if (hot_hit) begin
             for (int col = 0; col < NUM_COLS; col++) begin
               if (hot_col == ($bits(hot_col))'(col)) begin
-                shadow.hot_mask[col] <= pwdata[NUM_ROWS-1:0];
+                shadow.hot_mask[col] <= request.wdata[NUM_ROWS-1:0];
               end
             end
           end
           if (bias_hit) begin
-            shadow.anomaly_bias[bias_index] <= pwdata[ANOMALY_BIAS_W-1:0];
+            shadow.anomaly_bias[bias_index] <= request.wdata[ANOMALY_BIAS_W-1:0];
           end
           if (out_hit) begin
             for (int lane = 0; lane < 4; lane++) begin
-              shadow.anomaly_out_weight[4*out_word+lane] <= pwdata[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W];
+              shadow.anomaly_out_weight[4*out_word+lane] <= request.wdata[ANOMALY_WEIGHT_W*lane+:ANOMALY_WEIGHT_W];
             end
           end
         end
@@ -756,12 +746,13 @@ module ery_ro_regfile
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command <= '0;
-    end else if (setup) begin
-      command <= pwrite && !refused && addr == REG_CTRL ? pwdata[CTRL_BITS-1:0] : '0;
+    end else if (request.setup) begin
+      command <= request.accept && request.write && addr == REG_CTRL
+          ? request.wdata[CTRL_BITS-1:0] : '0;
     end
   end
 
-  assign command_now = access && commit ? command : '0;
+  assign command_now = request.commit ? command : '0;
   assign resync = command_now[CTRL_RESYNC];
   assign realign = command_now[CTRL_REALIGN];
   assign counter_clear = command_now[CTRL_COUNTER_CLEAR];

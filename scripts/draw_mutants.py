@@ -33,7 +33,7 @@ UNIT_FILES = {
     "anomaly": ("ery_anomaly.sv",),
     "readout": ("ery_readout.sv", "ery_ro_counter.sv", "ery_ro_counters.sv", "ery_ro_derand.sv",
                 "ery_ro_frame.sv", "ery_ro_latbuf.sv", "ery_ro_regfile.sv", "ery_ro_spy.sv",
-                "ery_ro_hold.sv", "ery_ro_wait.sv"),
+                "ery_ro_hold.sv", "ery_ro_wait.sv", "ery_apb_port.sv"),
 }
 
 # Units of the global stage, a block of its own

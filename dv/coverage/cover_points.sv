@@ -593,7 +593,7 @@ endmodule
 bind ery_ro_regfile ery_ro_weight_cov u_ro_weight_cov (
     .clk            (clk),
     .rst_n          (rst_n),
-    .refused_write  (setup && pwrite && weight_hit && refused),
+    .refused_write  (request.setup && request.write && weight_hit && refused),
     .active_bank_hit(addr[WEIGHT_BANK_BIT] == weight_access.active_bank),
     .shadow_bank_hit(switch_busy && addr[WEIGHT_BANK_BIT] == shadow.anomaly_bank),
     .req            (weight_req),

@@ -3,6 +3,7 @@ rtl/ery_regs_pkg.sv
 rtl/ery_ctrl_if.sv
 rtl/ery_menu_if.sv
 rtl/ery_ram_access_if.sv
+rtl/ery_apb_req_if.sv
 rtl/ery_score_if.sv
 rtl/ery_raw_if.sv
 rtl/ery_olr_if.sv
@@ -15,6 +16,7 @@ rtl/ery_ram_1r1w_model.sv
 rtl/ery_ram_1r1w.sv
 rtl/ery_ro_counter.sv
 rtl/ery_ro_counters.sv
+rtl/ery_apb_port.sv
 rtl/ery_ro_regfile.sv
 rtl/ery_ro_wait.sv
 rtl/ery_ro_hold.sv
