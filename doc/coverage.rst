@@ -218,11 +218,11 @@ testbench both count them.
    * - ``ram_reset_read_held``, ``ram_reset_on_read``, ``ram_reset_after_read``
      - ``ery_ram_rmw``
      - A table or weight write whose reset starts while an owner read holds back its row read,
-       in the cycle of the row read, and in the cycle after it
+       in the cycle its row read is due, and in the cycle after the row read
    * - ``ram_reset_write_held``, ``ram_reset_on_write``
      - ``ery_ram_rmw``
      - A write whose reset starts while an owner read holds back its row write, and in the
-       cycle of the row write
+       cycle its row write is due
    * - ``ram_reset_on_ack``, ``ram_reset_on_pready``
      - ``ery_ram_rmw``
      - A write whose reset starts in the cycle of its acknowledge, and in the cycle after it,

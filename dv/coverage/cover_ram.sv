@@ -9,8 +9,6 @@ module ery_ram_rmw_cov
     input logic req,
     input logic write,
     input logic ack,
-    input logic ram_read,
-    input logic ram_write,
     input ram_access_e state
 );
 
@@ -34,17 +32,20 @@ module ery_ram_rmw_cov
   assign reset_start = !rst_n && running;
 
   // A write cut by a reset that starts in each of its cycles
+  // The access starts no RAM cycle in a reset, so the row read and the row write are the
+  // cycles in which they were due.
   ram_reset_read_held :
   cover property (@(posedge clk)
       reset_start && req && write && state == RAM_ACCESS_IDLE && owner_read);
   ram_reset_on_read :
-  cover property (@(posedge clk) reset_start && write && ram_read);
+  cover property (@(posedge clk)
+      reset_start && req && write && state == RAM_ACCESS_IDLE && !owner_read);
   ram_reset_after_read :
   cover property (@(posedge clk) reset_start && write && state == RAM_ACCESS_READ);
   ram_reset_write_held :
   cover property (@(posedge clk) reset_start && state == RAM_ACCESS_WRITE && owner_read);
   ram_reset_on_write :
-  cover property (@(posedge clk) reset_start && ram_write);
+  cover property (@(posedge clk) reset_start && state == RAM_ACCESS_WRITE && !owner_read);
   ram_reset_on_ack :
   cover property (@(posedge clk) reset_start && ack && write);
   ram_reset_on_pready :
@@ -59,7 +60,5 @@ bind ery_ram_rmw ery_ram_rmw_cov u_ram_rmw_cov (
     .req(req),
     .write(write),
     .ack(ack),
-    .ram_read(ram_read),
-    .ram_write(ram_write),
     .state(state)
 );
