@@ -58,6 +58,35 @@ withheld jet word of ``ery_lrmerge`` added lines above M49 and M50, which follow
 down the file and were killed again by ``lrmerge_seed1``. M51 was killed again by
 ``readout_lrj_missing`` once that test ran with every assertion of the readout checker on.
 
+The transfer logic of both register files then moved into the APB4 port unit
+``rtl/ery_apb_port.sv``, and the rows of the moved and shifted lines followed them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Line that now does the job
+   * - M30
+     - The ``pready`` of a register answer in the cycle after its setup phase, now in the
+       port (``rtl/ery_apb_port.sv``).
+   * - M89
+     - The write strobe of the access phase, ``write_now`` in ``ery_gl_regs``, is now
+       ``request.commit`` in the port, with the same ``&&`` made ``||``.
+   * - M29, M35, M36, M40, M44, M56
+     - The same lines further down ``rtl/ery_ro_regfile.sv``. M36 (``spy_rd_req``) moved out
+       of the setup branch into the start of a held transfer.
+   * - M86, M87, M88, M90, M91
+     - The same lines further down ``rtl/ery_gl_regs.sv``, and M90 and M91 one line up.
+
+The draw's readout unit now includes ``ery_apb_port.sv``. At the same time the access of
+``ery_ram_rmw`` stopped starting RAM cycles in reset, which moved M22 one line down, and a
+longer comment above the withheld jet word moved M49 and M50 one line down
+``ery_lrmerge.sv``. These 16 rows were run again with ``scripts/run_mutants.py --only M22
+M29 M30 M35 M36 M40 M44 M56 M49 M50 M86 M87 M88 M89 M90 M91 --jobs 1``, and each was killed by
+the test named in the table. M30 is now caught by the readout checker (``pslverr`` or
+``prdata`` without ``pready``) and M89 by the global register checker (a refused transfer
+changed a setting).
+
 M57 to M61 carry the faults of the removed rows M11 to M15, each with its old operator and
 class, on the line that now does the old line's job. Their test is the one the old row named.
 
