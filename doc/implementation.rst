@@ -535,10 +535,11 @@ the owner's address and the request's, and the read-modify-write access of
 ``rtl/ery_ram_rmw.sv``. Its ``owner_read`` input is the network's read strobe here and the
 matrix's row read in ``ery_olr``. A request holds
 ``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
-without a network read. A read returns word ``word`` of the row in ``rdata`` with ``ack``. A
-write merges ``wdata`` into the row under the byte strobes ``wstrb`` and writes the whole row
-back, in the next cycle without a network read, so a crossing never sees a partly written
-row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
+without a network read. No access reads or writes the RAM while ``rst_n`` is low, so a request
+held through a reset starts its row read after the reset. A read returns word ``word`` of the
+row in ``rdata`` with ``ack``. A write merges ``wdata`` into the row under the byte strobes
+``wstrb`` and writes the whole row back, in the next cycle without a network read, so a
+crossing never sees a partly written row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
 is acknowledged within 20 cycles of its request, inside the 24 the interface allows. The unit
 reports the bank of the read copy on ``active_bank``, and the register file refuses writes to
 it.
@@ -559,14 +560,14 @@ until the next marker.
 the delta-eta table and the weight RAM alike. It asserts that the access neither reads nor
 writes the RAM in a cycle the owner reads, that it never reads and writes in one cycle, that it
 writes only for a write request, that the request holds until ``ack``, and that ``ack`` comes
-within 24 wait states, only with a request and for one cycle. From the second cycle of a reset
-on it asserts that the access neither acknowledges nor writes.
+within 24 wait states, only with a request and for one cycle. It asserts that the access neither
+reads nor writes the RAM in any cycle of a reset, and acknowledges nothing from the second cycle
+of a reset on.
 
 ``rtl/chk/ery_ram_written_chk.sv`` copies every row that the RAM writes and marks every byte
 that a write request sets since the start of the run, per bank and row. It takes them from the
-RAM's own enable, write enable, address and row, so a write in the first cycle of a reset
-counts and a write cut before its row write does not. It asserts that each row written holds
-the copy merged with the request's word. The anomaly checker and the overlap-removal checker
+RAM's own enable, write enable, address and row, so a write cut before its row write does not
+count. It asserts that each row written holds the copy merged with the request's word. The anomaly checker and the overlap-removal checker
 each instantiate it for their RAM, judge crossings against its copy and assert that a
 crossing reads only written bytes. It is not reset, because the RAM keeps its words across a
 reset. The overlap-removal checker
@@ -575,6 +576,68 @@ bank 1 and selects it before it fills bank 0.
 
 ``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
 lists.
+
+APB port
+~~~~~~~~
+
+Both register files serve the APB4 bus through one port unit, ``rtl/ery_apb_port.sv``:
+``ery_ro_regfile`` in ``ery_readout`` and ``ery_gl_regs`` in the global stage. The port
+handles the transfer phases, the byte-strobe rule, the wait states and the response, and each
+register file keeps its own register map. The two are joined by the interface
+``rtl/ery_apb_req_if.sv``, with modport ``port`` on the port side and ``regs`` on the register
+file's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+     - Meaning
+   * - ``setup``
+     - Port
+     - Setup phase of a transfer.
+   * - ``accept``
+     - Port
+     - Setup phase of a transfer that is not refused.
+   * - ``write``, ``addr``, ``wdata``, ``strb``
+     - Port
+     - ``pwrite``, the byte address with bits 1:0 cleared, ``pwdata`` and ``pstrb``.
+   * - ``commit``
+     - Port
+     - Access phase of an accepted register write. The register file writes in this cycle.
+   * - ``refused``
+     - Register file
+     - The map refuses the transfer of this setup phase.
+   * - ``byte_writes``
+     - Register file
+     - The address takes byte strobes. A write elsewhere with ``pstrb`` other than
+       ``4'b1111`` is refused by the port.
+   * - ``rdata``
+     - Register file
+     - Read value in the setup phase.
+   * - ``hold``
+     - Register file
+     - The transfer waits in its access phase until ``done``.
+   * - ``done``, ``done_rdata``
+     - Register file
+     - Ends a held transfer. ``pready`` rises in the next cycle with ``done_rdata`` on
+       ``prdata``.
+
+``pready``, ``pslverr`` and ``prdata`` are registers of the port. A register transfer is
+answered in the cycle after its setup phase, so it takes no wait state. A refused transfer
+gets ``pslverr`` and reads zero, and ``commit`` stays low for it, so it changes nothing. The
+readout register file holds delta-eta table, weight RAM and spy reads with ``hold``. It starts
+the RAM request or the spy read on ``accept`` and raises ``done`` when the RAM acknowledges or
+the spy data arrive. The global register file has no held transfer, and it ties ``hold``,
+``done`` and ``byte_writes`` low.
+
+To give another unit a register file, you instantiate ``ery_apb_port`` and an
+``ery_apb_req_if`` in it, decode ``addr`` into ``refused`` and ``rdata`` in the setup phase,
+and write the registers on ``commit``. A command that needs the data of the setup phase is
+taken on ``accept`` and issued on ``commit``, as ``CTRL`` is. The port is laid out inside
+``ery_readout`` and ``ery_gl_regs``, which read it from their file lists. Their synthesis and
+layout figures in this document were measured before the port became a unit of its own, and
+have not been measured again since.
 
 Constraints
 -----------
