@@ -1397,10 +1397,11 @@ path of the layout estimate is now the input of the MET CORDIC in ``ery_gl_sums`
 (``u_sums.met_y`` to ``u_sums.u_met_cordic.y_stage[1]``, 5 ps to spare), and it was a later
 step of the same CORDIC before (``y_stage[12]`` to ``y_stage[13]``, 77 ps). The worst path
 with ideal clocks and unbuffered nets is in the dijet mass of ``ery_gl_decide`` in both runs
-(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.et_low_2``). Neither path is in the RTL
-that the store change touched. The latest path has moved between these units from one
-synthesis to the next as their RTL changed. The routed ``ery_gl_decide`` and ``ery_gl_sums``
-met the clock at both corners on the RTL before the store change (see Global layout).
+(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.et_low_2``, and to ``et_high_2`` before).
+Neither path is in the RTL that the store change touched. The latest path has moved between
+these units from one synthesis to the next as their RTL changed. The routed ``ery_gl_decide``
+and ``ery_gl_sums`` met the clock at both corners on the RTL before the store change (see
+Global layout).
 
 .. list-table::
    :header-rows: 1
