@@ -524,7 +524,7 @@ figures on the same 210 tests. Its global part is measured below.
 Global stage
 ~~~~~~~~~~~~
 
-These figures were measured with ``scripts/coverage.py --part global --jobs 4`` (the global
+These figures were measured with ``scripts/coverage.py --part global --jobs 2`` (the global
 part of ``make coverage``) on the 64 tests of the global part (28 global cases and 36 unit
 tests). All 64 passed and were counted. ``ery_l1global.sv`` holds only instances and continuous
 assignments, so it carries no point.
@@ -538,7 +538,7 @@ assignments, so it carries no point.
      - Excluded lines / branches
    * - ``ery_gl_input.sv``
      - 133 / 133 (100.0%)
-     - 62 / 62 (100.0%)
+     - 64 / 64 (100.0%)
      - 0 / 0
    * - ``ery_gl_rank.sv``
      - 93 / 93 (100.0%)
@@ -565,20 +565,20 @@ assignments, so it carries no point.
      - 0 / 0
      - 1 / 0
    * - ``ery_gl_decide.sv``
-     - 202 / 202 (100.0%)
+     - 206 / 206 (100.0%)
      - 46 / 46 (100.0%)
      - 0 / 0
    * - ``ery_gl_frame.sv``
-     - 103 / 103 (100.0%)
-     - 48 / 48 (100.0%)
+     - 134 / 134 (100.0%)
+     - 44 / 44 (100.0%)
      - 0 / 0
    * - ``ery_gl_regs.sv``
      - 185 / 185 (100.0%)
      - 52 / 52 (100.0%)
      - 0 / 0
    * - Total
-     - 1144 / 1144 (100.0%)
-     - 314 / 314 (100.0%)
+     - 1179 / 1179 (100.0%)
+     - 312 / 312 (100.0%)
      - 23 / 6
 
 All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
@@ -588,7 +588,8 @@ Run time
 ~~~~~~~~
 
 The global part alone (``--part global --jobs 4``) took 5 minutes 40 seconds from an empty
-build folder, beside other work on the machine. The instance part is unchanged.
+build folder, beside other work on the machine. With ``--jobs 2`` it took 14 minutes, also
+from an empty build folder and beside other work. The instance part is unchanged.
 
 Uncovered items
 ---------------
