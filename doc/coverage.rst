@@ -23,7 +23,8 @@ run on these builds with the same plusargs and seeds as in ``make test``. The RT
      - ``dv/coverage/cover_gl.f``
 
 The modules that the global stage reuses from the instance (``ery_link_timer``,
-``ery_ro_counter`` and ``ery_trig_rom``) are counted in the instance part only, so the global
+``ery_ro_counter``, ``ery_trig_rom`` and the APB port ``ery_apb_port``) are counted in the
+instance part only, so the global
 runs never raise the instance figure. The checkers in ``rtl/chk/`` and the testbenches are
 not measured. The chip testbench (``dv/tb/tests_chip.txt``) is not part of the run: its six
 instances take longer to build than every other model together, and it reaches no line of the
@@ -515,6 +516,13 @@ clean clone of release 2.0.
 
 All 104 cover points were hit.
 
+These instance figures come from before the APB port became a unit of its own
+(``ery_apb_port.sv``) and before the RAM access stopped starting RAM cycles in reset. The
+instance part has not been run again in full since. A run on the readout, RAM and merging unit
+tests alone (``scripts/coverage.py --part instance`` with those three lists, 19 tests, all
+passing) reached every line and branch of ``ery_apb_port.sv`` (22 lines, 10 branches) and of
+``ery_ram_rmw.sv`` (31 lines, 12 branches), and hit all seven RAM reset cover points.
+
 The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
 ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
 
@@ -573,16 +581,18 @@ assignments, so it carries no point.
      - 48 / 48 (100.0%)
      - 0 / 0
    * - ``ery_gl_regs.sv``
-     - 185 / 185 (100.0%)
-     - 52 / 52 (100.0%)
+     - 174 / 174 (100.0%)
+     - 48 / 48 (100.0%)
      - 0 / 0
    * - Total
-     - 1144 / 1144 (100.0%)
-     - 314 / 314 (100.0%)
+     - 1133 / 1133 (100.0%)
+     - 310 / 310 (100.0%)
      - 23 / 6
 
 All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
-chip cases are not part of the run.
+chip cases are not part of the run. The figures of ``ery_gl_regs.sv`` and the total come from a
+run of ``scripts/coverage.py --part global --jobs 2`` after the transfer logic moved into
+``ery_apb_port``, whose lines are counted in the instance part. All 64 tests passed in it.
 
 Run time
 ~~~~~~~~

@@ -23,8 +23,8 @@ MEASURED = re.compile(r"^rtl/(?!chk/)[^/]+\.sv$")
 GLOBAL_FILE = re.compile(r"^rtl/(ery_gl_[^/]+|ery_l1global)\.sv$")
 
 # Each part is measured on its own runs only, so that neither pads the other's files. The shared
-# modules that the global stage reuses (ery_link_timer, ery_ro_counter, ery_trig_rom) stay in the
-# instance's part.
+# modules that the global stage reuses (ery_link_timer, ery_ro_counter, ery_trig_rom,
+# ery_apb_port) stay in the instance's part.
 PARTS = {
     "instance": {
         "title": "ery_l1calo",
