@@ -142,8 +142,9 @@ Verification limits
        ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
        unit testbench's loop reference and the model judge the membership itself.
    * - Neighbour words after a resync
-     - A lock that starts fewer than 6 cycles after the last crossing start loses its first
-       crossing, so at the ports two crossings with frames are never that close.
+     - A lock that starts fewer than 10 cycles after the last crossing start loses its first
+       crossing (*Interface specification*, "Neighbour ports"), so at the ports two crossings
+       with frames are never closer than 10 cycles.
        ``lrm_short_lock`` makes such locks in every instance of a ring with merging on, and the
        words of the crossing before each lock are compared, but the resync cuts every link of
        that crossing, so its words carry no jets and only their headers are compared. The
@@ -282,6 +283,11 @@ Global testbench
    * - Zero vector
      - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
        1136, although the specification gives it no meaning.
+   * - Trigger word at beat 0
+     - ``ery_gl_frame`` does not store the trigger word. It reads it at beat 0 from the output
+       registers of ``ery_gl_decide``, which hold it until the word of the next crossing, at
+       least 10 cycles later. This timing between two units is asserted by ``a_trig_held`` of
+       the frame checker in simulation only, and no proof covers it.
    * - Counter saturation
      - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.
 
