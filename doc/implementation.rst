@@ -535,8 +535,9 @@ the owner's address and the request's, and the read-modify-write access of
 ``rtl/ery_ram_rmw.sv``. Its ``owner_read`` input is the network's read strobe here and the
 matrix's row read in ``ery_olr``. A request holds
 ``req`` until ``ack``, which is high for one cycle. Every access first reads its row, in a cycle
-without a network read. No access reads or writes the RAM while ``rst_n`` is low, so a request
-held through a reset starts its row read after the reset. A read returns word ``word`` of the
+without a network read. No access reads or writes the RAM while ``rst_n`` is low. In the block the
+register file's request is cleared by the same reset, so no access survives a reset. At the
+ports of ``ery_ram_rmw`` alone, a request held through a reset starts its row read after it. A read returns word ``word`` of the
 row in ``rdata`` with ``ack``. A write merges ``wdata`` into the row under the byte strobes
 ``wstrb`` and writes the whole row back, in the next cycle without a network read, so a
 crossing never sees a partly written row. With 8 read cycles per crossing and at least 2 idle cycles between crossings, an access
@@ -1380,7 +1381,7 @@ needed. The interfaces of the global stage have no parameters, so a unit with in
 ports is its own top without a wrapper. ``ery_gl_rank``, ``ery_gl_cordic``,
 ``ery_gl_mass`` and ``ery_gl_cos_rom`` are laid out inside the unit that instantiates them.
 Its stores are small (the crossing queue of ``ery_gl_input`` has 352 bits, each store of
-``ery_gl_decide`` 160 and the frame store of ``ery_gl_frame`` 5,900) and are built from
+``ery_gl_decide`` 160 and the frame store of ``ery_gl_frame`` 5,865) and are built from
 registers, so the netlist has no macro.
 
 The constraints are those of the block (see Constraints), and no timing exception was added
@@ -1404,6 +1405,10 @@ shadow is held from the arm until the active menu loads, so the two agree for ev
 crossing. In the cycle that the active menu loads, every unit clears every mark it holds
 (``menu.load``), because a shadow write whose setup phase is in that cycle lands one cycle
 later, and a second switch can be armed and start soon after with a short ``ORBIT_LENGTH``.
+The clear reaches every register derived from a mark: the marks on ``beats``, ``xing``,
+``lists`` and ``sums``, the mark channel of the MET CORDIC, and the stage selects of
+``ery_gl_decide``. A crossing taken in the load cycle itself is not marked, and reads the
+active menu, which holds the new menu from the next cycle on.
 
 ``ery_gl_decide`` registers the select of each stage when the stage takes its crossing's part,
 once per condition (32 flops each for the jet, object and sum stages), so that one select flop
@@ -1451,7 +1456,7 @@ frame is read from the store in ``E(n) + 48``. Sent crossings start at least 10 
 so no more than five are in flight at once, and the next crossing with the same tag starts in
 ``E(n) + 52`` at the earliest.
 
-``ery_gl_frame`` keeps one entry of 1,180 bits per tag, and ``ery_gl_decide`` keeps 32 bits
+``ery_gl_frame`` keeps one entry of 1,173 bits per tag, and ``ery_gl_decide`` keeps 32 bits
 per tag in each of its four result stores. An entry is filled as the parts of its crossing
 arrive, each under its tag:
 
