@@ -7,7 +7,9 @@ in hand, and then fixed. A second reading of the fixed plan added four more case
 to 18), and so were the plans of large-radius jets and out-of-time rejection (rows 19 to 21,
 and rows 23 and 24), of jet merging across instance boundaries (rows 25 to 28) and of the
 anomaly score (rows 29 and 30). The plan of the global stage was checked the same way before
-its design work (rows G1 to G5). Row 22 is a case that a later reading of the tau path found
+its design work (rows G1 to G5), and so were the changes of its closure (one active global
+menu beside the shadow, five frame entries and one APB4 port unit for both tops), after their
+design, by one reviewer with the requirements and their description only (rows G6 to G9). Row 22 is a case that a later reading of the tau path found
 untested. Each row gives the failing case, its severity, the fix or the reason for none, and
 the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
@@ -335,3 +337,50 @@ unit tests by their line in a ``tests.txt``.
        cycles after the last, and a crossing that would is skipped and counted in
        ``FRAMES_SKIPPED``.
      - ``gl_frame_delay`` (writes under traffic in both directions)
+   * - G6
+     - A block reset alone while the host is in a transfer. The host sets up a ``STATUS`` read
+       in the last cycle of the reset and waits in its access phase from the first cycle after
+       it. The port never saw the setup phase, so ``pready`` never rises and the host waits
+       for ever. A delta-eta or weight read held in its wait states when the reset comes ends
+       the same way.
+     - High
+     - None in this release. The specification has defined this outcome since release 2.0: a
+       transfer in progress at a reset does not complete (*Interface specification*, "Reset"
+       and the reset row of the outcomes where requests meet), so the host must drop it when
+       it resets the block. Answering an access phase without its setup phase with
+       ``pslverr`` would change the APB behaviour of both tops, and is listed in
+       ``doc/known_issues.rst``.
+     - ``reset_first_cycle``, ``reset_status_first_cycle``, ``olr_reset_write``,
+       ``an_reset_write``, ``gl_reset`` and ``gl_reset_sweep`` check that no transfer
+       completes in reset and that one set up in the first cycle after it is served. No case
+       holds an access phase through a reset.
+   * - G7
+     - A ``FRAME_DELAY`` write during a switch moves a crossing's taking into the cycle in which
+       the active menu loads. If that crossing kept its new-menu mark, it would read the shadow,
+       which software may rewrite from the next cycle, and send a menu ID that was never armed
+       and trigger bits of a mixed menu. A stage select taken before the load and still in use
+       after it would do the same.
+     - Medium
+     - A crossing taken in the load cycle is not marked, and the load clears every mark and
+       every register derived from one, the stage selects of ``ery_gl_decide`` and the mark
+       channel of the MET CORDIC included. The bound checker of ``ery_gl_decide`` asserts that
+       each stage reads the menu of its crossing.
+     - ``gl_switch_load_edge`` (takings in the cycle before, of and after the load, with
+       shadow writes from the load on), ``gl_switch_edges``
+   * - G8
+     - The description of ``ery_ram_rmw`` said that a request held through a reset starts its
+       row read after it. Read at the block, a delta-eta write accepted before a reset would
+       then land after it and answer a read set up in the first cycle after the reset with
+       the write's word.
+     - Medium
+     - The register file's request is reset, so no access survives a reset of the block, and
+       the description now says so. No access reads or writes the RAM while ``rst_n`` is low,
+       which the checker of ``ery_ram_rmw`` asserts.
+     - ``ram_table_seed1``, ``ram_table_seed2``, ``ram_weight_seed1``, ``ram_weight_seed2``
+       (a reset in every cycle of an access), ``olr_reset_write``, ``an_reset_write``
+   * - G9
+     - The frame store was described as five entries of 1,180 bits. Without the seven spare
+       bits of the header, the trigger words and the request bit, an entry holds 1,173 bits.
+     - Low
+     - The description now gives 1,173 bits an entry and 5,865 bits in all.
+     - ``make synth-global`` (register count of ``u_frame``)
