@@ -7,7 +7,7 @@ of the block, each with its reason. A test that fails today is also named in
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
-Release 2.0 of the block and release 1.0 of the global stage have every feature of the
+Release 2.1 of the block and release 1.1 of the global stage have every feature of the
 specification. No entry below is a known data corruption
 or hang of the block: each is a limit of the design that the specification states, a limit of
 the verification, or a margin, with its reason.
@@ -90,6 +90,12 @@ Verification limits
 
    * - Item
      - Reason
+   * - APB transfer cut by a reset
+     - A transfer in progress when the block is reset is never answered, as the *Interface
+       specification* states under "Reset". A host that is not reset with the block and waits
+       in the access phase of that transfer waits for ever, so the host must drop the transfer
+       when it resets the block. No case holds an access phase through a reset
+       (``doc/design_review.rst``, row G6).
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
