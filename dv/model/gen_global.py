@@ -616,6 +616,7 @@ class GlobalCycleModel:
         self.skipped_total = 0
         self.sent_total = 0
         self.crossings_total = 0
+        self.switches = []
         self.reset_state(None)
 
     def reset_state(self, cycle):
@@ -771,6 +772,8 @@ class GlobalCycleModel:
             first = True
             self.busy_until = frame_start + GL_LATENCY + BEATS - 1
             self.events.setdefault(self.busy_until, []).append(("active", self.shadow.menu_id, 0))
+            self.switches.append({"crossing": self.crossings_total - 1, "start": cycle, "taken": frame_start,
+                                  "last": self.busy_until})
         frames = self.take_inputs(frame_start)
         result = self.stage.crossing(frames, bcid, self.id_locked)
         pending = Pending(self.crossings_total - 1, frame_start, bcid, result, first)
@@ -1222,6 +1225,48 @@ def write_files(folder, script, cycle_model):
         handle.write("\n".join(frame_lines) + "\n")
 
 
+def load_edges(case, name, script, cycle_model):
+    """Print where crossings are taken and shadow writes set up around the last beat L of each switch frame,
+    and refuse a case that asks for ``load_edges`` offsets that none of its switches reaches."""
+    rule = case.get("load_edges")
+    if rule is None:
+        return
+    reach = int(rule.get("reach", 3))
+    takings, first_writes = set(), set()
+    sent = {frame["crossing"]: frame["frame_start"] for frame in cycle_model.frames}
+    for index, switch in enumerate(cycle_model.switches):
+        last = switch["last"]
+        near = [(crossing, taken - last) for crossing, taken in sorted(sent.items())
+                if crossing > switch["crossing"] and -reach <= taken - last <= reach]
+        takings.update(offset for _, offset in near)
+        served = [item for item in script.transfers if item.write and item.error == 0 and item.setup >= last
+                  and (MENU_FIRST <= item.addr <= MENU_LAST or item.addr == REG_CTRL)]
+        writes, arm = [], None
+        for item in served:
+            if item.addr == REG_CTRL:
+                arm = item.setup - last
+                break
+            writes.append((item.setup - last, item.addr))
+        if writes:
+            first_writes.add(writes[0][0])
+        after = [f"{crossing} taken at L{offset:+d}" for crossing, offset in near] or ["none taken"]
+        listed = ", ".join(f"L+{offset} ({addr:04x})" for offset, addr in writes) or "none"
+        line = (f"gen_global: {name}: switch {index + 1} from crossing {switch['crossing']} (taken in cycle "
+                f"{switch['taken']}), L = {last}: {', '.join(after)}; shadow writes at {listed}")
+        if arm is not None:
+            line += f"; arm at L+{arm}"
+        following = cycle_model.switches[index + 1] if index + 1 < len(cycle_model.switches) else None
+        if following is not None and arm is not None:
+            line += f"; next switch starts at L+{following['start'] - last}, taken at L+{following['taken'] - last}"
+        print(line)
+    missing = sorted(set(rule.get("takings", [])) - takings)
+    if missing:
+        raise GlobalCaseError(f"no crossing is taken at L{missing[0]:+d} of any switch")
+    missing = sorted(set(rule.get("writes", [])) - first_writes)
+    if missing:
+        raise GlobalCaseError(f"no switch has its first shadow write set up at L+{missing[0]}")
+
+
 def generate(case, folder, name="case"):
     from model import global_stage  # noqa: PLC0415
 
@@ -1255,6 +1300,8 @@ def generate(case, folder, name="case"):
         if not 0 < passed[index] < len(frames):
             raise GlobalCaseError(f"condition {index} passes in {passed[index]} of {len(frames)} frames, "
                                   "so the case does not test its edge")
+
+    load_edges(case, name, script, cycle_model)
 
     # Refuse a case that no longer reaches what it was written for
     for key, minimum in checks.items():

@@ -114,3 +114,26 @@ def test_switch_waits_for_crossing_id_zero():
     first = [frame for frame in model.frames if frame["first_of_menu"]]
     assert len(first) == 1
     assert first[0]["bcid"] == 0 and first[0]["frame_start"] == first_tick + 160 + gen_global.FRAME_DELAY_RESET
+
+
+@pytest.mark.parametrize("raised_by", [7, 8, 9, 10, 11])
+def test_raised_delay_takes_a_crossing_near_the_last_beat_of_the_switch(raised_by):
+    value = gen_global.FRAME_DELAY_RESET + raised_by
+    case = base_case(actions=[{"tick": 19, "do": "frame_delay", "value": value, "offset": 4, "exact": True},
+                              {"tick": 20, "do": "source_delay", "value": value}])
+    script, first_tick, model = play(case)
+
+    # Crossing 20 is taken 9 cycles before L without the raise
+    switch = model.switches[0]
+    taken = {frame["crossing"]: frame["frame_start"] for frame in model.frames}
+    print(f"raised by {raised_by}: crossing 20 taken in L{taken[20] - switch['last']:+d}")
+    assert switch["crossing"] == 16
+    assert switch["last"] == switch["taken"] + gen_global.GL_LATENCY + gen_global.BEATS - 1
+    assert taken[20] - switch["last"] == raised_by - 9
+
+    # Offsets that the switch reaches pass, others are refused
+    case["load_edges"] = {"takings": [raised_by - 9]}
+    gen_global.load_edges(case, "test", script, model)
+    case["load_edges"] = {"takings": [raised_by - 8], "reach": 0}
+    with pytest.raises(gen_global.GlobalCaseError):
+        gen_global.load_edges(case, "test", script, model)
