@@ -710,6 +710,12 @@ stage keeps starting crossings with every input absent, and every counter is the
      - Shadow writes, ``MENU_ARM``, ``STATUS`` and ``ACTIVE_MENU_ID`` pinned to the cycles around
        the last beat of a switch frame, and ``MENU_ARM`` in the cycle before and in the cycle of
        the start of a crossing with ID 0
+   * - ``gl_switch_load_edge``
+     - Crossings taken (first input beat) in L - 2 to L + 2 of the last beat L of a switch frame,
+       placed by ``FRAME_DELAY`` raised under traffic, while every shadow field that the frame
+       shows is rewritten from L or L + 1 and armed again. One switch arms in L + 6, so that the
+       next starts in L + 8 while the last crossing of the old menu is taken in L + 10. Written
+       by ``scripts/gen_gl_switch_load_edge_case.py``, and its description lists every placement
    * - ``gl_list_order``
      - Inputs whose lists break the instance's order. The frame is compared without the lists
        and MHT, which the specification leaves undefined, and every other field must hold
