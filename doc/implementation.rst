@@ -636,9 +636,7 @@ To give another unit a register file, you instantiate ``ery_apb_port`` and an
 ``ery_apb_req_if`` in it, decode ``addr`` into ``refused`` and ``rdata`` in the setup phase,
 and write the registers on ``commit``. A command that needs the data of the setup phase is
 taken on ``accept`` and issued on ``commit``, as ``CTRL`` is. The port is laid out inside
-``ery_readout`` and ``ery_gl_regs``, which read it from their file lists. Their synthesis and
-layout figures in this document were measured before the port became a unit of its own, and
-have not been measured again since.
+``ery_readout`` and ``ery_gl_regs``, which read it from their file lists.
 
 Constraints
 -----------
