@@ -709,7 +709,9 @@ the second the first release after it, the third the block with the tau path, th
 block with large-radius jets, the fifth the block with out-of-time rejection, the sixth the
 block with jet merging and the seventh the block with the anomaly score, all measured by
 ``make synth`` (the third and the fifth to seventh by the synthesis step of ``make gate-sim``,
-which runs ``make synth``).
+which runs ``make synth``). The column of release 2.1 comes from the synthesis steps
+``synth-l1calo`` and ``synth-global`` of the one ``make pnr`` of the release (see Layout), on
+commit 9a2d7f6, which are the two targets of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -723,6 +725,7 @@ which runs ``make synth``).
      - With jet merging
      - With the anomaly score
      - Release 2.0
+     - Release 2.1
    * - Cells
      - 751,762
      - 581,007
@@ -732,6 +735,7 @@ which runs ``make synth``).
      - 933,456
      - 966,669
      - 966,092
+     - 965,430
    * - Registers
      - 163,680
      - 85,107
@@ -741,6 +745,7 @@ which runs ``make synth``).
      - 147,222
      - 151,766
      - 151,808
+     - 151,766
    * - Area
      - 132,389 um2
      - 103,962 um2
@@ -750,6 +755,7 @@ which runs ``make synth``).
      - 156,329 um2
      - 163,917 um2
      - 163,894 um2
+     - 163,805 um2
    * - Macros
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
      - The same
@@ -758,6 +764,7 @@ which runs ``make synth``).
      - The same
      - The same
      - 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256``, 3 ``fakeram7_64x256``
+     - The same
      - The same
    * - Worst setup slack, layout estimate
      - 3 ps
@@ -768,6 +775,7 @@ which runs ``make synth``).
      - 5 ps
      - 19 ps
      - 8 ps
+     - 5 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -310 ps (total -107,097 ps)
      - -148 ps (total -1,351 ps)
@@ -777,8 +785,16 @@ which runs ``make synth``).
      - -159 ps (total -5,044 ps)
      - -216 ps (total -4,039 ps)
      - -276 ps (total -12,643 ps)
+     - -151 ps (total -3,499 ps)
 
-The release adds the withheld jet word of ``ery_lrmerge`` to the synthesis with the anomaly
+Release 2.1 gives 42 fewer registers than release 2.0, all in ``u_jet_sort``, whose RTL did
+not change, and 662 fewer cells. ``u_readout`` keeps 13,082 registers with its APB4 port in
+``ery_apb_port``, and every unit has the count of the column with the anomaly score in the
+table of registers by unit below. Its latest path of the layout estimate is the
+one-stage compare of ``ery_seed`` (``u_seed.tower_et`` to ``u_seed.seed``), with 5 ps to spare,
+and the routed ``ery_seed`` meets the clock with the margin of the Layout table.
+
+Release 2.0 added the withheld jet word of ``ery_lrmerge`` to the synthesis with the anomaly
 score. Synthesis now gives 42 more registers in ``u_jet_sort``, whose RTL did not change. The
 latest path of the layout estimate runs in ``ery_tau`` from the isolation cut to its product
 (``u_tau.iso_cut`` to ``u_tau.cut_product``) with 8 ps to spare, and the worst path with ideal
