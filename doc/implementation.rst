@@ -1525,76 +1525,55 @@ trigger word read at beat 0 carries the tag of the frame (``a_trig_held``).
 Global synthesis
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make synth-global`` with ``IMPL=build/impl`` and
-``IMPL_CORES=2``, once on the RTL before the frame store was sized (eight entries that hold
-the whole frame, each with reset) and once on the RTL of this revision (five entries, see
-Crossing tags and the frame store). ``make synth`` was not run on this revision. The latest
-path of the layout estimate is now the input of the MET CORDIC in ``ery_gl_sums``
-(``u_sums.met_y`` to ``u_sums.u_met_cordic.y_stage[1]``, 5 ps to spare), and it was a later
-step of the same CORDIC before (``y_stage[12]`` to ``y_stage[13]``, 77 ps). The worst path
-with ideal clocks and unbuffered nets is in the dijet mass of ``ery_gl_decide`` in both runs
-(``u_decide.u_mass.jet_et`` to ``u_decide.u_mass.et_low_2``, and to ``et_high_2`` before).
-Neither path is in the RTL that the store change touched. The latest path has moved between
-these units from one synthesis to the next as their RTL changed. The routed ``ery_gl_decide``
-and ``ery_gl_sums`` met the clock at both corners on the RTL before the store change (see
+The figures of release 1.1 come from the synthesis step ``synth-global`` of the one ``make
+pnr`` of the release, on commit 9a2d7f6 (see Global layout). The other columns were measured
+by ``make synth-global`` with ``IMPL_CORES=2`` while the release was built: on the RTL of
+release 1.0, with one active menu in place of the stage copies (see Global menu), and with
+five frame entries in place of eight (see Crossing tags and the frame store), each change
+alone. The two changes together take 8,240 registers and 19,529 cells off release 1.0.
+
+The latest path of the layout estimate is a step of the MET CORDIC in ``ery_gl_sums``
+(``u_sums.u_met_cordic.y_stage[11]`` to ``y_stage[12]``), with 6 ps to spare, as it was in
+release 1.0 with 77 ps. The worst path with ideal clocks and unbuffered nets is in the dijet
+mass of ``ery_gl_decide``. Neither runs through a menu multiplexer or the frame store, and
+the latest path has moved between the CORDIC, the dijet mass and the path from the beat
+registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` from one synthesis to the
+next. The routed ``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see
 Global layout).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure (``make synth-global``)
-     - Eight entries with reset
-     - Five entries
-   * - Cells
-     - 308,820
-     - 294,575
-   * - Registers
-     - 54,313
-     - 49,886
-   * - Area
-     - 45,057 um2
-     - 42,621 um2
-   * - Worst setup slack, layout estimate
-     - 77 ps
-     - 5 ps
-   * - Worst setup slack, ideal clock and unbuffered nets
-     - -182 ps (total -10,426 ps)
-     - -290 ps (total -36,967 ps)
-   * - Peak memory of synthesis
-     - 1,904 MB
-     - 1,812 MB
-
-With one active menu in place of the stage copies (see Global menu), ``make synth-global
-IMPL=build/impl IMPL_CORES=2`` gave the figures below, against a run of the same command on
-the RTL just before the change. The latest path of the layout estimate is then the path from
-the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` (12 ps to spare),
-and the worst path with ideal clocks is in the dijet mass (``u_decide.u_mass.row_sinh`` to
-``u_decide.u_mass.ss_low_2``). Neither runs through a menu multiplexer.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure (``make synth-global``)
-     - Stage copies
+     - Release 1.0
      - One active menu
+     - Five frame entries
+     - Release 1.1
    * - Cells
      - 308,820
      - 305,269
+     - 294,575
+     - 289,291
    * - Registers
      - 54,313
      - 50,499
+     - 49,886
+     - 46,073
    * - Area
      - 45,057 um2
      - 44,137 um2
+     - 42,621 um2
+     - 41,623 um2
    * - Worst setup slack, layout estimate
      - 77 ps
      - 12 ps
+     - 5 ps
+     - 6 ps
    * - Worst setup slack, ideal clock and unbuffered nets
      - -182 ps (total -10,426 ps)
      - -216 ps (total -21,452 ps)
-   * - Registers of ``u_decide``, ``u_regs``, ``u_frame``, ``u_sums``, ``u_input``
-     - 16,222, 7,393, 10,288, 6,143, 2,099
-     - 7,520, 12,326, 10,256, 6,142, 2,087
+     - -290 ps (total -36,967 ps)
+     - -306 ps (total -27,539 ps)
 
 ``make synth-global`` counts the registers of the flat netlist per unit, as ``make
 synth-l1calo`` does for the block.
@@ -1603,29 +1582,29 @@ synth-l1calo`` does for the block.
    :header-rows: 1
 
    * - Instance (``make synth-global``)
-     - Registers, eight entries with reset
-     - Registers, five entries
+     - Release 1.0
+     - Release 1.1
    * - ``u_decide``
      - 16,222
-     - 15,834
+     - 7,133
    * - ``u_sort``
      - 12,168
      - 12,168
    * - ``u_frame``
      - 10,288
-     - 6,249
+     - 6,217
    * - ``u_regs``
      - 7,393
-     - 7,393
+     - 12,326
    * - ``u_sums``
      - 6,143
-     - 6,143
+     - 6,142
    * - ``u_input``
      - 2,099
-     - 2,099
+     - 2,087
    * - Total
      - 54,313
-     - 49,886
+     - 46,073
 
 Global layout
 ~~~~~~~~~~~~~
