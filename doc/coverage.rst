@@ -489,123 +489,13 @@ modules check the results against a reference.
 Measured figures
 ----------------
 
-These figures were measured with ``make coverage`` (``python3 scripts/coverage.py``) on all
-210 tests of the lists named above, every one of them passing, in a run of ``.ci/run`` on a
-clean clone of release 2.0.
+These figures were measured with ``make coverage`` (``python3 scripts/coverage.py --jobs 8``)
+in a run of ``.ci/run`` on a clean clone of commit 8c905c6 (releases 2.1 and 1.1), with 211
+instance tests and 64 global tests, every one of them passing and counted. The global case
+``gl_switch_load_edge`` was added after that commit and is not in these figures.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Excluded lines / branches
-   * - Link receiver
-     - 293 / 293 (100.0%)
-     - 112 / 112 (100.0%)
-     - 0 / 0
-   * - Tower calibration
-     - 150 / 150 (100.0%)
-     - 32 / 32 (100.0%)
-     - 6 / 0
-   * - Line buffer
-     - 11 / 11 (100.0%)
-     - 6 / 6 (100.0%)
-     - 0 / 0
-   * - Window sums
-     - 53 / 53 (100.0%)
-     - 18 / 18 (100.0%)
-     - 14 / 0
-   * - Pileup
-     - 85 / 85 (100.0%)
-     - 22 / 22 (100.0%)
-     - 6 / 0
-   * - Seed finder
-     - 109 / 109 (100.0%)
-     - 22 / 22 (100.0%)
-     - 4 / 0
-   * - E/gamma
-     - 139 / 139 (100.0%)
-     - 16 / 16 (100.0%)
-     - 0 / 0
-   * - Taus
-     - 129 / 129 (100.0%)
-     - 22 / 22 (100.0%)
-     - 0 / 0
-   * - Sideband delay line of the three finders
-     - 5 / 5 (100.0%)
-     - 2 / 2 (100.0%)
-     - 0 / 0
-   * - Sorter
-     - 110 / 110 (100.0%)
-     - 40 / 40 (100.0%)
-     - 2 / 2
-   * - Overlap removal
-     - 179 / 179 (100.0%)
-     - 46 / 46 (100.0%)
-     - 0 / 0
-   * - Table and weight RAM access (``ery_ram_rmw.sv``)
-     - 31 / 31 (100.0%)
-     - 12 / 12 (100.0%)
-     - 2 / 0
-   * - Energy sums
-     - 572 / 575 (99.5%)
-     - 90 / 90 (100.0%)
-     - 0 / 0
-   * - Large-radius jets
-     - 113 / 113 (100.0%)
-     - 16 / 16 (100.0%)
-     - 0 / 0
-   * - Jet merging
-     - 230 / 230 (100.0%)
-     - 30 / 30 (100.0%)
-     - 14 / 0
-   * - Readout
-     - 848 / 848 (100.0%)
-     - 246 / 246 (100.0%)
-     - 0 / 0
-   * - Anomaly score
-     - 168 / 168 (100.0%)
-     - 54 / 54 (100.0%)
-     - 0 / 0
-   * - RAM models
-     - 12 / 12 (100.0%)
-     - 8 / 8 (100.0%)
-     - 0 / 0
-   * - Total
-     - 3237 / 3240 (99.9%)
-     - 794 / 794 (100.0%)
-     - 48 / 2
-
-All 104 cover points were hit.
-
-These instance figures come from before the APB port became a unit of its own
-(``ery_apb_port.sv``) and before the RAM access stopped starting RAM cycles in reset. The
-instance part has not been run again in full since. A run on the readout, RAM and merging unit
-tests alone (``scripts/coverage.py --part instance`` with those three lists, 19 tests, all
-passing) reached every line and branch of ``ery_apb_port.sv`` (22 lines, 10 branches) and of
-``ery_ram_rmw.sv`` (31 lines, 12 branches), and hit all seven RAM reset cover points.
-
-The long throughput cases of ``dv/tb/tests_long.txt`` and the model tests of
-``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
-
-``make coverage JOBS=3`` on the tree that holds the global stage gave the same instance
-figures on the same 210 tests. Its global part is measured below.
-
-Global stage
-~~~~~~~~~~~~
-
-These figures were measured with ``scripts/coverage.py --part global --jobs 2`` (the global
-part of ``make coverage``) on the 64 tests of the global part (28 global cases and 36 unit
-tests). All 64 passed and were counted. ``ery_l1global.sv`` holds only instances and continuous
-assignments, so it carries no point.
-
-These figures are of the RTL with a menu copy in each stage. The global part was not measured
-again after the change to one active menu and the new-menu mark, which added lines to
-``ery_gl_input.sv``, ``ery_gl_sort.sv``, ``ery_gl_sums.sv``, ``ery_gl_cordic.sv``,
-``ery_gl_decide.sv`` and ``ery_gl_regs.sv``. The clear of a mark in the cycle that the active
-menu loads is reached only by the global cases, because the unit testbenches of the sort, sums
-and CORDIC keep ``menu.load`` and ``mark_clear`` low.
+Instance
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -614,69 +504,248 @@ and CORDIC keep ``menu.load`` and ``mark_clear`` low.
      - Lines
      - Branches
      - Excluded lines / branches
-   * - ``ery_gl_input.sv``
-     - 133 / 133 (100.0%)
-     - 64 / 64 (100.0%)
+   * - ``ery_anomaly.sv``
+     - 168 / 168 (100.0%)
+     - 54 / 54 (100.0%)
      - 0 / 0
-   * - ``ery_gl_rank.sv``
-     - 93 / 93 (100.0%)
-     - 32 / 32 (100.0%)
+   * - ``ery_apb_port.sv``
+     - 22 / 22 (100.0%)
+     - 10 / 10 (100.0%)
      - 0 / 0
-   * - ``ery_gl_sort.sv``
-     - 49 / 49 (100.0%)
+   * - ``ery_egamma.sv``
+     - 139 / 139 (100.0%)
+     - 16 / 16 (100.0%)
+     - 0 / 0
+   * - ``ery_line_buf.sv``
+     - 11 / 11 (100.0%)
      - 6 / 6 (100.0%)
      - 0 / 0
-   * - ``ery_gl_sums.sv``
-     - 156 / 156 (100.0%)
-     - 44 / 44 (100.0%)
-     - 12 / 0
-   * - ``ery_gl_cordic.sv``
-     - 72 / 72 (100.0%)
+   * - ``ery_link_crc.sv``
+     - 8 / 8 (100.0%)
+     - 0 / 0 (100.0%)
+     - 0 / 0
+   * - ``ery_link_lane.sv``
+     - 130 / 130 (100.0%)
+     - 46 / 46 (100.0%)
+     - 0 / 0
+   * - ``ery_link_read.sv``
+     - 103 / 103 (100.0%)
+     - 36 / 36 (100.0%)
+     - 0 / 0
+   * - ``ery_link_timer.sv``
+     - 52 / 52 (100.0%)
+     - 30 / 30 (100.0%)
+     - 0 / 0
+   * - ``ery_lrjet.sv``
+     - 113 / 113 (100.0%)
+     - 16 / 16 (100.0%)
+     - 0 / 0
+   * - ``ery_lrmerge.sv``
+     - 137 / 137 (100.0%)
+     - 22 / 22 (100.0%)
+     - 14 / 0
+   * - ``ery_lrmerge_side.sv``
+     - 93 / 93 (100.0%)
+     - 8 / 8 (100.0%)
+     - 0 / 0
+   * - ``ery_olr.sv``
+     - 98 / 98 (100.0%)
+     - 22 / 22 (100.0%)
+     - 0 / 0
+   * - ``ery_olr_compact.sv``
+     - 41 / 41 (100.0%)
+     - 10 / 10 (100.0%)
+     - 0 / 0
+   * - ``ery_olr_match.sv``
+     - 40 / 40 (100.0%)
      - 14 / 14 (100.0%)
+     - 0 / 0
+   * - ``ery_pileup.sv``
+     - 85 / 85 (100.0%)
+     - 22 / 22 (100.0%)
+     - 6 / 0
+   * - ``ery_ram_1p_model.sv``
+     - 6 / 6 (100.0%)
+     - 4 / 4 (100.0%)
+     - 0 / 0
+   * - ``ery_ram_1r1w_model.sv``
+     - 6 / 6 (100.0%)
+     - 4 / 4 (100.0%)
+     - 0 / 0
+   * - ``ery_ram_rmw.sv``
+     - 31 / 31 (100.0%)
+     - 12 / 12 (100.0%)
+     - 2 / 0
+   * - ``ery_readout.sv``
+     - 3 / 3 (100.0%)
+     - 0 / 0 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_counter.sv``
+     - 9 / 9 (100.0%)
+     - 0 / 0 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_derand.sv``
+     - 113 / 113 (100.0%)
+     - 42 / 42 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_frame.sv``
+     - 161 / 161 (100.0%)
+     - 56 / 56 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_hold.sv``
+     - 26 / 26 (100.0%)
+     - 12 / 12 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_latbuf.sv``
+     - 35 / 35 (100.0%)
+     - 14 / 14 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_regfile.sv``
+     - 387 / 387 (100.0%)
+     - 86 / 86 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_spy.sv``
+     - 58 / 58 (100.0%)
+     - 18 / 18 (100.0%)
+     - 0 / 0
+   * - ``ery_ro_wait.sv``
+     - 34 / 34 (100.0%)
+     - 16 / 16 (100.0%)
+     - 0 / 0
+   * - ``ery_sb_delay.sv``
+     - 5 / 5 (100.0%)
+     - 2 / 2 (100.0%)
+     - 0 / 0
+   * - ``ery_seed.sv``
+     - 109 / 109 (100.0%)
+     - 22 / 22 (100.0%)
+     - 4 / 0
+   * - ``ery_sort.sv``
+     - 3 / 3 (100.0%)
+     - 0 / 0 (100.0%)
+     - 0 / 0
+   * - ``ery_sort_core.sv``
+     - 62 / 62 (100.0%)
+     - 28 / 28 (100.0%)
+     - 2 / 2
+   * - ``ery_sort_merge.sv``
+     - 26 / 26 (100.0%)
+     - 10 / 10 (100.0%)
+     - 0 / 0
+   * - ``ery_sort_rank.sv``
+     - 19 / 19 (100.0%)
+     - 2 / 2 (100.0%)
+     - 0 / 0
+   * - ``ery_sums.sv``
+     - 140 / 140 (100.0%)
+     - 44 / 44 (100.0%)
+     - 0 / 0
+   * - ``ery_sums_ht.sv``
+     - 53 / 53 (100.0%)
+     - 14 / 14 (100.0%)
+     - 0 / 0
+   * - ``ery_sums_xy.sv``
+     - 89 / 89 (100.0%)
+     - 32 / 32 (100.0%)
+     - 0 / 0
+   * - ``ery_tau.sv``
+     - 129 / 129 (100.0%)
+     - 22 / 22 (100.0%)
+     - 0 / 0
+   * - ``ery_tower_cal.sv``
+     - 150 / 150 (100.0%)
+     - 32 / 32 (100.0%)
+     - 6 / 0
+   * - ``ery_trig_rom.sv``
+     - 290 / 293 (99.0%)
+     - 0 / 0 (100.0%)
+     - 0 / 0
+   * - ``ery_win_sum.sv``
+     - 52 / 52 (100.0%)
+     - 18 / 18 (100.0%)
+     - 0 / 0
+   * - ``ery_wsum_csa.sv``
+     - 1 / 1 (100.0%)
+     - 0 / 0 (100.0%)
+     - 14 / 0
+   * - Total
+     - 3237 / 3240 (99.9%)
+     - 802 / 802 (100.0%)
+     - 48 / 2
+
+All 104 cover points were hit. The long throughput cases of ``dv/tb/tests_long.txt`` and the
+model tests of ``dv/tests.txt`` are not part of the run. The model tests exercise no RTL.
+
+Global stage
+~~~~~~~~~~~~
+
+``ery_l1global.sv`` holds only instances and continuous assignments, so it carries no point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Excluded lines / branches
+   * - ``ery_gl_cordic.sv``
+     - 79 / 79 (100.0%)
+     - 18 / 18 (100.0%)
      - 8 / 2
+   * - ``ery_gl_cos_rom.sv``
+     - 51 / 51 (100.0%)
+     - 0 / 0 (100.0%)
+     - 1 / 0
+   * - ``ery_gl_decide.sv``
+     - 215 / 215 (100.0%)
+     - 54 / 54 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_frame.sv``
+     - 127 / 127 (100.0%)
+     - 42 / 42 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_input.sv``
+     - 145 / 145 (100.0%)
+     - 70 / 70 (100.0%)
+     - 0 / 0
    * - ``ery_gl_mass.sv``
      - 100 / 100 (100.0%)
      - 10 / 10 (100.0%)
      - 2 / 4
-   * - ``ery_gl_cos_rom.sv``
-     - 51 / 51 (100.0%)
-     - 0 / 0
-     - 1 / 0
-   * - ``ery_gl_decide.sv``
-     - 206 / 206 (100.0%)
-     - 46 / 46 (100.0%)
-     - 0 / 0
-   * - ``ery_gl_frame.sv``
-     - 134 / 134 (100.0%)
-     - 44 / 44 (100.0%)
+   * - ``ery_gl_rank.sv``
+     - 93 / 93 (100.0%)
+     - 32 / 32 (100.0%)
      - 0 / 0
    * - ``ery_gl_regs.sv``
-     - 174 / 174 (100.0%)
+     - 178 / 178 (100.0%)
      - 48 / 48 (100.0%)
      - 0 / 0
+   * - ``ery_gl_sort.sv``
+     - 62 / 62 (100.0%)
+     - 12 / 12 (100.0%)
+     - 0 / 0
+   * - ``ery_gl_sums.sv``
+     - 165 / 165 (100.0%)
+     - 46 / 46 (100.0%)
+     - 12 / 0
    * - Total
-     - 1179 / 1179 (100.0%)
-     - 312 / 312 (100.0%)
+     - 1215 / 1215 (100.0%)
+     - 332 / 332 (100.0%)
      - 23 / 6
 
-All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own. The
-chip cases are not part of the run. The figures of ``ery_gl_regs.sv`` and the total come from a
-run of ``scripts/coverage.py --part global --jobs 2`` after the transfer logic moved into
-``ery_apb_port``, whose lines are counted in the instance part. All 64 tests passed in it.
-
-The global part was measured again with ``scripts/coverage.py --part global --jobs 2`` once the
-cover properties of the global checkers were judged. All 64 tests passed and were counted, and
-the figures above were the same. All 41 cover properties of the global checkers were hit. The
-fewest hits were those of ``c_clear_with_increment`` (5), ``c_tau_zero_et`` (13),
-``c_lrj_zero_et`` (17) and ``c_eg_zero_et`` (19).
+All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own, and
+all 41 cover properties of the global checkers. The clear of a new-menu mark in the cycle that
+the active menu loads is reached only by the global cases, because the unit testbenches of the
+sort, sums and CORDIC keep ``menu.load`` and ``mark_clear`` low. The chip cases are not part of
+the run.
 
 Run time
 ~~~~~~~~
 
-The global part alone (``--part global --jobs 4``) took 5 minutes 40 seconds from an empty
-build folder, beside other work on the machine. With ``--jobs 2`` on a heavily loaded machine
-(load average near 40 on 8 cores) it took 29 minutes, 11 of them to compile the models. The
-instance part is unchanged.
+In the ``.ci/run`` of the measured figures, ``make coverage`` took 2,571 s, 769 s of them to
+compile the models, beside ``make mutants`` and with the layouts of ``make pnr`` and the
+mutant proofs running on the same 8 cores. The global part alone (``--part global --jobs 4``)
+took 5 minutes 40 seconds from an empty build folder, beside other work on the machine.
 
 Uncovered items
 ---------------
