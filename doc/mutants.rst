@@ -491,6 +491,11 @@ partitions).
 Results
 -------
 
+A run of ``make mutants`` in ``.ci/run`` on a clean clone of commit 8c905c6 (releases 2.1 and
+1.1) closed with 75 passed, 0 failed, 9 proved equivalent and 2 waived over all 86 rows of both
+blocks, in 725 s beside ``make coverage``. The equivalence proofs of the 9 rows were run again
+on the same RTL by ``make mutant-proofs`` (see Equivalence proofs).
+
 The table below gives the ``status`` column of ``dv/mutants/mutants.tsv``, as recorded by
 ``scripts/run_mutants.py --record`` (the script of ``make mutants``) on release 2.0. A run of
 ``make mutants`` in ``.ci/run`` on a clean clone of the release closed with 48 passed, 0
