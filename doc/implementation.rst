@@ -1778,25 +1778,15 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 966,092 cells, so it is laid out unit by unit. Paths between
+     - Not run. The block has 965,430 cells, so it is laid out unit by unit. Paths between
        units are covered only by the port budgets of the constraints. The tightest path of
-       the block synthesis, into the isolation product of ``ery_tau``, meets the layout
-       estimate by 8 ps.
+       the block synthesis, the one-stage compare of ``ery_seed``, meets the layout estimate
+       by 5 ps.
    * - Layout of the whole global stage
-     - Not run. ``ery_l1global`` has over 300,000 cells, so it is laid out unit by unit, and paths
-       between its units are covered only by the port budgets of the constraints.
-   * - ``make pnr`` over the global units
-     - Not run as one command in this revision. Each global unit was laid out, checked and
-       proved by its own ``make pnr-<unit>`` on the RTL with eight frame entries, and
-       ``make gate-sim-global`` was run on its own, so the summary table of ``make pnr`` was
-       not written for them.
-   * - Other global cases on the netlist
-     - Not run. The global netlist runs only the case ``gl_basic``.
-   * - Layout of the global units after the change to one active menu
-     - Not run. The rows of Global layout are of the RTL with stage copies, and
-       ``ery_gl_decide``, ``ery_gl_regs``, ``ery_gl_sums``, ``ery_gl_sort``, ``ery_gl_input``
-       and ``ery_gl_frame`` have changed since.
-
-   * - Layout of ``ery_gl_input``, ``ery_gl_decide`` and ``ery_gl_frame`` with five tags
-     - Not run. Their rows in Global layout are of the RTL with eight frame entries. Only
-       ``make synth-global`` was run on the RTL with five.
+     - Not run. ``ery_l1global`` has over 280,000 cells, so it is laid out unit by unit, and
+       paths between its units are covered only by the port budgets of the constraints. The
+       tightest path of its synthesis, a step of the MET CORDIC, meets the layout estimate by
+       6 ps.
+   * - Other cases on the netlists
+     - Not run. The block netlist runs only the case ``basic_n3`` and the global netlist only
+       ``gl_basic``, each beside its start from unknown state.
