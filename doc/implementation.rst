@@ -1747,8 +1747,11 @@ the unit.
 Global netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-global`` was simulated by ``make gate-sim-global`` with the ASAP7
-cell models, without timing. Every register starts unknown. The results below are of the
+The netlist of ``make synth-global`` of commit 9a2d7f6 was simulated by ``make
+gate-sim-global`` with the ASAP7 cell models, without timing. Every register starts unknown,
+the frame entries that have no reset included. The results below are those of a run of
+``make -o synth-global gate-sim-global`` on the netlist that the ``make pnr`` of the release
+wrote, beside that run. The results below are of the
 netlist with eight frame entries, and ``make gate-sim-global`` was not run again with five.
 
 .. list-table::
@@ -1764,7 +1767,8 @@ netlist with eight frame entries, and ``make gate-sim-global`` was not run again
        cycles with known data, and at least one global frame started
      - Passed
    * - ``tb_l1global`` with the case ``gl_basic``
-       (202 crossings, 186 frames compared whole, 197 APB writes, 78 reads)
+       (202 crossings, 187 frames compared whole, 134 requests, 197 APB writes, 78 reads,
+       latency 40 cycles in every frame)
      - Passed
 
 Not run
