@@ -1366,9 +1366,11 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of the block synthesis was simulated by ``make gate-sim`` on the present RTL, with the ASAP7 cell models and the RAM macro models in ``syn/sim``
-(written to the behaviour that the RAM wrappers expect), without timing. Every register
-starts unknown.
+The netlist of the block synthesis of commit 9a2d7f6 was simulated by ``make gate-sim``, with
+the ASAP7 cell models and the RAM macro models in ``syn/sim`` (written to the behaviour that
+the RAM wrappers expect), without timing. Every register starts unknown. The results below
+are those of a run of ``make -o synth-l1calo gate-sim`` on the netlist that the ``make pnr``
+of the release wrote, beside that run.
 
 .. list-table::
    :header-rows: 1
@@ -1380,7 +1382,8 @@ starts unknown.
        ``pslverr``, ``busy`` and the valid and kind bits of ``nb_low_out`` and ``nb_high_out``
        checked known on each of 400 cycles after reset, with the neighbour inputs at zero
      - Passed
-   * - ``tb_l1calo`` with the case ``basic_n3`` (90 crossings, 76 APB writes, 13 reads)
+   * - ``tb_l1calo`` with the case ``basic_n3`` (90 crossings, 76 APB writes, 13 reads, 360
+       neighbour words checked)
      - Passed
 
 Global stage
