@@ -1082,16 +1082,22 @@ latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows were measured by one ``make pnr`` over every layout top (``IMPL_CORES=6
-PNR_JOBS=3``, 51 minutes of wall time beside other work on the machine), on the release RTL.
-The run started one change earlier, and the fix of the withheld jet word in
-``rtl/ery_lrmerge.sv`` was in place before the layout of ``ery_lrmerge`` began, so every row
-is a layout of the release RTL. ``make gate-sim`` was then run again on the same RTL, and its
-block synthesis and netlist tests are the ones given in this document. WNS and TNS are in ps,
-taken from the routed and extracted layout at the slow (WC) and fast (BC) corners. The cells,
-area and registers are those of the synthesis of each top, and the routed cells those of the
-routed netlist without fill, decap and tap cells. The flow time is that of the stock flow on
-2 cores, with other layouts and tests running beside it.
+The rows of both blocks were measured by one ``make pnr`` over all 24 layout tops, the 18 of
+the block and the 6 of the global stage (``IMPL_CORES=6 PNR_JOBS=3``), on commit 9a2d7f6, the
+RTL of releases 2.1 and 1.1. The run took 95 minutes of wall time beside ``.ci/run``, the
+mutant proofs and other tests on the same 8 cores. It also ran both syntheses of ``make synth``
+(``synth-l1calo`` and ``synth-global``) and the block's netlist tests, which passed. The disk
+of the machine filled while ``ery_gl_regs`` and ``ery_gl_input`` were being laid out, so
+those two layouts and the global netlist tests did not finish in that run. They were run
+again on the same commit by ``make pnr PNR_UNITS="ery_gl_regs ery_gl_input"``, which also
+repeats both netlist tests (see Global layout). Every top is routed with no unrouted net and
+no router DRC violation, meets setup and hold at both corners, and has its routed netlist
+proved equal to its RTL.
+
+WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast
+(BC) corners. The cells, area and registers are those of the synthesis of each top, and the
+routed cells those of the routed netlist without fill, decap and tap cells. The flow time is
+that of the stock flow on 2 cores, with other layouts and tests running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1121,7 +1127,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 12.2 / 0.0
      - 0
      - 0
-     - 443
+     - 1166
      - pass
      - equivalent
    * - ery_sort
@@ -1135,7 +1141,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.5 / 0.0
      - 0
      - 0
-     - 823
+     - 1664
      - pass
      - equivalent
    * - ery_egamma
@@ -1149,7 +1155,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 14.4 / 0.0
      - 0
      - 0
-     - 876
+     - 1000
      - pass
      - equivalent
    * - ery_tau
@@ -1163,7 +1169,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 11.4 / 0.0
      - 0
      - 0
-     - 644
+     - 909
      - pass
      - equivalent
    * - ery_tower_cal
@@ -1177,7 +1183,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.0 / 0.0
      - 0
      - 0
-     - 549
+     - 651
      - pass
      - equivalent
    * - ery_win_sum
@@ -1191,7 +1197,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 12.8 / 0.0
      - 0
      - 0
-     - 319
+     - 402
      - pass
      - equivalent
    * - ery_win_sum_cone
@@ -1205,21 +1211,21 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.0 / 0.0
      - 0
      - 0
-     - 371
+     - 373
      - pass
      - equivalent
    * - ery_readout
-     - 52916
-     - 22210
+     - 53637
+     - 22258
      - 13093
-     - 66919
-     - 314.8 / 0.0
-     - 28.7 / 0.0
-     - 1134.3 / 0.0
-     - 13.2 / 0.0
+     - 69437
+     - 576.7 / 0.0
+     - 32.6 / 0.0
+     - 1125.1 / 0.0
+     - 12.7 / 0.0
      - 0
      - 0
-     - 436
+     - 486
      - pass
      - equivalent
    * - ery_link_rx
@@ -1233,7 +1239,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 10.1 / 0.0
      - 0
      - 0
-     - 302
+     - 367
      - pass
      - equivalent
    * - ery_sort_eg
@@ -1247,7 +1253,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.2 / 0.0
      - 0
      - 0
-     - 389
+     - 603
      - pass
      - equivalent
    * - ery_sort_tau
@@ -1261,7 +1267,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 14.8 / 0.0
      - 0
      - 0
-     - 152
+     - 306
      - pass
      - equivalent
    * - ery_sums
@@ -1275,7 +1281,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.1 / 0.0
      - 0
      - 0
-     - 128
+     - 264
      - pass
      - equivalent
    * - ery_pileup
@@ -1289,21 +1295,21 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 12.6 / 0.0
      - 0
      - 0
-     - 127
+     - 165
      - pass
      - equivalent
    * - ery_olr
-     - 17151
-     - 4066
+     - 17292
+     - 4075
      - 3755
-     - 20600
-     - 1479.9 / 0.0
-     - 41.8 / 0.0
-     - 1709.6 / 0.0
-     - 14.1 / 0.0
+     - 20532
+     - 1426.4 / 0.0
+     - 30.4 / 0.0
+     - 1664.9 / 0.0
+     - 10.4 / 0.0
      - 0
      - 0
-     - 120
+     - 146
      - pass
      - equivalent
    * - ery_lrjet
@@ -1317,7 +1323,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 13.6 / 0.0
      - 0
      - 0
-     - 163
+     - 218
      - pass
      - equivalent
    * - ery_lrmerge
@@ -1331,7 +1337,7 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 11.1 / 0.0
      - 0
      - 0
-     - 494
+     - 1442
      - pass
      - equivalent
    * - ery_line_buf
@@ -1345,21 +1351,21 @@ routed netlist without fill, decap and tap cells. The flow time is that of the s
      - 11.4 / 0.0
      - 0
      - 0
-     - 135
+     - 184
      - pass
      - equivalent
    * - ery_anomaly
-     - 29821
-     - 7401
+     - 29786
+     - 7400
      - 4919
-     - 34592
-     - 600.2 / 0.0
-     - 28.9 / 0.0
-     - 1538.3 / 0.0
-     - 13.2 / 0.0
+     - 35391
+     - 592.2 / 0.0
+     - 38.3 / 0.0
+     - 1534.9 / 0.0
+     - 12.4 / 0.0
      - 0
      - 0
-     - 132
+     - 192
      - pass
      - equivalent
 

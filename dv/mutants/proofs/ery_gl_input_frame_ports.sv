@@ -23,10 +23,13 @@ module ery_gl_input_frame_ports
     output logic                                        skipped,
     output logic        [      GL_INPUTS-1:0]           missed,
     input  gl_menu_t                                    shadow,
+    input  gl_menu_t                                    active,
+    input  logic                                        menu_load,
     output logic                                        beats_valid,
     output logic        [  GL_BEAT_IDX_W-1:0]           beats_beat,
     output logic        [       GL_TAG_W-1:0]           beats_tag,
     output logic                                        beats_first,
+    output logic                                        beats_new_menu,
     output logic        [      GL_INPUTS-1:0][GL_BEAT_W-1:0] beats_data,
     input  logic                                        jet_valid,
     input  logic        [       GL_TAG_W-1:0]           jet_tag,
@@ -73,7 +76,6 @@ module ery_gl_input_frame_ports
     output logic        [       GL_CONDS-1:0]           count_accepted,
     output logic                                        count_request,
     output logic                                        count_menu_done,
-    output logic        [               15:0]           count_menu_id,
     output logic                                        gl_valid,
     output logic                                        gl_sof,
     output logic        [      GL_BEAT_W-1:0]           gl_data,
@@ -95,6 +97,8 @@ module ery_gl_input_frame_ports
   assign ctrl.resync = resync;
   assign ctrl.menu_armed = menu_armed;
   assign menu.shadow = shadow;
+  assign menu.active = active;
+  assign menu.load = menu_load;
   assign lists.jet_valid = jet_valid;
   assign lists.jet_tag = jet_tag;
   assign lists.jet_first = jet_first;
@@ -177,12 +181,12 @@ module ery_gl_input_frame_ports
   assign beats_beat = beats.beat;
   assign beats_tag = beats.tag;
   assign beats_first = beats.first;
+  assign beats_new_menu = beats.new_menu;
   assign beats_data = beats.data;
   assign count_sent = counts.sent;
   assign count_passed = counts.passed;
   assign count_accepted = counts.accepted;
   assign count_request = counts.request;
   assign count_menu_done = counts.menu_done;
-  assign count_menu_id = counts.menu_id;
 
 endmodule
