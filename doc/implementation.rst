@@ -1374,9 +1374,9 @@ Netlist simulation
 
 The netlist of the block synthesis of commit 9a2d7f6 was simulated by ``make gate-sim``, with
 the ASAP7 cell models and the RAM macro models in ``syn/sim`` (written to the behaviour that
-the RAM wrappers expect), without timing. Every register starts unknown. The results below
-are those of a run of ``make -o synth-l1calo gate-sim`` on the netlist that the ``make pnr``
-of the release wrote, beside that run.
+the RAM wrappers expect), without timing. Every register starts unknown. Both runs of ``make
+pnr`` of the release ran these tests and passed them (see Layout), and so did a run of ``make
+-o synth-l1calo gate-sim`` on the netlist of the first.
 
 .. list-table::
    :header-rows: 1
@@ -1618,150 +1618,125 @@ synth-l1calo`` does for the block.
 Global layout
 ~~~~~~~~~~~~~
 
-Each row was measured by its own ``make pnr-<unit>`` with ``IMPL_CORES=2``, at most two
-side by side and beside other work on the machine, on the RTL before the frame store was
-sized to five entries. The layouts of ``ery_gl_input``, ``ery_gl_decide`` and
-``ery_gl_frame`` were not run again on the RTL of this revision (see Not run). The whole
-``make pnr`` was not run over these tops (see Not run). The cells, area and registers are those
-of the synthesis of each unit, and the routed cells those of the routed netlist without fill,
-decap and tap cells.
+The rows of ``ery_gl_decide``, ``ery_gl_sort``, ``ery_gl_sums`` and ``ery_gl_frame`` come from
+the one ``make pnr`` over all 24 tops (see Layout). Those of ``ery_gl_regs`` and
+``ery_gl_input`` come from ``make pnr PNR_UNITS="ery_gl_regs ery_gl_input"`` (``IMPL_CORES=6
+PNR_JOBS=3``, 687 s), run on the same commit 9a2d7f6 after the disk of the machine had filled
+during their first layouts. That run also synthesized both tops again, with the same figures
+as the first, and passed both netlist tests. ``syn/pnr_summary.py`` over the folders of both
+runs gives 24 of 24 tops passing, with both netlist tests passed. The columns are those of the
+Layout table.
 
 .. list-table::
    :header-rows: 1
 
-   * - Top (``make pnr-<unit>``)
+   * - Top (``make pnr``)
      - Cells
      - Area um2
      - Registers
      - Cells routed
-     - Core area um2
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
      - Unrouted nets
      - Router DRC
      - Flow time s
+     - Layout check
      - Equivalence
-   * - ery_gl_sort
-     - 74,754
-     - 10,644
-     - 12,168
-     - 88,339
-     - 23,644
-     - 0
-     - 0
-     - 285
-     - equivalent
    * - ery_gl_decide
-     - 123,766
-     - 17,230
-     - 16,225
-     - 144,456
-     - 38,350
+     - 103151
+     - 13856
+     - 7202
+     - 132850
+     - 230.1 / 0.0
+     - 40.6 / 0.0
+     - 1107.6 / 0.0
+     - 12.2 / 0.0
      - 0
      - 0
-     - 361
+     - 1327
+     - pass
      - equivalent
-   * - ery_gl_frame
-     - 35,569
-     - 5,324
-     - 10,288
-     - 40,838
-     - 34,147
+   * - ery_gl_sort
+     - 74795
+     - 10648
+     - 12170
+     - 89432
+     - 752.0 / 0.0
+     - 42.6 / 0.0
+     - 1347.7 / 0.0
+     - 12.1 / 0.0
      - 0
      - 0
-     - 199
-     - equivalent
-   * - ery_gl_regs
-     - 30,448
-     - 4,268
-     - 7,393
-     - 39,878
-     - 22,157
-     - 0
-     - 0
-     - 144
+     - 1176
+     - pass
      - equivalent
    * - ery_gl_sums
-     - 42,047
-     - 6,296
-     - 6,143
-     - 45,949
-     - 39,533
+     - 41957
+     - 6292
+     - 6142
+     - 46146
+     - 272.6 / 0.0
+     - 37.6 / 0.0
+     - 1124.7 / 0.0
+     - 14.5 / 0.0
      - 0
      - 0
-     - 258
+     - 196
+     - pass
+     - equivalent
+   * - ery_gl_frame
+     - 21409
+     - 3195
+     - 6217
+     - 25821
+     - 820.5 / 0.0
+     - 38.2 / 0.0
+     - 1384.0 / 0.0
+     - 14.8 / 0.0
+     - 0
+     - 0
+     - 175
+     - pass
+     - equivalent
+   * - ery_gl_regs
+     - 45548
+     - 6566
+     - 12326
+     - 68068
+     - 583.1 / 0.0
+     - 68.4 / 0.0
+     - 1156.4 / 0.0
+     - 15.9 / 0.0
+     - 0
+     - 0
+     - 368
+     - pass
      - equivalent
    * - ery_gl_input
-     - 5,433
-     - 880
-     - 2,085
-     - 8,486
-     - 36,048
+     - 5405
+     - 875
+     - 2073
+     - 8658
+     - 1150.1 / 0.0
+     - 17.1 / 0.0
+     - 1545.4 / 0.0
+     - 12.2 / 0.0
      - 0
      - 0
-     - 75
+     - 234
+     - pass
      - equivalent
-
-.. list-table:: Slow corner (WC), ps
-   :header-rows: 1
-
-   * - Top (``make pnr-<unit>``)
-     - Setup WNS / TNS
-     - Hold WNS / TNS
-   * - ery_gl_sort
-     - 806.4 / 0.0
-     - 39.4 / 0.0
-   * - ery_gl_decide
-     - 295.3 / 0.0
-     - 36.9 / 0.0
-   * - ery_gl_frame
-     - 1093.0 / 0.0
-     - 49.3 / 0.0
-   * - ery_gl_regs
-     - 580.6 / 0.0
-     - 37.8 / 0.0
-   * - ery_gl_sums
-     - 282.0 / 0.0
-     - 41.9 / 0.0
-   * - ery_gl_input
-     - 1279.2 / 0.0
-     - 15.2 / 0.0
-
-.. list-table:: Fast corner (BC), ps
-   :header-rows: 1
-
-   * - Top (``make pnr-<unit>``)
-     - Setup WNS / TNS
-     - Hold WNS / TNS
-   * - ery_gl_sort
-     - 1379.1 / 0.0
-     - 14.7 / 0.0
-   * - ery_gl_decide
-     - 1148.0 / 0.0
-     - 13.7 / 0.0
-   * - ery_gl_frame
-     - 1534.6 / 0.0
-     - 15.3 / 0.0
-   * - ery_gl_regs
-     - 1281.0 / 0.0
-     - 16.3 / 0.0
-   * - ery_gl_sums
-     - 1125.9 / 0.0
-     - 14.6 / 0.0
-   * - ery_gl_input
-     - 1614.1 / 0.0
-     - 9.5 / 0.0
-
-The equivalence checker proved the routed netlist of every global unit equal to the RTL of
-the unit.
 
 Global netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of ``make synth-global`` of commit 9a2d7f6 was simulated by ``make
 gate-sim-global`` with the ASAP7 cell models, without timing. Every register starts unknown,
-the frame entries that have no reset included. The results below are those of a run of
-``make -o synth-global gate-sim-global`` on the netlist that the ``make pnr`` of the release
-wrote, beside that run. The results below are of the
-netlist with eight frame entries, and ``make gate-sim-global`` was not run again with five.
+the frame entries that have no reset included. The second run of ``make pnr`` of the release
+ran these tests and passed them (see Global layout), and so did a run of ``make -o
+synth-global gate-sim-global`` on the netlist of the first.
 
 .. list-table::
    :header-rows: 1
