@@ -32,23 +32,28 @@ Implementation
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
    * - Margin of the block synthesis
-     - The block synthesis meets the clock by 8 ps by the layout estimate, on the isolation
-       product of ``ery_tau``, and the latest path has moved between this stage and the
-       one-stage compare of ``ery_seed`` (19 ps in the synthesis before) as the block grew.
-       The routed units meet the clock by 194 ps (``ery_tau``) and 230 ps (``ery_seed``) at the
-       slow corner. Registering the side maxima of the seed finder would give more margin for
-       about 5,400 registers.
+     - The block synthesis meets the clock by 5 ps by the layout estimate, on the one-stage
+       compare of ``ery_seed`` (``make synth``, target ``synth-l1calo``). The latest path has
+       moved between this compare and the isolation product of ``ery_tau`` as the block grew.
+       The routed units meet the clock by 230.9 ps (``ery_seed``) and 194.5 ps (``ery_tau``)
+       at the slow corner (``make pnr``). Registering the side maxima of the seed finder would
+       give more margin for about 5,400 registers.
    * - Layout of the whole global stage
-     - ``ery_l1global`` has over 300,000 cells, so it is laid out unit by unit
+     - ``ery_l1global`` has about 289,000 cells, so it is laid out unit by unit
        (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
        the port budgets of the one constraint file.
    * - Margin of the global synthesis
-     - The synthesis of the global stage meets the clock by 16 ps by the layout estimate, on
-       the product of the jet ETs in the dijet mass of ``ery_gl_decide`` (``make
-       synth-global``). A path from the beat registers of ``ery_gl_input`` into the pair sums
-       of ``ery_gl_sums`` follows with 22 ps, and the unit layouts see it only as a port
-       budget. The routed ``ery_gl_decide`` meets the clock by 295 ps and ``ery_gl_sums`` by
-       282 ps at the slow corner (``make pnr-ery_gl_decide``, ``make pnr-ery_gl_sums``).
+     - The synthesis of the global stage meets the clock by 6 ps by the layout estimate, on a
+       step of the MET CORDIC in ``ery_gl_sums`` (``make synth``, target ``synth-global``).
+       The latest path has moved between the CORDIC, the dijet mass of ``ery_gl_decide`` and a
+       path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
+       which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
+       clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
+   * - Layout databases of ``make pnr``
+     - The stock flow keeps every stage's database, about 5 GB for each large top, so one
+       ``make pnr`` over the 24 tops needs more than 70 GB of free disk. The release run filled
+       the disk of its machine, and the two layouts that it stopped were run again
+       (``doc/implementation.rst``, Global layout).
 
 Mutants
 -------
