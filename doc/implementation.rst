@@ -1396,7 +1396,7 @@ Global stage
 ------------
 
 ``ery_l1global`` is synthesized whole at the slow corner by ``make synth-global``, with the
-libraries, options and constraint file of the block. It has over 300,000 cells, so it is laid
+libraries, options and constraint file of the block. It has about 289,000 cells, so it is laid
 out unit by unit. Each of its six units is a layout top of ``make pnr``: ``ery_gl_input``,
 ``ery_gl_sort``, ``ery_gl_sums``, ``ery_gl_decide``, ``ery_gl_frame`` and ``ery_gl_regs``.
 Each is read from ``rtl/ery_l1global.f`` with the unit as the top, so no unit file list is
