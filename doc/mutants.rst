@@ -865,9 +865,9 @@ M80 is proved with eqy, set up as under Proofs with eqy.
        of the jet, e/gamma, tau and large-radius merges.
    * - M80
      - ``ery_gl_decide`` (``ery_gl_decide_ports.sv``), with ``ery_gl_mass`` as a box
-     - ``sum_menu`` is read only by the sums stage. Its reset value in the product has the
-       type ``COND_JET`` and in the mutant the type 15. The sums stage passes neither, so both
-       give a zero pass bit until the first crossing of a menu loads it. The ring sums'
+     - ``sum_select`` is read only by the sums stage, to pick the shadow or the active menu.
+       The mutant sets it from reset until the first ring sums arrive, when both designs load
+       it from the crossing's mark, and the stage judges nothing before that. The ring sums'
        ``ex`` and ``ey`` and the vectors' phi are tied to zero in the wrapper, because the
        condition unit does not read them. The dijet mass does not read ``sum_menu`` either.
 
@@ -875,9 +875,9 @@ M80 is proved with eqy, set up as under Proofs with eqy.
 PROOFS="M68"`` proved M68 in 63 s, each run beside one other job.
 
 The equivalence checker gave no answer on M80 at the ports of ``ery_gl_decide`` within its
-900 s budget, because it found no relation between the two designs' ``sum_menu``, which
+900 s budget, because it found no relation between the two designs' stage menus, which
 differ from reset until the first load. ``M80.eqy`` therefore proves it with eqy at the same
-ports. ``sum_menu`` is left out of matching (above), and the dijet mass, which does not read
+ports. ``sum_select`` is left out of matching (above), and the dijet mass, which does not read
 it, is read as a black box and everted, as the link buffers of M03 are. The proof passed, 134
 of 134 partitions, in 318 s with 2 parallel jobs, and again in 281 s by ``make mutant-proofs
 PROOFS="M80" ERY_PROOF_JOBS=2``. A first run with the dijet mass as logic
