@@ -69,6 +69,12 @@ Mutants
        equivalence checker. M25 is waived on its written argument, because eqy leaves
        partitions of the lane multiplier undecided and the equivalence checker gave no answer
        at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
+   * - M66 and M80 not proved on the release
+     - ``make mutant-proofs`` proved 8 of its 10 proofs on the RTL of releases 2.1 and 1.1. The
+       equivalence checker gave no answer on M66 in its 900 s budget once the frame entries had
+       no reset, and eqy left the sums stage of M80 unproved once it read the menu through a
+       select. Both rows rest on their written arguments (``doc/mutants.rst``), which makes four
+       rows without a proof with the two waivers, against the table's limit of two.
    * - Mark load of the sums unit
      - M74 follows the line of the old MHT threshold copy to the clear of the new-menu mark in
        ``rtl/ery_gl_sums.sv``. The same inverted condition on the mark's load at beat 0 was run

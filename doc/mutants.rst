@@ -488,6 +488,27 @@ CI run on the same machine, proved every proof: M03 in 744 s (1025 partitions), 
 M28 in 21 s, M33 in 46 s (109 partitions), M43 in 2 s, M52 in 39 s and M57 in 379 s (44
 partitions).
 
+One whole run of ``make mutant-proofs`` with ``ERY_PROOF_JOBS=2`` on commit 9a2d7f6 (releases
+2.1 and 1.1), beside ``.ci/run`` and the layouts of ``make pnr``, proved M03 in 2,231 s (1025
+partitions), M17 in 1,124 s, M28 in 46 s, M33 in 99 s (109 partitions), M43 in 5 s, M52 in
+96 s, M57 in 1,574 s (44 partitions) and M68 in 100 s. It did not prove M66 and M80:
+
+* M66 first failed because its wrapper ``ery_gl_input_frame_ports.sv`` still read the menu ID
+  of ``counts``, which the frame builder no longer reports. With the wrapper following the
+  ports of the one active menu, ``make mutant-proofs PROOFS="M66"`` gave no answer within its
+  900 s budget, and a trial with the start state of unreset registers chosen after reset gave
+  none either. The frame entries lost their reset in release 1.1, and the checker finds no
+  relation between the two designs' registers. The argument under Proofs at a cut still holds.
+* M80 failed on the partition of ``sum_menu``, which is now the select of the shadow or the
+  active menu by ``sum_select`` and differs in the mutant from reset until the first ring sums
+  arrive. With ``sum_menu`` left out of matching as well, the partitions of the sums stage's
+  results failed instead, because the stage's input valid is matched and so free at their
+  border. The stage judges only in the cycle after the ring sums arrive, when both designs have
+  loaded ``sum_select`` from the crossing's mark, so the argument under Proofs at a cut holds.
+
+Both rows keep the status ``equivalent`` on these arguments, and ``doc/known_issues.rst`` lists
+them as not proved.
+
 Results
 -------
 

@@ -1,4 +1,4 @@
-# M80: reset value of the sums stage's menu, at the condition unit
+# M80: reset value of the sums stage's menu select, at the condition unit
 
 # Registers without a reset start at zero in both designs, so they start equal.
 # The dijet mass does not read the sums stage, so it is read as a black box and everted: its
@@ -19,10 +19,11 @@ memory_map
 opt_clean
 setundef -init -zero
 
-# Leave the sums stage's menu out, so that it falls into the partitions of the pass bits
-# that read it, with its load and reset on both sides
+# Leave the sums stage's select and the menu it picks out, so that they fall into the
+# partitions of the pass bits that read them, with the select's load and reset on both sides
 [match ery_gl_decide_ports]
 gold-nomatch /u_decide\.sum_select.*/
+gold-nomatch /u_decide\.sum_menu.*/
 
 # Match the mass unit's ports by name
 [match ery_gl_mass]
