@@ -674,3 +674,143 @@ Anomaly summary
 
 The largest score is the largest anomaly score of the used beats 9, zero when none is used. The
 flag is the OR of the anomaly flags of the used beats 0.
+
+Tower preprocessor
+------------------
+
+The preprocessor of one phi column turns ADC samples into tower ETs with the structure of the
+reference document *Algorithm to RTL: a convolution engine* in one dimension: the sample stream
+of each channel, a history of six samples as its line buffer, a window of five samples, the
+filter's accumulator, and a boundary table. Section *Tower preprocessor* of *Interface
+specification* gives the frames, the order of the rules and the settings. This section gives
+the arithmetic of the normal path and of the saturated-pulse rule for one channel and one
+decision.
+
+Boundary table of the preprocessor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 20 20 20
+
+   * - Step
+     - Layout
+     - Type
+     - Accumulator
+     - Padding and stride
+   * - ADC samples
+     - 64 channels, 8 per beat, 8 beats per crossing
+     - 10-bit unsigned, 1023 saturated
+     - none
+     - none
+   * - Channel history
+     - per channel, six samples with their beat errors, one read and one write per crossing
+     - 10-bit unsigned
+     - none
+     - Frames before the lock count as not taken
+   * - Filter
+     - per channel, 5 taps, three outputs ``f(m-1)``, ``f(m)``, ``f(m+1)`` from 7 samples
+     - 6-bit signed coefficients
+     - 19-bit signed, exact (``|f| <= 5 x 32 x 1023 < 2^18``)
+     - Valid window only (no padding), stride 1 crossing
+   * - Amplitude
+     - per decision
+     - ``f(m) - P`` with a 19-bit signed ``P``
+     - 20-bit signed, floored at 0 to 19 bits unsigned
+     - none
+   * - ET
+     - per decision
+     - 12-bit gain with 16 fraction bits
+     - 31-bit product, rounded once to 8 bits, clipped at 255
+     - none
+   * - Timing test
+     - per peak
+     - 12-bit ``TIMING_LIMIT``
+     - 28-bit scaled difference against a 31-bit product, exact
+     - none
+
+Filter and peak
+~~~~~~~~~~~~~~~
+
+With ``s(k)`` the 10-bit sample of crossing ``k`` and ``c_0`` to ``c_4`` the channel's
+coefficients as signed integers (-32 to 31),
+
+* ``f(k) = c_0 s(k-2) + c_1 s(k-1) + c_2 s(k) + c_3 s(k+1) + c_4 s(k+2)``, exact in 19 bits
+  signed, for ``k = m - 1``, ``m`` and ``m + 1``;
+* crossing ``m`` is a **peak** when ``f(m) > f(m-1)`` and ``f(m) >= f(m+1)``. A plateau of equal
+  outputs after a rise therefore gives exactly one peak, at its first crossing.
+
+A decision that is not a peak gives ET 0 and timing bit 0.
+
+ET conversion
+~~~~~~~~~~~~~
+
+At a peak, with ``P`` the channel's pedestal term (the pedestal times the sum of the
+coefficients, written by software), ``G`` its gain and ``Q`` its noise cut:
+
+* ``A = max(0, f(m) - P)``, 19 bits unsigned (``f(m) - P`` is exact in 20 bits signed);
+* ``R = floor((A x G + 2^15) / 2^16)``, the product rounded to nearest once, ties up;
+* ``ET = 0`` when ``R < Q``, else ``min(R, 255)``.
+
+Timing test
+~~~~~~~~~~~
+
+At a peak whose ``ET`` is nonzero and at or above ``TIMING_MIN_ET``, the timing bit is set when
+
+``|f(m+1) - f(m-1)| x 2^8 > TIMING_LIMIT x A``,
+
+both sides exact. In-time pulses give a small difference of the outer outputs, and a pulse
+late or early by a fraction of a crossing a larger one, so ``TIMING_LIMIT / 256`` is the largest
+ratio of that difference to the amplitude that still counts as in time.
+
+Saturated-pulse rule
+~~~~~~~~~~~~~~~~~~~~
+
+A sample of 1023 is saturated, ``sat(k)``. A saturated pulse is assigned by its first
+saturated sample ``F`` (``sat(F)`` and not ``sat(F-1)``): to ``F`` when ``s(F-1) >= SAT_HIGH``,
+and to ``F + 1`` otherwise, because a sample just below saturation before ``F`` means that the
+peak is at ``F``. A decision whose seven samples hold a saturated sample gives ET 255 when
+
+``(sat(m) and not sat(m-1) and s(m-1) >= SAT_HIGH) or (sat(m-1) and not sat(m-2) and s(m-2) < SAT_HIGH)``
+
+and ET 0 otherwise, with timing bit 0 in both cases. One saturated pulse therefore gives one
+tower of 255, and none of its crossings runs the normal path.
+
+Standard pulse and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets of the preprocessor are stated for this standard pulse and these settings, which
+the model's pulse generator and the test cases use.
+
+* Shape ``g(x)`` of a pulse of amplitude 1 whose crossing is ``k0``: at ``x = k - k0`` = -2 to 4
+  it is 0, 0.22, 1, 0.72, 0.38, 0.16 and 0.05, linear between these points and 0 outside.
+  A pulse of phase ``phi`` (in crossings, in time at 0) gives ``A g(k - k0 - phi)`` in crossing
+  ``k``.
+* Sample: ``min(1023, round(pedestal + sum of the pulses + noise))``, at least 0, with a
+  pedestal of 50 counts and Gaussian noise of standard deviation 1 count.
+* Coefficients 0, 7, 31, 22, 12, so an in-time pulse gives ``f = 52.94 A`` at its crossing and
+  37.46 A and 39.6 A at the crossings either side; ``P = 50 x 72 = 3600``.
+* One ADC count of amplitude is 0.1 GeV, so the ET in 0.5 GeV counts is ``A / 5``. The
+  conversion factor is ``K = 1 / (5 x 52.94)`` and ``GAIN = round(K x 2^16) = 248``.
+* ``NOISE_CUT`` = 3, ``SAT_HIGH`` = 200, ``TIMING_LIMIT`` = 64, ``TIMING_MIN_ET`` = 4.
+
+The saturation amplitude, at which an in-time pulse first reaches 1023, is 973 counts.
+
+Float model of the preprocessor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The float model takes the same samples and computes ``f`` and the peak as above (they are
+exact), and the float ET of a peak is ``(f(m) - P) x K`` with ``K`` the real conversion factor
+from which ``GAIN`` was rounded, floored at 0 and not rounded. It also gives, for every
+generated pulse, its true ET ``A / 5`` and its true crossing ``k0 + round(phi)``. The accuracy
+targets, for the standard pulse and settings, are:
+
+* every isolated in-time unsaturated pulse whose true ET is above twice ``NOISE_CUT`` gives its
+  nonzero ET at its own crossing and ET 0 at the crossings either side;
+* every in-time saturated pulse with an amplitude from the saturation amplitude up to 10 times
+  it gives 255 at its own crossing and 0 at the crossings either side;
+* at every peak whose fixed-point ET is from 1 to 254, that ET is within one count of the
+  float ET.
+
+A pulse is isolated when no other pulse lies within 4 crossings of it. The model's accuracy
+report prints every miss with its crossing, channel, amplitude, phase and both ETs.

@@ -1825,3 +1825,411 @@ event.
      - ``E(n) + 11``.
    * - ``COND_PASSED``, ``COND_ACCEPTED``, ``REQUEST_COUNT``
      - ``E(n) + GL_LATENCY``, the cycle of beat 0.
+
+Tower preprocessor
+------------------
+
+``ery_l1pre`` is the third top of this repository. One preprocessor serves one phi column of
+the calorimeter: every crossing it takes one 10-bit sample of each of the 64 channels of the
+column (32 eta rows, each with an EM and a hadronic channel), filters each channel, finds the
+crossing of each pulse, converts the filter output to an 8-bit tower ET and sends the column as
+one tower link frame in the format of section *Tower links*. It runs on the same clock, strobe
+and ``bc0`` as the instances. The arithmetic is in *Algorithm specification*, "Tower
+preprocessor". Names in ``CAPITALS`` below are constants of ``ery_pre_pkg`` or registers of
+``ery_pre_regs_pkg``.
+
+Ports of the preprocessor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port is synchronous to the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``bx_strobe``, ``bc0``
+     - in
+     - 1
+     - Crossing strobe and orbit marker, as for the instance.
+   * - ``adc_valid``
+     - in
+     - 1
+     - ADC beat valid.
+   * - ``adc_sof``
+     - in
+     - 1
+     - High on beat 0 of an ADC frame.
+   * - ``adc_data``
+     - in
+     - 80
+     - Eight 10-bit samples. Sample ``l`` is in bits ``10l+9:10l``.
+   * - ``adc_error``
+     - in
+     - 1
+     - The deserializer found an error in this beat.
+   * - ``core_valid``, ``core_start``, ``core_data``
+     - out
+     - 1, 1, 64
+     - Core tower link, to the instance that owns the column: word valid, header flag, word.
+   * - ``halo_valid``, ``halo_start``, ``halo_data``
+     - out
+     - 1, 1, 64
+     - Halo tower link, to the neighbour instance that takes the column as halo.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - as the instance
+     - APB4 slave, as in *Ports*.
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - as the instance
+     -
+
+Every input port goes straight into a flop. Link outputs come from flops, and ``core_data`` and
+``halo_data`` are zero when their valid is low. During reset every input is ignored, both
+links are idle (valid, start and data low), and the APB port behaves as for the instance
+(section *Reset*). A reset clears every pipeline, history, counter and register, the shadow and
+active settings included. In the first cycle with ``rst_n`` high every port works normally.
+
+Crossings and ADC frames
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The preprocessor keeps its own crossing phase, crossing ID and sequence with the rules of
+section *Crossing timing*: phase lock on the first strobe after reset or after ``CTRL.RESYNC``,
+ID lock on the first ``bc0`` at a crossing start, ``ORBIT_LENGTH``, and the strobe and ``bc0``
+error counters. Crossing ``n`` starts in cycle ``S(n)``.
+
+``ADC_DELAY`` (0 to ``ADC_DELAY_MAX`` = 9) is taken in the cycle in which the phase locks, and
+holds until the next lock. Every crossing that starts while the phase is locked expects an ADC
+frame whose beat 0 is at the port in cycle ``E(n) = S(n) + ADC_DELAY`` and whose beat ``b`` is
+in cycle ``E(n) + b``, ``b`` = 0 to 7. A write of ``ADC_DELAY`` therefore takes effect at the
+next resync, because moving the ADC frames under traffic would cut frames at both ports.
+
+Beat ``b`` carries eta rows ``4b`` to ``4b + 3``. Sample ``2j`` is the EM channel and sample
+``2j + 1`` the hadronic channel of row ``4b + j``. Channel ``c`` = 0 to 63 is ``2r`` for the EM
+and ``2r + 1`` for the hadronic channel of row ``r``, so channel ``c`` is sample ``c mod 8`` of
+beat ``c div 8``.
+
+A beat is **in order** when ``adc_valid`` is high in its cycle, with ``adc_sof`` high for beat 0
+and low for beats 1 to 7. The ADC frame of crossing ``n`` is **taken** when all eight beats are
+in order. ``adc_error`` marks the samples of an in-order or out-of-order beat with ``adc_valid``
+high as having a **beat error**. Cycles that are not beat cycles of an expected frame are
+ignored, whatever they carry.
+
+A crossing of a new lock whose ``E`` is less than 10 cycles after the ``E`` of the last
+expected frame of the previous lock expects no frame. This happens after a resync whose new
+phase starts a crossing less than 10 cycles after the last crossing start, or whose new
+``ADC_DELAY`` is smaller. Such a crossing is not expected, its frame is not taken, it sends no
+link frame and it counts no missing frame.
+
+Decisions
+~~~~~~~~~
+
+The expected ADC frame of crossing ``n`` completes the **decision** of crossing ``m = n - 3``
+for each of the 64 channels. The decision uses the samples of the expected frames ``n - 6`` to
+``n`` of the same lock, ``s(m - 3)`` to ``s(m + 3)``, and one set of settings: the settings
+with which frame ``n`` is expected (section *Settings switch*). The rules apply in this order:
+
+1. **Bad.** The decision is bad when any of the frames ``n - 6`` to ``n`` was not taken, or
+   any of its seven samples has a beat error. Frames before the first expected frame of a lock
+   count as not taken, so the first six decisions of every lock are bad. A bad decision gives
+   ET 0 and timing bit 0.
+2. **Mask.** A decision of a masked channel that is not bad gives ET 0 and timing bit 0.
+3. **Saturated pulse.** If any of the seven samples is saturated (1023), the decision takes its
+   result from the saturated-pulse rule alone: ET 255 when the rule assigns a pulse to
+   crossing ``m``, else 0, and timing bit 0.
+4. **Normal path.** Otherwise the filter, the peak finder, the ET conversion and the timing
+   test of *Algorithm specification*, "Tower preprocessor", give the ET and the timing bit.
+
+Link frame
+~~~~~~~~~~
+
+The decisions of crossing ``m`` form one link frame in the format of section *Tower links*.
+Payload word ``b + 1`` holds rows ``4b`` to ``4b + 3``: the tower of row ``r`` has the ET of
+channel ``2r`` in bits 7:0 and that of channel ``2r + 1`` in bits 15:8. The header holds:
+
+.. list-table:: Preprocessor header
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 11:0
+     - Crossing ID of ``m``: the ID of crossing ``n`` held at ``S(n)``, minus 3, plus
+       ``ORBIT_LENGTH`` when that is negative.
+   * - 20:16
+     - ``LINK_CFG.CORE_ID`` on the core link, ``LINK_CFG.HALO_ID`` on the halo link.
+   * - 24
+     - Source error flag: set when any of the 64 decisions is bad, or when the frame's
+       settings are the reset settings (no switch since reset, ``STATUS.CONFIGURED`` clear for
+       that frame).
+   * - 63:32
+     - Timing bit of row ``r`` in bit ``32 + r``: the OR of the timing bits of channels ``2r``
+       and ``2r + 1``.
+   * - others
+     - Zero.
+
+The trailer holds the CRC of section *Tower links* in bits 15:0 and zero in bits 63:16. The two
+links carry the same frame except for the link ID and so the CRC.
+
+The header of the frame from ADC frame ``n`` is at both link ports in cycle
+``H(n) = E(n) + 7 + PRE_HEADER_DELAY``, ``PRE_HEADER_DELAY`` = 12 cycles after beat 7 was at the
+ADC port, and word ``k`` in cycle ``H(n) + k``, ``k`` = 0 to 9, with valid high for those ten
+cycles and start high with the header. The latency is the same for every setting, every
+decision and every error. A frame is sent for an expected crossing ``n`` when the crossing ID
+was locked at ``S(n)`` (which includes the cycle of the strobe and ``bc0`` that lock it). Once
+the ID is locked every crossing sends a frame, so frames follow each other every 10 cycles.
+The halo link sends the frame only when ``LINK_CFG.HALO_ENABLE`` of the frame's settings is
+set, and is idle otherwise.
+
+Lag at the instance
+~~~~~~~~~~~~~~~~~~~
+
+With the preprocessor and the instance on the same strobe and ``bc0``, the header of crossing
+``m`` reaches the instance at arrival offset ``a = 30 + ADC_DELAY + 7 + PRE_HEADER_DELAY + t``
+cycles after ``S(m)``, with ``t`` cycles of transport. The instance locks the link at lag
+``L = a div 10`` and phase ``p = a mod 10`` (section *Link lock*), and reads it when
+``ALIGN_DELAY >= a + 11`` (section *Alignment and read side*).
+
+.. list-table:: Lag at zero transport
+   :header-rows: 1
+
+   * - ``ADC_DELAY``
+     - Offset ``a``
+     - Lag ``L``
+     - Phase ``p``
+     - Least ``ALIGN_DELAY``
+   * - 0
+     - 49
+     - 4
+     - 9
+     - 60
+   * - 1 to 3
+     - 50 to 52
+     - 5
+     - 0 to 2
+     - 61 to 63
+   * - 4 to 9
+     - 53 to 58
+     - 5
+     - 3 to 8
+     - 64 to 69, above ``ALIGN_DELAY_MAX``
+
+The lag is at most 5, within ``LINK_LAG_MAX``. With one timing for both chips the instance's
+alignment buffers absorb offsets up to 52 cycles, so ``ADC_DELAY + t`` must be at most 3. For
+a larger ``ADC_DELAY`` or more transport, give the instance its ``bc0`` one crossing later than
+the preprocessor (with the same strobe): its crossing IDs are then one behind, the offset is
+``a - 10`` and the lag one less.
+
+Settings
+~~~~~~~~
+
+Each channel has five signed 6-bit filter coefficients, the pedestal term ``P``, a 12-bit
+gain, an 8-bit noise cut and a mask bit. The block has ``SAT_HIGH``, ``TIMING_LIMIT``,
+``TIMING_MIN_ET`` and ``LINK_CFG`` (the two link IDs and the halo enable). Software writes a
+shadow copy over APB. A switch loads the active copy from it, and every decision uses one
+active copy. After reset both copies hold the reset values, which mask every channel and
+disable the halo link, and ``STATUS.CONFIGURED`` is clear until the first switch has loaded
+the active copy. A switch that changes one field needs one write, because the shadow keeps its
+contents.
+
+Settings switch
+~~~~~~~~~~~~~~~
+
+A ``CTRL.SET_ARM`` write arms a switch. With its access phase in cycle ``t``, the **boundary
+crossing** ``k`` is the first crossing with crossing ID 0 that starts in cycle ``t + 1`` or
+later while the ID is locked. The first expected frame of a crossing that starts three or more
+crossing starts after ``S(k)`` (normally crossing ``k + 3``) is the **first frame of the new
+settings**, ``n1``. Its decision, crossing ``m = n1 - 3`` (normally ``k``, crossing ID 0), and
+every later decision use the new settings, and so does its link frame (link IDs, halo enable
+and the error flag of the reset settings). The preprocessor therefore switches at the same
+crossing as an instance whose menu is armed before the same orbit boundary.
+
+``STATUS.SET_ARMED`` is set from cycle ``t + 1`` up to cycle ``S(k)``. ``STATUS.SET_IN_FLIGHT``
+is set from cycle ``S(k) + 1`` up to cycle ``E(n1) + 1``, and the active copy is loaded at the
+end of cycle ``E(n1) + 1``. ``STATUS.CONFIGURED`` is set from cycle ``E(n1) + 2``. A status bit
+is seen by a read whose setup phase is in the cycle given.
+
+.. list-table:: Defined outcomes where requests meet in the preprocessor
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Shadow write or ``SET_ARM`` whose setup phase is in a cycle in which ``SET_ARMED`` or
+       ``SET_IN_FLIGHT`` is set
+     - Refused with ``pslverr``. The shadow keeps its value.
+   * - Shadow write whose setup phase is in cycle ``E(n1) + 2`` or later
+     - Served. It reaches the active copy at the next switch only.
+   * - ``COUNTER_CLEAR`` write in cycle ``t`` against an increment
+     - Every counter, the rate counters included, is cleared at the end of cycle ``t``. An
+       event counted in cycle ``t`` is lost, one counted in cycle ``t + 1`` or later is kept.
+   * - Spy RAM read during a capture
+     - Served in a cycle in which the capture writes nothing, at most 8 cycles after its setup
+       phase. It returns the word's value before the capture or the captured value.
+   * - ``SPY_ARM`` while armed
+     - Re-arms. A capture in progress is abandoned, and the new one starts as for any arm.
+   * - ``ORBIT_LENGTH`` write under traffic
+     - Takes effect at once, as for the instance.
+   * - ``ADC_DELAY`` write
+     - Takes effect at the next phase lock.
+   * - Resync under traffic
+     - Crossings already started finish, and their frames are sent as usual. A crossing of the
+       new lock that expects no frame is given under *Crossings and ADC frames*. The first six
+       decisions of the new lock are bad, and no frame is sent until the ID is locked again.
+   * - Reset under traffic
+     - Frames in progress stop at once. The shadow and active settings return to their reset
+       values, so frames after the next switch are the first without the reset settings' error
+       flag.
+
+Preprocessor registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The APB4 rules of section *Configuration port* apply: word accesses, ``pstrb`` all ones on a
+write, an error response to an unmapped address or a write to a read-only register, and the
+reset rules of section *Reset*. Every register transfer completes in the cycle after its setup
+phase, except a spy RAM read, which completes when the RAM has been read.
+
+.. list-table:: Preprocessor register map
+   :header-rows: 1
+   :widths: 14 20 8 58
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - ``0x0000``
+     - ``IDENT``
+     - RO
+     - ``0x45525950``.
+   * - ``0x0004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``, release 1.0.
+   * - ``0x0008``
+     - ``CTRL``
+     - WO
+     - Command bits, each acting when written as 1: ``RESYNC`` (0), ``SET_ARM`` (2),
+       ``COUNTER_CLEAR`` (3), ``SPY_ARM`` (4). Reads zero.
+   * - ``0x000C``
+     - ``STATUS``
+     - RO
+     - ``PHASE_LOCKED`` (0), ``BCID_LOCKED`` (1), ``SET_ARMED`` (2), ``SET_IN_FLIGHT`` (3),
+       ``CONFIGURED`` (4), ``SPY_ARMED`` (5), ``SPY_DONE`` (6).
+   * - ``0x0014``
+     - ``ORBIT_LENGTH``
+     - RW
+     - Bits 11:0, reset 3564, at least ``ORBIT_LENGTH_MIN`` = 16. A smaller value is refused.
+   * - ``0x0018``
+     - ``ADC_DELAY``
+     - RW
+     - Bits 3:0, reset 0, at most 9. A larger value is refused.
+   * - ``0x001C``
+     - ``SPY_BCID``
+     - RW
+     - Bits 11:0, reset 0: the crossing ID of the first ADC frame that a capture holds.
+   * - ``0x0040``
+     - ``MISSING_FRAMES``
+     - RO
+     - Expected ADC frames that were not taken.
+   * - ``0x0044``
+     - ``BEAT_ERRORS``
+     - RO
+     - Beats of expected frames with ``adc_valid`` and ``adc_error`` high.
+   * - ``0x0048``
+     - ``SAT_PULSES``
+     - RO
+     - Good, unmasked decisions that take ET 255 from the saturated-pulse rule.
+   * - ``0x004C``
+     - ``ERROR_FRAMES``
+     - RO
+     - Frames sent with the source error flag.
+   * - ``0x0050``, ``0x0054``
+     - ``STROBE_ERRORS``, ``BC0_ERRORS``
+     - RO
+     - As for the instance.
+   * - ``0x0800``
+     - ``SAT_HIGH``
+     - RW, shadow
+     - Bits 9:0, reset 0.
+   * - ``0x0804``
+     - ``TIMING_LIMIT``
+     - RW, shadow
+     - Bits 11:0, reset 0.
+   * - ``0x0808``
+     - ``TIMING_MIN_ET``
+     - RW, shadow
+     - Bits 7:0, reset 0.
+   * - ``0x080C``
+     - ``LINK_CFG``
+     - RW, shadow
+     - ``CORE_ID`` (4:0), ``HALO_ID`` (12:8), ``HALO_ENABLE`` (16). Reset 0.
+   * - ``0x1000 + 16c``
+     - ``COEF[c]``
+     - RW, shadow
+     - Coefficient ``c_i`` of channel ``c`` in bits ``6i+5:6i``, ``i`` = 0 to 4, two's
+       complement. Reset 0.
+   * - ``0x1004 + 16c``
+     - ``PEDESTAL[c]``
+     - RW, shadow
+     - Pedestal term ``P`` of channel ``c``, two's complement in bits 18:0. A read returns it
+       sign-extended to 32 bits. Reset 0.
+   * - ``0x1008 + 16c``
+     - ``CHANNEL_CFG[c]``
+     - RW, shadow
+     - ``GAIN`` (11:0), ``NOISE_CUT`` (23:16), ``MASK`` (31). Reset ``MASK`` set, the rest 0.
+   * - ``0x2000 + 4c``
+     - ``RATE[c]``
+     - RO
+     - Good, unmasked decisions of channel ``c`` with a nonzero ET.
+   * - ``0x4000 + 16w + 4q``
+     - ``SPY[w]``
+     - RO
+     - Spy word ``w`` = 0 to 127, part ``q`` = 0 to 2: bits ``32q+31:32q`` of the word, bits
+       81:64 in part 2 with zero above.
+
+Write bits outside the fields are ignored, and reads return them as zero, except the sign
+extension of ``PEDESTAL``. Channel words at offset 12 of a channel block, and spy parts 3, are
+unmapped. Counters are 32 bits and saturate at their largest value. Each event is counted in
+one cycle, and a read whose setup phase is in a later cycle includes it.
+
+.. list-table:: Cycle in which a preprocessor counter counts
+   :header-rows: 1
+
+   * - Counter
+     - Counted in cycle
+   * - ``STROBE_ERRORS``, ``BC0_ERRORS``
+     - As for the instance.
+   * - ``MISSING_FRAMES``
+     - ``E(n) + 9`` of the frame not taken.
+   * - ``BEAT_ERRORS``
+     - ``E(n) + b + 2`` for beat ``b``.
+   * - ``RATE``, ``SAT_PULSES``, ``ERROR_FRAMES``
+     - ``H(n)``, the header cycle of the frame, whether it is sent or not. ``ERROR_FRAMES``
+       counts only frames sent.
+
+Spy
+~~~
+
+The spy keeps the raw ADC beats of 16 consecutive expected frames in a RAM of
+``PRE_SPY_WORDS`` = 128 words of 82 bits. Word ``8f + b`` holds beat ``b`` of the ``f``-th
+captured frame: bits 79:0 are ``adc_data`` in the beat's cycle if ``adc_valid`` is high and
+zero otherwise, bit 80 is the beat error, and bit 81 is set when beats 0 to ``b`` of the frame
+were all in order. Bit 81 of the word of beat 7 is therefore the frame's taken bit.
+
+A ``SPY_ARM`` write with its access phase in cycle ``t`` sets ``SPY_ARMED`` from cycle ``t + 1``
+and clears ``SPY_DONE``. The capture starts with the first expected frame whose crossing starts
+in cycle ``t + 1`` or later and whose crossing ID equals ``SPY_BCID`` as held at its ``S(n)``,
+and holds it and the next 15 expected frames, whatever their taking. ``SPY_ARMED`` clears and
+``SPY_DONE`` sets in cycle ``E + 9`` of the sixteenth frame. A spy read returns zero until the
+first capture since reset is done. After it, a read returns the capture, or during a later
+capture the old or the new value of the word.
