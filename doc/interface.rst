@@ -2074,8 +2074,8 @@ is seen by a read whose setup phase is in the cycle given.
      - Every counter, the rate counters included, is cleared at the end of cycle ``t``. An
        event counted in cycle ``t`` is lost, one counted in cycle ``t + 1`` or later is kept.
    * - Spy RAM read during a capture
-     - Served in a cycle in which the capture writes nothing, at most 8 cycles after its setup
-       phase. It returns the word's value before the capture or the captured value.
+     - Read in a cycle in which the capture writes nothing, so it completes within 12 wait
+       states. It returns the word's value before the capture or the captured value.
    * - ``SPY_ARM`` while armed
      - Re-arms. A capture in progress is abandoned, and the new one starts as for any arm.
    * - ``ORBIT_LENGTH`` write under traffic
@@ -2230,6 +2230,6 @@ A ``SPY_ARM`` write with its access phase in cycle ``t`` sets ``SPY_ARMED`` from
 and clears ``SPY_DONE``. The capture starts with the first expected frame whose crossing starts
 in cycle ``t + 1`` or later and whose crossing ID equals ``SPY_BCID`` as held at its ``S(n)``,
 and holds it and the next 15 expected frames, whatever their taking. ``SPY_ARMED`` clears and
-``SPY_DONE`` sets in cycle ``E + 9`` of the sixteenth frame. A spy read returns zero until the
+``SPY_DONE`` sets in cycle ``E + 10`` of the sixteenth frame. A spy read returns zero until the
 first capture since reset is done. After it, a read returns the capture, or during a later
 capture the old or the new value of the word.

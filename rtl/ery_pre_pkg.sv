@@ -44,7 +44,8 @@ package ery_pre_pkg;
   // Cycles from beat 7 at the ADC port to the header at the link ports
   localparam int PRE_HEADER_DELAY = 12;
 
-  // Cycles from a beat on the beat interface to its results on the result interface
+  // Cycles from a beat at the ADC port to the beat interface, and from there to its results
+  localparam int PRE_INPUT_DEPTH = 2;
   localparam int PRE_LANE_DEPTH = 7;
 
   // Spy
