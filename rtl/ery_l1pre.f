@@ -14,6 +14,10 @@ rtl/ery_ro_counter.sv
 rtl/ery_ram_1p_model.sv
 rtl/ery_ram_1p.sv
 rtl/ery_pre_input.sv
+rtl/ery_wsum_csa.sv
+rtl/ery_pre_taps.sv
+rtl/ery_pre_peak.sv
+rtl/ery_pre_product.sv
 rtl/ery_pre_lane.sv
 rtl/ery_pre_frame.sv
 rtl/ery_pre_spy.sv
