@@ -147,9 +147,9 @@ module ery_pre_lane
   end
 
   // Resolve the filter outputs
-  logic signed [FILTER_W-1:0] filter_before;
+  logic signed [FILTER_W-1:0] filter_earlier;
   logic signed [FILTER_W-1:0] filter_centre;
-  logic signed [FILTER_W-1:0] filter_after;
+  logic signed [FILTER_W-1:0] filter_later;
   flags_t flags_filter;
   logic [PRE_GAIN_W-1:0] gain_filter;
   logic [PRE_ET_W-1:0] noise_cut_filter;
@@ -157,9 +157,9 @@ module ery_pre_lane
   logic [PRE_ET_W-1:0] timing_min_et_filter;
 
   always_ff @(posedge clk) begin
-    filter_before <= filter_sum[0] + filter_carry[0];
+    filter_earlier <= filter_sum[0] + filter_carry[0];
     filter_centre <= filter_sum[1] + filter_carry[1];
-    filter_after <= filter_sum[2] + filter_carry[2];
+    filter_later <= filter_sum[2] + filter_carry[2];
     flags_filter <= flags_tree;
     gain_filter <= gain_tree;
     noise_cut_filter <= noise_cut_tree;
@@ -175,9 +175,9 @@ module ery_pre_lane
   ery_pre_peak #(
       .W(FILTER_W)
   ) u_peak (
-      .earlier(filter_before),
+      .earlier(filter_earlier),
       .centre(filter_centre),
-      .later(filter_after),
+      .later(filter_later),
       .peak(peak_next),
       .amplitude(amplitude_next),
       .difference(difference_next)

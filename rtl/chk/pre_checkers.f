@@ -1,0 +1,1 @@
+rtl/chk/ery_pre_lane_chk.sv
