@@ -72,6 +72,17 @@ synth-global:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(GL_TOP).v --top $(GL_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
+# Units synthesized alone at the slow corner, without a layout
+SYNTH_UNITS := ery_pre_lane
+
+.PHONY: $(addprefix synth-,$(SYNTH_UNITS))
+
+$(addprefix synth-,$(SYNTH_UNITS)): TOP = $*
+$(addprefix synth-,$(SYNTH_UNITS)): TOP_LIST = rtl/$*.f
+$(addprefix synth-,$(SYNTH_UNITS)): SYNTH_DIR = $(IMPL)/$*/synth
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	$(call synth_one,$*,$(TOP_LIST),$(SYNTH_DIR))
+
 # Lay out, check and prove every top, simulate both netlists, then summarize
 # The summary is a line of its own, so that make -n only prints it.
 pnr:
