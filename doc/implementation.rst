@@ -35,6 +35,10 @@ Targets
        to the RTL of the unit. ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
        pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
        sums, and ``make pnr-ery_gl_<unit>`` for the units of the global stage.
+   * - ``make synth-<unit>``
+     - Synthesizes one unit of ``SYNTH_UNITS`` alone at the slow corner from its file list
+       ``rtl/<unit>.f``, into ``build/impl/<unit>/synth``, with no layout. The list holds
+       ``ery_pre_lane``.
    * - ``make pnr``
      - Runs ``gate-sim``, ``gate-sim-global`` and ``pnr-<unit>`` for every unit of both
        tops and for the three wrappers, three at a time, then prints the summary table. It
@@ -577,6 +581,52 @@ bank 1 and selects it before it fills bank 0.
 
 ``dv/coverage/cover_anomaly.sv`` holds the unit's cover points, which ``doc/coverage.rst``
 lists.
+
+Preprocessor lane
+~~~~~~~~~~~~~~~~~
+
+Each of the eight ``ery_pre_lane`` instances of ``ery_l1pre`` serves the channels ``8b + LANE``
+of beats ``b`` = 0 to 7. It keeps the history of its eight channels in registers, six samples
+with their beat errors each, and reads and shifts one channel per beat. The results of a beat
+leave ``PRE_LANE_DEPTH`` = 7 cycles after the beat, and each stage holds one carry-propagate
+add, one compare level with its select, or one carry-save tree. Cycles are counted from the
+beat on the beat interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - Reads the channel's history and settings and shifts the new sample in. The window of
+       seven samples, the channel's settings and ``SAT_HIGH``, ``TIMING_LIMIT`` and
+       ``TIMING_MIN_ET`` are registered together.
+   * - 1
+     - Reduces each of the three filter outputs less the pedestal term to carry-save form
+       (``ery_pre_taps``: 30 partial-product rows, the pedestal and one correction row). The
+       saturated-pulse rule, the bad flag and the mask are taken beside it.
+   * - 2
+     - Adds the carry-save pairs.
+   * - 3
+     - Compares for the peak, floors the amplitude at zero and forms the outer difference
+       (``ery_pre_peak``).
+   * - 4
+     - Reduces the gain product with the rounding half, and ``TIMING_LIMIT`` times the
+       amplitude, to carry-save form (``ery_pre_product``).
+   * - 5
+     - Adds both pairs, which gives the rounded ET before the cut.
+   * - 6
+     - Applies the noise cut, the clip, ``TIMING_MIN_ET`` and the timing test, then the mask
+       and the saturated-pulse rule. The results are registered, and zero between beats.
+
+The pedestal term is subtracted in all three trees, so the peak compare and the outer
+difference see the same offset on every output and the amplitude needs no further add.
+
+Synthesized alone (``make synth-ery_pre_lane``, lane 0), the lane has 7,549 cells, 1,287 of
+them registers, and meets the 2.5 ns clock at the slow corner with 688.8 ps of ideal-clock
+slack and 683 ps by the layout estimate. The latest path is the add of ``TIMING_LIMIT`` times
+the amplitude in cycle 5. The lane has not been laid out.
 
 APB port
 ~~~~~~~~

@@ -840,6 +840,16 @@ the testbench from the specification.
        the RAM in no cycle of a reset. The last row of each bank is first written by cut writes. The RAM, the owner's reads, the read data and the checkers' row
        copy with its written bytes are compared with a model in the testbench after every
        access.
+   * - ``ery_pre_lane``
+     - ``dv/unit/pre_lane``
+     - All eight lanes on one beat stream, each result checked in its cycle against a model of
+       *Algorithm specification*, "Tower preprocessor", written in the testbench. Random
+       samples and settings with masked channels and beat errors, standard pulses with the
+       standard settings, plateaus, saturated runs with samples at and one count either side
+       of ``SAT_HIGH``, and decisions whose settings are moved onto the noise cut,
+       ``TIMING_LIMIT`` and ``TIMING_MIN_ET``, with the block settings changed between beats.
+       Resets of 1 to 3 cycles inside frames. A test fails unless it drove the kinds of
+       decision that it is for.
 
 Assertions and proofs
 ---------------------
@@ -900,6 +910,10 @@ the start of the run.
      - For any ``FRAME_DELAY`` sequence of legal values, the queue of sent crossings never
        overflows, its entries are due at least 10 cycles apart and at most 159 cycles ahead
      - Unbounded, by induction
+   * - ``dv/formal/pre_peak``
+     - For any sequence of filter outputs at the lane's width, with gaps, the lane's peak
+       compare gives at most one peak on a run of equal outputs
+     - Bounded, 24 cycles from reset. Cover goals to 16 cycles
 
 Coverage and mutants
 --------------------
