@@ -335,3 +335,30 @@ Condition unit
        computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
        generated table. The model of the global stage is the independent reference only in the
        top-level tests.
+
+Preprocessor lane
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Peak proof on the compare alone
+     - ``dv/formal/pre_peak`` proves the one-peak rule on ``ery_pre_peak`` fed by a harness, at
+       the lane's width and bounded at 24 cycles from reset. The path from the history to the
+       compare is checked only in simulation, by the unit tests and by
+       ``a_one_peak_per_plateau`` of the lane checker.
+   * - Accuracy targets
+     - The unit tests compare every result with the exact fixed-point rules. The accuracy
+       targets of *Algorithm specification*, "Tower preprocessor", against the float model are
+       not measured by them.
+   * - Synthesis and layout of the lane
+     - The lane was synthesized alone as lane 0 only (``make synth-ery_pre_lane``). It has not
+       been laid out, and no netlist of it has been proved equal to the RTL.
+   * - Design-rule read
+     - The design-rule read of the lane alone reports the elements of the seven other lanes
+       on the result interface as undriven, since each lane drives only its own. The read of
+       ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
+       clean design-rule read of the lane exists yet.
