@@ -9,11 +9,11 @@ tasks="${*:-bmc cover}"
 cd "$root"
 mkdir -p "$out"
 echo "pre_peak proofs: $tasks"
+# Run the tasks one after the other, because tasks of one prefix share a status database
 for task in $tasks; do
   echo "pre_peak proof $task: running"
-  sby -f --prefix "$out/pre_peak" dv/formal/pre_peak/pre_peak.sby "$task" > "$out/$task.log" 2>&1 &
+  sby -f --prefix "$out/pre_peak" dv/formal/pre_peak/pre_peak.sby "$task" > "$out/$task.log" 2>&1 || true
 done
-wait
 
 # Count only a proof that finished with PASS
 status=0
