@@ -114,6 +114,12 @@ Verification limits
        in the access phase of that transfer waits for ever, so the host must drop the transfer
        when it resets the block. No case holds an access phase through a reset
        (``doc/design_review.rst``, row G6).
+   * - Parallel tasks of one proof
+     - ``dv/formal/gl_merge/run.sh`` starts its four tasks at once with one prefix, so they
+       share one status database. When the peak proof of the preprocessor ran its two tasks
+       that way, one task once ended with no status, because the other had removed the
+       database. The global merge proof has not been seen to fail so, but the same race can
+       give it a task with no status, which ``make formal`` counts as a failure.
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
