@@ -114,6 +114,12 @@ Verification limits
        in the access phase of that transfer waits for ever, so the host must drop the transfer
        when it resets the block. No case holds an access phase through a reset
        (``doc/design_review.rst``, row G6).
+   * - Parallel tasks of one proof
+     - ``dv/formal/gl_merge/run.sh`` starts its four tasks at once with one prefix, so they
+       share one status database. When the peak proof of the preprocessor ran its two tasks
+       that way, one task once ended with no status, because the other had removed the
+       database. The global merge proof has not been seen to fail so, but the same race can
+       give it a task with no status, which ``make formal`` counts as a failure.
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
@@ -335,3 +341,30 @@ Condition unit
        computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
        generated table. The model of the global stage is the independent reference only in the
        top-level tests.
+
+Preprocessor lane
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Peak proof on the compare alone
+     - ``dv/formal/pre_peak`` proves the one-peak rule on ``ery_pre_peak`` fed by a harness, at
+       the lane's width and bounded at 24 cycles from reset. The path from the history to the
+       compare is checked only in simulation, by the unit tests and by
+       ``a_one_peak_per_plateau`` of the lane checker.
+   * - Accuracy targets
+     - The unit tests compare every result with the exact fixed-point rules. The accuracy
+       targets of *Algorithm specification*, "Tower preprocessor", against the float model are
+       not measured by them.
+   * - Synthesis and layout of the lane
+     - The lane was synthesized alone as lane 0 only (``make synth-ery_pre_lane``). It has not
+       been laid out, and no netlist of it has been proved equal to the RTL.
+   * - Design-rule read
+     - The design-rule read of the lane alone reports the elements of the seven other lanes
+       on the result interface as undriven, since each lane drives only its own. The read of
+       ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
+       clean design-rule read of the lane exists yet.
