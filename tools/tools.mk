@@ -9,6 +9,7 @@ SIM_CMD = poppy sim --threads 1 -f {filelist} --top {top} --seed {seed} {options
 # Simulator options a test line can ask for with @name
 export ERY_SIM_OPT_RANDOM_INIT = --two-state=random:{seed} --two-state-module ery_l1calo
 export ERY_SIM_OPT_GL_RANDOM_INIT = --two-state=random:{seed} --two-state-module ery_l1global
+export ERY_SIM_OPT_PRE_RANDOM_INIT = --two-state=random:{seed} --two-state-module ery_l1pre
 
 # Design-rule read of the whole block: refuses latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(TOP_LIST)
