@@ -65,6 +65,17 @@ def main(argv=None):
         print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
         return 0
 
+    # Cases of the tower preprocessor too
+    if raw.get("kind") == "pre":
+        from model import gen_pre, pre_cycle
+        try:
+            gen_pre.generate(raw, args.out, name)
+        except (pre_cycle.PreCaseError, ValueError, KeyError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
+        print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
+        return 0
+
     try:
         description = cases.load(args.case)
         if "ring" in description:
