@@ -1,0 +1,9 @@
+-f rtl/ery_l1pre.f
+dv/tb/tb_vector_pkg.sv
+dv/tb/tb_pre_pkg.sv
+dv/tb/tb_clock.sv
+dv/tb/tb_watchdog.sv
+dv/tb/tb_apb_master.sv
+dv/tb/tb_pre_adc.sv
+dv/tb/tb_pre_link_chk.sv
+dv/tb/tb_l1pre.sv

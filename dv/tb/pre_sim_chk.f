@@ -1,0 +1,2 @@
+-f dv/tb/pre_sim.f
+-f rtl/chk/pre_checkers.f
