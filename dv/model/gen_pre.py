@@ -73,6 +73,11 @@ class Source:
 def traffic_samples(case, rng, crossings):
     pulses = [pre_pulses.Pulse(int(item[0]), int(item[1]), float(item[2]), float(item[3]) if len(item) > 3 else 0.0)
               for item in case.get("pulses", [])]
+    for rule in case.get("pulse_sweeps", []):
+        channels = range(pre.CHANNELS) if rule.get("channels", "all") == "all" else rule["channels"]
+        for order, channel in enumerate(channels):
+            pulses.append(pre_pulses.Pulse(int(rule["first"]) + int(rule["every"]) * order, int(channel),
+                                           float(rule["amplitude"]), float(rule.get("phase", 0.0))))
     for rule in case.get("random_pulses", []):
         channels = range(pre.CHANNELS) if rule.get("channels", "all") == "all" else rule["channels"]
         pulses += pre_pulses.random_pulses(rng, crossings, channels, float(rule["rate"]),
@@ -187,6 +192,8 @@ def register_map_transfers(earliest):
     for addr, data in probes:
         transfers.append(Transfer(True, addr, data, 0xF, earliest, "field"))
         transfers.append(Transfer(False, addr, earliest=earliest, label="field"))
+    restore = [(pre.REG_ORBIT_LENGTH, pre.ORBIT_LENGTH_RESET), (pre.REG_ADC_DELAY, 0)]
+    transfers += [Transfer(True, addr, data, 0xF, earliest, "restore") for addr, data in restore]
     return transfers
 
 
@@ -274,6 +281,8 @@ def build_script(case, settings_sets, rng):
                 transfers.append(transfer)
         elif kind == "step":
             pass
+        elif kind == "strobe":
+            script.strobes[at] = int(action.get("bc0", 0))
         else:
             raise PreCaseError(f"unknown action {kind}")
     script.schedule(transfers)

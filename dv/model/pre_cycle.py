@@ -300,7 +300,8 @@ class PreCycleModel:
                     self.active.name = settings.name
                     break
             self.in_flight_until = taken_at + 1
-            self.configured_from = taken_at + 2
+            if self.configured_from is None:
+                self.configured_from = taken_at + 2
             self.armed_from = None
             self.totals["switches"] += 1
             self.events.setdefault(taken_at + 2, []).append(("switch_done", None, 0))
