@@ -17,7 +17,7 @@ UNIT_LISTS := $(filter-out $(TOP_LIST) $(GL_LIST),$(wildcard rtl/ery_*.f)) $(wil
 WEIGHT_SETS := anomaly_example
 CASES := $(filter-out $(WEIGHT_SETS),$(notdir $(basename $(wildcard dv/tests/cases/*.json))))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
-              dv/tb/tests_ring.txt dv/tb/tests_global.txt dv/tb/tests_chip.txt
+              dv/tb/tests_ring.txt dv/tb/tests_global.txt dv/tb/tests_chip.txt dv/tb/tests_pre.txt
 LONG_LISTS := dv/tb/tests_ring_long.txt dv/tb/tests_chip_long.txt
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
