@@ -15,8 +15,9 @@ the verification, or a margin, with its reason.
 Failing tests
 -------------
 
-No test in ``make test``, ``make formal`` or ``make coverage`` fails, and the mutant table
-records no survivor.
+In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
+below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
+survivor.
 
 Implementation
 --------------
@@ -335,3 +336,32 @@ Condition unit
        computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
        generated table. The model of the global stage is the independent reference only in the
        top-level tests.
+
+Tower preprocessor
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Accuracy at the isolation distance (``test_pre_isolation.py``)
+     - The accuracy targets call a pulse isolated when no other pulse lies within 4 crossings.
+       A pulse 5 crossings earlier still reaches the filter window (its tail lasts to ``x = 4``,
+       the window of the three outputs to ``m - 3``), and a saturated pulse of several times
+       the saturation amplitude saturates its neighbours' samples. Pulses 5 crossings apart then
+       miss the targets, by the specification's own arithmetic. The test fails and stays in,
+       and the targets are met with pulses 8 or more crossings apart (``pre_accuracy``).
+   * - First cycle of a reset
+     - The link outputs are not compared in the first cycle of a reset, as in the global
+       testbench, although the specification's flops would still show the word of that cycle.
+   * - Spy reads during a later capture
+     - The testbench accepts the old or the new value of every word read during a later
+       capture, also for a word the capture has not reached yet.
+   * - Not played by the model
+     - A ``SPY_ARM`` during a capture (the model refuses the case), a strobe in the cycle of a
+       resync, a change of ``ORBIT_LENGTH`` under traffic and a ``bc0`` without a strobe. No case
+       has them.
+   * - Coverage and mutants
+     - No coverage, mutant or netlist run was made for the preprocessor.

@@ -907,3 +907,164 @@ Coverage and mutants
 ``make coverage`` measures line and branch coverage of the RTL with Verilator and checks the
 cover points, those of the global checkers in ``rtl/chk/`` included (``doc/coverage.rst``). ``make mutants`` runs the deliberate one-line faults
 against the tests that must catch them (``doc/mutants.rst``).
+
+Tower preprocessor
+------------------
+
+The preprocessor ``ery_l1pre`` is verified at its ports against a model of its own, written from
+*Interface specification*, "Tower preprocessor", and *Algorithm specification*, "Tower
+preprocessor", without reference to the RTL.
+
+Model
+~~~~~
+
+The fixed-point model (``dv/model/preproc.py``) computes the 64 decisions of a crossing from the
+seven samples of each channel and the bad flags, in the order of the rules: bad, mask,
+saturated pulse, normal path. It also builds both link frames word for word with their CRC.
+The cycle model (``dv/model/pre_cycle.py``) plays the ports cycle by cycle: phase and ID lock,
+``ADC_DELAY`` taken at the lock, the expected frames and their taking, the crossings of a new
+lock that expect no frame, the settings switch and its status bits, the counters in the cycle in
+which each counts, ``COUNTER_CLEAR``, the spy, resync, reset and every register transfer. The
+float model and the pulse generator (``dv/model/pre_pulses.py``) give the true ET and crossing
+of each pulse and the float ET of each peak, and print every miss of the accuracy targets.
+
+The model tests run in ``make test`` with the other model tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - What it checks
+   * - ``test_pre_rules.py``
+     - The vectorised decisions against a second implementation in plain loops, on 400 random
+       crossings with random settings, saturated runs, samples on either side of ``SAT_HIGH``
+       and near-plateaus, and worked examples of a plateau and of ``SAT_HIGH`` exactly.
+   * - ``test_pre_crc.py``
+     - The table CRC against a bit-serial one written from the update rule, and the header,
+       payload and trailer layout.
+   * - ``test_pre_cycle.py``
+     - The header 12 cycles after beat 7 and frames every 10 cycles, the first six decisions
+       bad, the switch at crossing ID 0, a resync that leaves one crossing without a frame, and
+       a ``COUNTER_CLEAR`` in the cycle of a beat error.
+   * - ``test_pre_accuracy.py``
+     - The accuracy targets on generated standard pulses 8 or more crossings apart.
+   * - ``test_pre_isolation.py``
+     - The accuracy targets on pulses exactly 5 crossings apart, the closest that the targets
+       call isolated. It fails today (see *Known issues*).
+
+Testbench
+~~~~~~~~~
+
+``tb_l1pre`` (``dv/tb/tb_l1pre.sv``) runs ``ery_l1pre`` alone. The ADC driver
+(``tb_pre_adc.sv``) drives ``rst_n``, ``bx_strobe``, ``bc0`` and the ADC port from the stimulus,
+the APB master of the instance testbench plays every transfer in its exact setup cycle with its
+expected ``pslverr`` and read data, and one link checker (``tb_pre_link_chk.sv``) per link
+compares the link in every cycle up to the end of the case. In an expected word ``valid``,
+``start`` and the data must match, and in every other cycle the link must be idle with zero
+data. The first cycle of a reset is not compared, as in the global testbench. In the later
+cycles of a reset ``pready``, ``pslverr`` and ``prdata`` must be low. A spy read made during a
+later capture must return either the word of the capture before or the word being captured.
+
+A mismatch is reported as one line::
+
+    MISMATCH case=pre_basic cycle=1652 crossing=117 link=core word=1 expected=v1s0:514d000095000001 actual=v1s0:514d000095000000 settings=std
+
+The run fails on any mismatch, on an APB answer that differs, on a vector line that cannot be
+parsed, when fewer headers are seen than expected on either link, and on the cycle watchdog.
+Each link checker counts the headers seen and prints the smallest and largest header cycle
+minus beat 7 cycle, which must be ``PRE_HEADER_DELAY`` (12 cycles).
+
+To run one case::
+
+    python3 dv/model/gen_vectors.py --case dv/tests/cases/pre_basic.json --out build/vectors/pre_basic
+    python3 dv/run_tests.py --sim '<SIM_CMD>' --jobs 2 --filter pre_basic dv/tb/tests_pre.txt
+
+The lines with ``@pre-random-init`` start the preprocessor from a random state, with the option
+``ERY_SIM_OPT_PRE_RANDOM_INIT`` of ``tools/tools.mk``.
+
+Cases
+~~~~~
+
+Each case is a ``pre_`` file of ``dv/tests/cases`` (fields in ``dv/model/README.rst``), listed in
+``dv/tb/tests_pre.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - What it covers
+   * - ``pre_basic``, ``pre_every_lane``
+     - Isolated standard pulses, random on every channel, and one on each channel in turn so
+       that every beat and lane carries one.
+   * - ``pre_edges``
+     - On a one-tap filter: the timing limit exactly and one count either side, in both
+       directions, ``TIMING_MIN_ET`` exactly and one below, the noise cut exactly and one above,
+       a rounding tie, the clip at 255, an amplitude below the pedestal and plateaus of two and
+       three equal outputs.
+   * - ``pre_saturated``
+     - Saturated pulses with the sample before them at ``SAT_HIGH - 1``, ``SAT_HIGH`` and
+       ``SAT_HIGH + 1``, of one to five saturated samples, on a masked channel and beside a
+       beat error.
+   * - ``pre_consecutive``
+     - Pulses in two and three consecutive crossings, and out-of-time pulses.
+   * - ``pre_masked``
+     - Masked channels under traffic.
+   * - ``pre_beat_errors``
+     - Beat errors, a frame cut at each beat, missing frames, a missing and an extra start, an
+       error under valid low, an extra strobe and ``bc0``, and the counters.
+   * - ``pre_adc_delay0``, ``pre_adc_delay9``
+     - ``ADC_DELAY`` at 0 and 9, and a write under traffic that waits for the next lock.
+   * - ``pre_switch``, ``pre_switch_one_field``
+     - Switches under traffic with status read at ``S(k)``, ``S(k) + 1``, ``E(n1) + 1`` and
+       ``E(n1) + 3``, refused and served shadow writes, and switches that change one field.
+   * - ``pre_after_reset``
+     - Frames on the reset settings before the first switch.
+   * - ``pre_resync``
+     - A resync 5 cycles after the last crossing, so one crossing expects no frame, and one
+       later.
+   * - ``pre_reset_traffic``
+     - Resets in a link frame and while a switch is in flight, with transfers from the first
+       cycle after each.
+   * - ``pre_spy``
+     - Two captures with beat errors and cut frames, read before the first capture, after it
+       and during the second.
+   * - ``pre_register_map``
+     - Every register at its reset value, unmapped addresses, read-only registers,
+       out-of-range values, partial strobes, and every field at its largest value.
+   * - ``pre_accuracy``
+     - The accuracy targets, checked by the generator on the case's pulses.
+   * - ``pre_soak_10k``
+     - A frame every crossing for 10,000 crossings with pulses on every channel.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Result
+     - Measured by
+   * - A frame every crossing for 10,000 crossings, none lost
+     - 10,007 core and 10,004 halo headers seen of as many expected
+     - ``pre_soak_10k``
+   * - Fixed latency from beat 7 to the header
+     - 12 cycles in every frame of every case, smallest and largest
+     - every ``pre_`` case
+   * - Accuracy on isolated standard pulses
+     - No miss on 4,872 unsaturated pulses, 4,891 saturated pulses and 4,872 peaks
+     - ``pre_accuracy`` vectors, ``test_pre_accuracy.py``
+   * - Accuracy on pulses 5 crossings apart
+     - Missed (see *Known issues*)
+     - ``test_pre_isolation.py``
+
+What was run
+~~~~~~~~~~~~
+
+Every ``pre_`` case was generated, and the 21 lines of ``dv/tb/tests_pre.txt`` were run with
+the simulator against the RTL of the preprocessor with its bound checkers: all 21 passed.
+The model tests passed, except ``test_pre_isolation.py``. No coverage, mutant or netlist run was
+made for the preprocessor.
