@@ -812,5 +812,8 @@ targets, for the standard pulse and settings, are:
 * at every peak whose fixed-point ET is from 1 to 254, that ET is within one count of the
   float ET.
 
-A pulse is isolated when no other pulse lies within 4 crossings of it. The model's accuracy
+A pulse of crossing ``k0`` is isolated when no other pulse lies in crossings ``k0 - 8`` to
+``k0 + 6``, so that no other pulse reaches the samples ``k0 - 4`` to ``k0 + 4`` that the
+decisions ``k0 - 1`` to ``k0 + 1`` read (a pulse of crossing ``p`` reaches samples ``p - 2`` to
+``p + 4``). The model's accuracy
 report prints every miss with its crossing, channel, amplitude, phase and both ETs.
