@@ -370,6 +370,81 @@ Tower preprocessor
        ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
        clean design-rule read of the lane exists yet.
    * - Accuracy at the isolation distance (``test_pre_isolation.py``)
+     - The accuracy targets first called a pulse isolated when no other pulse lay within 4
+       crossings. A pulse 5 crossings earlier still reaches the decisions' samples (its tail
+       lasts to ``x = 4``, the windows of the three decisions around a pulse to ``m - 4``), and
+       a saturated pulse of several times the saturation amplitude saturates its neighbours'
+       samples, so pulses 5 crossings apart missed the targets. *Algorithm specification*,
+       "Float model of the preprocessor", now isolates a pulse from 8 crossings before it to 6
+       after, and ``test_pulses_at_the_isolation_bounds`` meets the targets with pulses 9
+       crossings apart. ``test_pulses_five_crossings_apart`` keeps the earlier definition's
+       case, fails and stays in.
+   * - First cycle of a reset
+     - The outputs of the cycle in which ``rst_n`` first falls still come from before the reset,
+       so the testbench does not compare that cycle. From the next cycle of the reset every
+       output is compared with zero.
+   * - ``bc0`` without a strobe
+     - The vectors give ``bc0`` only together with a strobe, so no case plays the
+       ``BC0_ERRORS`` rule for a ``bc0`` alone.
+   * - Zero vector
+     - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
+       1136, although the specification gives it no meaning.
+   * - Trigger word at beat 0
+     - ``ery_gl_frame`` does not store the trigger word. It reads it at beat 0 from the output
+       registers of ``ery_gl_decide``, which hold it until the word of the next crossing, at
+       least 10 cycles later. This timing between two units is asserted by ``a_trig_held`` of
+       the frame checker in simulation only, and no proof covers it.
+   * - Counter saturation
+     - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.
+
+Condition unit
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Width of the global prescale proof
+     - The proof of ``dv/formal/gl_prescale`` narrows the prescale counter and factor of
+       ``ery_gl_decide`` to 4 bits and leaves the unit's pass vector free. The 24-bit counters
+       of the product are checked only by the bound checker in simulation, where the unit tests
+       draw a factor above 5 for one condition in ten.
+   * - Reference of the condition unit tests
+     - The unit tests of ``ery_gl_decide`` (``dv/unit/gl_decide``) take their expected trigger
+       words from the reference in its bound checker, which was written beside the unit. It
+       computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
+       generated table. The model of the global stage is the independent reference only in the
+       top-level tests.
+
+Tower preprocessor
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Peak proof on the compare alone
+     - ``dv/formal/pre_peak`` proves the one-peak rule on ``ery_pre_peak`` fed by a harness, at
+       the lane's width and bounded at 24 cycles from reset. The path from the history to the
+       compare is checked only in simulation, by the unit tests and by
+       ``a_one_peak_per_plateau`` of the lane checker.
+   * - Accuracy targets
+     - The unit tests compare every result with the exact fixed-point rules. The accuracy
+       targets of *Algorithm specification*, "Tower preprocessor", against the float model are
+       not measured by them.
+   * - Synthesis and layout of the lane
+     - The lane was synthesized alone as lane 0 only (``make synth-ery_pre_lane``). It has not
+       been laid out, and no netlist of it has been proved equal to the RTL.
+   * - Design-rule read
+     - The design-rule read of the lane alone reports the elements of the seven other lanes
+       on the result interface as undriven, since each lane drives only its own. The read of
+       ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
+       clean design-rule read of the lane exists yet.
+   * - Accuracy at the isolation distance (``test_pre_isolation.py``)
      - The accuracy targets call a pulse isolated when no other pulse lies within 4 crossings.
        A pulse 5 crossings earlier still reaches the filter window (its tail lasts to ``x = 4``,
        the window of the three outputs to ``m - 3``), and a saturated pulse of several times

@@ -8,7 +8,9 @@ import numpy as np
 from model import preproc as pre
 
 SATURATION_AMPLITUDE = 973
-ISOLATION = 4
+# A pulse is isolated when no other pulse of its channel lies from 8 crossings before it to 6 after
+ISOLATION_BEFORE = 8
+ISOLATION_AFTER = 6
 
 
 @dataclass
@@ -84,7 +86,8 @@ def float_et(samples, settings, crossing, channel):
 
 def isolated(pulse, pulses):
     return all(other is pulse or other.channel != pulse.channel
-               or abs(other.crossing - pulse.crossing) > ISOLATION for other in pulses)
+               or not -ISOLATION_BEFORE <= other.crossing - pulse.crossing <= ISOLATION_AFTER
+               for other in pulses)
 
 
 def accuracy_report(pulses, samples, et, settings, decided, printer=print, label="accuracy"):
