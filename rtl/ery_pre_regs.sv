@@ -192,8 +192,8 @@ module ery_pre_regs
     status[PRE_STATUS_SET_ARMED] = set_armed;
     status[PRE_STATUS_SET_IN_FLIGHT] = set_in_flight;
     status[PRE_STATUS_CONFIGURED] = configured;
-    status[PRE_STATUS_SPY_ARMED] = spy_pending || spy.armed;
-    status[PRE_STATUS_SPY_DONE] = spy.done && !spy_pending;
+    status[PRE_STATUS_SPY_ARMED] = spy.armed;
+    status[PRE_STATUS_SPY_DONE] = spy.done;
   end
 
   // Decode the block registers and their read values
@@ -471,10 +471,10 @@ module ery_pre_regs
     end
   end
 
-  // Delay the spy's arm and crossing ID to the beat interface
-  // The spy sees beat 0 of crossing n in cycle S(n) + ADC_DELAY + 2. Arming it that many cycles
-  // after the write, and giving it SPY_BCID of as many cycles before, makes it take the first
-  // crossing that starts after the write with the ID held at its start.
+  // Hold the spy's arm and delay its crossing ID to the beat interface
+  // The spy sees beat 0 of crossing n in cycle S(n) + ADC_DELAY + 2. Holding the arm that many
+  // cycles after the write keeps the spy from starting on a crossing that started before it, and
+  // SPY_BCID of as many cycles before is the value held at the crossing start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spy_pending <= 1'b0;
@@ -504,7 +504,7 @@ module ery_pre_regs
     end
   end
 
-  assign spy.arm = spy_pending && spy_wait == '0;
+  assign spy.arm = spy_arm_now || spy_pending;
   assign spy.bcid = bcid_history[SPY_WAIT_W'(locked_delay)+SPY_WAIT_W'(SPY_LEAD-1)];
 
   // Gather the events to count

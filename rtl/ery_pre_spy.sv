@@ -39,9 +39,9 @@ module ery_pre_spy
   logic [PRE_SPY_W-1:0] ram_rdata;
   logic [PRE_SPY_PARTS*PART_W-1:0] ram_parts;
 
-  // Start at beat 0 of the first frame with the chosen crossing ID
+  // Start at beat 0 of the first frame with the chosen crossing ID once the arm is released
   assign start = armed && !capturing && beats.valid && beats.beat == '0 && beats.bcid == spy.bcid;
-  assign write = beats.valid && (start || capturing);
+  assign write = beats.valid && !spy.arm && (start || capturing);
   assign last_write = write && beats.beat == LAST_BEAT && frame == LAST_FRAME;
 
   always_ff @(posedge clk) begin
