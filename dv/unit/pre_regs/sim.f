@@ -13,6 +13,8 @@ rtl/ery_ram_1p.sv
 rtl/ery_apb_port.sv
 rtl/ery_pre_spy.sv
 rtl/ery_pre_regs.sv
+rtl/chk/ery_pre_regs_chk.sv
+rtl/chk/ery_pre_spy_chk.sv
 dv/tb/tb_clock.sv
 dv/tb/tb_watchdog.sv
 dv/tb/tb_apb_master.sv

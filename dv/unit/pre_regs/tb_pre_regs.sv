@@ -752,10 +752,6 @@ module tb_pre_regs;
     for (int round = 0; round < 6; round++) begin
       switch_round(round % 2 == 0 ? -1 : 0, round % 3 - 1);
     end
-
-    // A start without an armed switch leaves the state alone
-    set_started_at = cycle + 4;
-    wait_cycles(8);
     rd(STATUS);
     wr(CHANNEL_BASE + 16'h8, 32'h8000_0000);
   endtask

@@ -1,0 +1,2 @@
+rtl/chk/ery_pre_regs_chk.sv
+rtl/chk/ery_pre_spy_chk.sv
