@@ -840,6 +840,21 @@ the testbench from the specification.
        the RAM in no cycle of a reset. The last row of each bank is first written by cut writes. The RAM, the owner's reads, the read data and the checkers' row
        copy with its written bytes are compared with a model in the testbench after every
        access.
+   * - ``ery_pre_regs``, ``ery_pre_spy``
+     - ``dv/unit/pre_regs``
+     - The preprocessor's registers and spy together, through the APB bus model, with the
+       switch handshake, the input events, the frame counts and the beat stream driven by the
+       testbench. Every reset value, every field written and read back, the pedestal's sign
+       extension, the ranges of ``ORBIT_LENGTH`` and ``ADC_DELAY``, unmapped addresses,
+       writes to read-only registers and partial strobes. Settings switches with shadow
+       writes and ``SET_ARM`` set up one cycle before, at and after the start and the load.
+       Counters under random events on every cycle with ``COUNTER_CLEAR`` at random times.
+       Captures at ADC delays of 0 to 9, with ``SPY_ARM`` and ``SPY_BCID`` written one cycle
+       before and at a crossing start, ``ADC_DELAY`` written one cycle before and at the
+       locking strobe, re-arms during a capture, and spy reads before the first capture,
+       during captures and of all 384 words after each. Every answer, its cycle and every
+       active setting in every cycle are compared with a model of the register map in the
+       testbench.
 
 Assertions and proofs
 ---------------------
@@ -900,6 +915,11 @@ the start of the run.
      - For any ``FRAME_DELAY`` sequence of legal values, the queue of sent crossings never
        overflows, its entries are due at least 10 cycles apart and at most 159 cycles ahead
      - Unbounded, by induction
+   * - ``dv/formal/pre_spy``
+     - The preprocessor spy drives its RAM port from one side per cycle (a capture write or a
+       read, never both), and every spy read is answered once, within 10 cycles of its request,
+       for any frame stream with at least two free cycles between frames and any arms
+     - Unbounded, by induction of depth 16. Cover goals to 200 cycles
 
 Coverage and mutants
 --------------------
