@@ -41,10 +41,10 @@ module ery_pre_regs
   localparam int COEF_W = PRE_TAPS * PRE_COEF_W;
   localparam int SAT_AMOUNT_W = PRE_CHANNEL_W + 1;
 
-  // Cycles from a SPY_ARM write to the spy's arm, less the locked ADC delay
+  // Cycles from a beat at the ADC port to the spy, on top of the locked ADC delay
   localparam int SPY_LEAD = PRE_INPUT_DEPTH;
   localparam int SPY_WAIT_W = $clog2(ADC_DELAY_MAX + SPY_LEAD + 1);
-  localparam int BCID_HISTORY = ADC_DELAY_MAX + SPY_LEAD;
+  localparam int BCID_HISTORY = 2 ** SPY_WAIT_W;
 
   // Block counter slots
   localparam int COUNT_MISSING = 0;
@@ -491,6 +491,7 @@ module ery_pre_regs
     end
   end
 
+  // Keep SPY_BCID of the last cycles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int index = 0; index < BCID_HISTORY; index++) begin
