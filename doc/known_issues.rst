@@ -335,3 +335,40 @@ Condition unit
        computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
        generated table. The model of the global stage is the independent reference only in the
        top-level tests.
+
+Preprocessor registers and spy
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - ADC delay seen by the spy
+     - The register file keeps its own copy of the locked ``ADC_DELAY`` for the spy. It takes
+       the value held in the cycle before ``PHASE_LOCKED`` rises, which is the cycle of the
+       locking strobe when the input unit sets ``PHASE_LOCKED`` from the cycle after that
+       strobe, as the instance does. If the input unit sets it one cycle later, an
+       ``ADC_DELAY`` write whose access phase is in the cycle of the locking strobe gives the
+       spy the new delay while the frames use the old one. The spy then starts one crossing
+       early or late, or compares ``SPY_BCID`` of the wrong cycle. The unit tests drive
+       ``PHASE_LOCKED`` by the first rule, and no test runs the spy with the input unit.
+   * - Spy arm across a resync
+     - A ``SPY_ARM`` written while frames of the old lock are still on the beat interface after
+       a resync that changes ``ADC_DELAY`` times those frames with the new delay. No test
+       arms the spy across a resync.
+   * - Preprocessor units tested alone
+     - The register and spy tests (``dv/unit/pre_regs``) drive the switch handshake, the
+       input events, the frame counts and the beat stream from the testbench. No top-level
+       case runs them with the input, lane and frame units, which are built apart.
+   * - Counter saturation of the preprocessor
+     - No test reaches the largest value of a 32-bit counter. Saturation is checked by the
+       bound checker's assertions on every counter, and the counter module at 4 and 6 bits by
+       ``readout_counter``.
+   * - Synthesis of the preprocessor registers
+     - The register file was synthesized alone at the slow corner with the block's synthesis
+       script and constraint file, by hand: 41,997 cells, 11,509 registers, the clock met by
+       73 ps by the layout estimate, on a path from the ``counts.header`` input (with the
+       port budget of 500 ps) to a rate counter. No make target synthesizes the preprocessor
+       yet, and it was not laid out.
