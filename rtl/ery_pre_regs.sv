@@ -85,9 +85,9 @@ module ery_pre_regs
   pre_channel_t read_channel;
 
   // Settings and commands
-  pre_channel_t shadow_channel[PRE_CHANNELS];
+  pre_channel_t [PRE_CHANNELS-1:0] shadow_channel;
   pre_block_t shadow_block;
-  pre_channel_t active_channel[PRE_CHANNELS];
+  pre_channel_t [PRE_CHANNELS-1:0] active_channel;
   pre_block_t active_block;
   logic [BCID_W-1:0] orbit_length;
   logic [ADC_DELAY_W-1:0] adc_delay;
@@ -126,7 +126,7 @@ module ery_pre_regs
   logic [SAT_AMOUNT_W-1:0] sat_amount;
   logic [COUNTER_W-1:0] sat_count;
   logic [PRE_CHANNELS-1:0] rate_increment;
-  logic [COUNTER_W-1:0] rate_count[PRE_CHANNELS];
+  logic [PRE_CHANNELS-1:0][COUNTER_W-1:0] rate_count;
 
   // Words as the register table lays them out
   function automatic logic [APB_DATA_W-1:0] cfg_word(logic [PRE_GAIN_W-1:0] gain,

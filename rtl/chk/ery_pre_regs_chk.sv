@@ -22,9 +22,9 @@ module ery_pre_regs_chk
     input logic                  pslverr,
 
     // Settings and commands
-    input pre_channel_t                   shadow_channel[PRE_CHANNELS],
-    input pre_block_t                     shadow_block,
-    input pre_channel_t                   active_channel[PRE_CHANNELS],
+    input pre_channel_t [PRE_CHANNELS-1:0] shadow_channel,
+    input pre_block_t                      shadow_block,
+    input pre_channel_t [PRE_CHANNELS-1:0] active_channel,
     input pre_block_t                     active_block,
     input logic                           configured,
     input logic         [     BCID_W-1:0] orbit_length,
@@ -56,7 +56,7 @@ module ery_pre_regs_chk
     input logic                                            error_frame,
     input logic [ BLOCK_COUNTERS-1:0][COUNTER_W-1:0]       count,
     input logic [      COUNTER_W-1:0]                      sat_count,
-    input logic [      COUNTER_W-1:0]                      rate_count     [PRE_CHANNELS]
+    input logic [   PRE_CHANNELS-1:0][COUNTER_W-1:0]       rate_count
 );
 
   // Register spans of the map
@@ -73,6 +73,15 @@ module ery_pre_regs_chk
   logic write_done;
   logic [BLOCK_COUNTERS-1:0] increment;
   logic [APB_DATA_W-1:0] status;
+  logic in_run_q;
+  logic write_done_q;
+  logic busy_q;
+  logic set_load_q;
+  logic clear_q;
+  logic [PRE_CHANNELS-1:0] rate_event_q;
+  pre_channel_t [PRE_CHANNELS-1:0] shadow_q;
+  pre_channel_t [PRE_CHANNELS-1:0] active_q;
+  logic [PRE_CHANNELS-1:0][COUNTER_W-1:0] rate_count_q;
 
   assign addr = {paddr[APB_ADDR_W-1:2], 2'b00};
   assign setup = psel && !penable;
@@ -216,30 +225,42 @@ module ery_pre_regs_chk
   a_block_reset :
   assert property (@(posedge clk) !rst_n |=> active_block == PRE_BLOCK_RESET && shadow_block == PRE_BLOCK_RESET);
 
+  // Keep the last cycle of the channel arrays
+  // The channel and rate assertions compare with these copies instead of sampled-value
+  // functions, which one simulator gets wrong for signals inside a generate loop.
+  always_ff @(posedge clk) begin
+    in_run_q      <= rst_n;
+    write_done_q  <= write_done;
+    busy_q        <= busy;
+    set_load_q    <= set_load;
+    clear_q       <= clear;
+    rate_event_q  <= header ? rate : '0;
+    shadow_q      <= shadow_channel;
+    active_q      <= active_channel;
+    rate_count_q  <= rate_count;
+  end
+
   for (genvar channel = 0; channel < PRE_CHANNELS; channel++) begin : g_channel
-    pre_channel_t shadow;
-    pre_channel_t active;
-
-    // Take packed copies, because sampled-value functions of unpacked elements fail in lint
-    assign shadow = shadow_channel[channel];
-    assign active = active_channel[channel];
-
     a_shadow_held :
-    assert property (@(posedge clk) rst_n && busy |=> $stable(shadow))
+    assert property (@(posedge clk)
+                     in_run_q && rst_n && busy_q |-> shadow_channel[channel] == shadow_q[channel])
     else $error("shadow channel %0d changed during a switch", channel);
 
     a_shadow_by_write :
-    assert property (@(posedge clk) rst_n && !write_done |=> $stable(shadow))
+    assert property (@(posedge clk)
+                     in_run_q && rst_n && !write_done_q |-> shadow_channel[channel] == shadow_q[channel])
     else $error("shadow channel %0d changed without a write", channel);
 
     a_active :
     assert property (@(posedge clk)
-                     rst_n |=> active == ($past(set_load) ? $past(shadow) : $past(active)))
+                     in_run_q && rst_n
+                     |-> active_channel[channel] == (set_load_q ? shadow_q[channel] : active_q[channel]))
     else $error("active channel %0d changed outside a load", channel);
 
     a_channel_reset :
     assert property (@(posedge clk)
-                     !rst_n |=> active == PRE_CHANNEL_RESET && shadow == PRE_CHANNEL_RESET);
+                     !rst_n |=> active_channel[channel] == PRE_CHANNEL_RESET
+                     && shadow_channel[channel] == PRE_CHANNEL_RESET);
   end
 
   // Reads return the value of the setup cycle
@@ -289,19 +310,15 @@ module ery_pre_regs_chk
   assert property (@(posedge clk) rst_n && !clear && !header |=> $stable(sat_count));
 
   for (genvar channel = 0; channel < PRE_CHANNELS; channel++) begin : g_rate
-    logic [COUNTER_W-1:0] rate_now;
-
-    assign rate_now = rate_count[channel];
-
     a_rate_clear :
-    assert property (@(posedge clk) rst_n && clear |=> rate_now == '0);
+    assert property (@(posedge clk) in_run_q && rst_n && clear_q |-> rate_count[channel] == '0);
 
     a_rate_counts :
     assert property (@(posedge clk)
-                     rst_n && !clear
-                     |=> rate_now == ($past(header && rate[channel]) && $past(rate_now) != '1
-                                      ? $past(rate_now) + 1'b1 : $past(rate_now)))
-    else $error("RATE[%0d] is %h after %h", channel, $sampled(rate_now), $past(rate_now));
+                     in_run_q && rst_n && !clear_q
+                     |-> rate_count[channel] == (rate_event_q[channel] && rate_count_q[channel] != '1
+                                                 ? rate_count_q[channel] + 1'b1 : rate_count_q[channel]))
+    else $error("RATE[%0d] is %h after %h", channel, rate_count[channel], rate_count_q[channel]);
   end
 
   // Spy status follows its arm
