@@ -368,7 +368,8 @@ Preprocessor registers and spy
        ``readout_counter``.
    * - Synthesis of the preprocessor registers
      - The register file was synthesized alone at the slow corner with the block's synthesis
-       script and constraint file, by hand: 41,997 cells, 11,509 registers, the clock met by
-       73 ps by the layout estimate, on a path from the ``counts.header`` input (with the
-       port budget of 500 ps) to a rate counter. No make target synthesizes the preprocessor
-       yet, and it was not laid out.
+       script and constraint file, by hand: 42,150 cells, 11,569 registers, the clock met by
+       46 ps by the layout estimate, on a path from the ``counts.header`` input (with the
+       port budget of 500 ps) to a rate counter. The read path from ``paddr`` is not among
+       the latest paths. No make target synthesizes the preprocessor yet, and it was not laid
+       out.
