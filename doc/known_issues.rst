@@ -370,6 +370,6 @@ Preprocessor registers and spy
      - The register file was synthesized alone at the slow corner with the block's synthesis
        script and constraint file, by hand: 42,150 cells, 11,569 registers, the clock met by
        46 ps by the layout estimate, on a path from the ``counts.header`` input (with the
-       port budget of 500 ps) to a rate counter. The read path from ``paddr`` is not among
-       the latest paths. No make target synthesizes the preprocessor yet, and it was not laid
+       port budget of 500 ps) to a rate counter. No path from ``paddr`` is among the four
+       latest paths reported. No make target synthesizes the preprocessor yet, and it was not laid
        out.
