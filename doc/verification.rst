@@ -850,6 +850,21 @@ the testbench from the specification.
        ``TIMING_LIMIT`` and ``TIMING_MIN_ET``, with the block settings changed between beats.
        Resets of 1 to 3 cycles inside frames. A test fails unless it drove the kinds of
        decision that it is for.
+   * - ``ery_pre_regs``, ``ery_pre_spy``
+     - ``dv/unit/pre_regs``
+     - The preprocessor's registers and spy together, through the APB bus model, with the
+       switch handshake, the input events, the frame counts and the beat stream driven by the
+       testbench. Every reset value, every field written and read back, the pedestal's sign
+       extension, the ranges of ``ORBIT_LENGTH`` and ``ADC_DELAY``, unmapped addresses,
+       writes to read-only registers and partial strobes. Settings switches with shadow
+       writes and ``SET_ARM`` set up one cycle before, at and after the start and the load.
+       Counters under random events on every cycle with ``COUNTER_CLEAR`` at random times.
+       Captures at ADC delays of 0 to 9, with ``SPY_ARM`` and ``SPY_BCID`` written one cycle
+       before and at a crossing start, ``ADC_DELAY`` written one cycle before and at the
+       locking strobe, re-arms during a capture, and spy reads before the first capture,
+       during captures and of all 384 words after each. Every answer, its cycle and every
+       active setting in every cycle are compared with a model of the register map in the
+       testbench.
 
 Assertions and proofs
 ---------------------
@@ -914,6 +929,11 @@ the start of the run.
      - For any sequence of filter outputs at the lane's width, with gaps, the lane's peak
        compare gives at most one peak on a run of equal outputs
      - Bounded, 24 cycles from reset. Cover goals to 16 cycles
+   * - ``dv/formal/pre_spy``
+     - The preprocessor spy drives its RAM port from one side per cycle (a capture write or a
+       read, never both), and every spy read is answered once, within 10 cycles of its request,
+       for any frame stream with at least two free cycles between frames and any arms
+     - Unbounded, by induction of depth 16. Cover goals to 200 cycles
 
 Coverage and mutants
 --------------------

@@ -1,1 +1,3 @@
 rtl/chk/ery_pre_lane_chk.sv
+rtl/chk/ery_pre_regs_chk.sv
+rtl/chk/ery_pre_spy_chk.sv
