@@ -50,12 +50,10 @@ Implementation
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
        clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
    * - Run time of ``.ci/run``
-     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on a clean
-       clone in 4,813 s, but beside the layouts of ``make pnr`` and the mutant proofs on the
-       same 8 cores, and it was not timed on an idle machine. Its ``make formal`` took 1,100 s
-       there against 226 s for release 1.0 of the global stage, with the two bounded proofs of
-       ``dv/formal/gl_merge`` the longest at about 10 minutes each. The target is not shown
-       for these releases.
+     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
+       machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
+       formal`` at 315 s and ``make test`` at 321 s, so the target is met on an idle machine.
+       Layouts or proofs run on the same cores take it well past half an hour.
    * - Layout databases of ``make pnr``
      - The stock flow keeps every stage's database, about 5 GB for each large top, so one
        ``make pnr`` over the 24 tops needs more than 70 GB of free disk. The release run filled
