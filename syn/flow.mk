@@ -81,9 +81,13 @@ pnr:
 	  gate-sim gate-sim-global $(addprefix pnr-,$(PNR_UNITS)); \
 	echo $$? > $(IMPL)/pnr_make_status; \
 	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"
-	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
-	  && test "$$(cat $(IMPL)/pnr_make_status)" = 0
+	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS); \
+	status=$$?; \
+	echo "pnr: $(IMPL) holds $$(du -sm $(IMPL) | cut -f1) MB"; \
+	test $$status = 0 && test "$$(cat $(IMPL)/pnr_make_status)" = 0
 
+# The stage databases of a top are removed once its checks and proof have passed, to keep make
+# pnr within one disk. A top that fails stops before that and keeps them for debugging.
 # The layout step clears MAKEFLAGS, because the stock flow's make would otherwise join the
 # job server of make pnr and run its stages in parallel, and a stage then misses the
 # constraint file of the one before it.
@@ -99,6 +103,7 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%:
 	$(EQ_CMD) $* $(TOP_LIST) $(IMPL)/$*/flow/results/asap7/$*/base/6_final.v \
 	  $(IMPL)/$*/synth/stages $(IMPL)/$*/eq $(EQ_BUDGET_S) $(SYNTH_LIBS)
 	@echo equivalent > $(IMPL)/$*/eq/verdict
+	$(PYTHON) syn/pnr_clean.py --top $* --folder $(IMPL)/$*
 
 gate-sim: synth-l1calo
 	@rm -rf $(IMPL)/gate_sim
