@@ -31,6 +31,7 @@ PNR_WRAPPERS := ery_sort_eg ery_sort_tau ery_win_sum_cone
 GL_PNR_TOPS := ery_gl_decide ery_gl_sort ery_gl_sums ery_gl_frame ery_gl_regs ery_gl_input
 PNR_TOPS += $(GL_PNR_TOPS)
 PNR_UNITS ?= $(PNR_TOPS)
+PNR_KEEP_DATABASES ?=
 
 # Layouts side by side in make pnr, sharing IMPL_CORES
 # A layout keeps fewer than two cores busy on average, so three run side by side. That stays
@@ -87,7 +88,8 @@ pnr:
 	test $$status = 0 && test "$$(cat $(IMPL)/pnr_make_status)" = 0
 
 # The stage databases of a top are removed once its checks and proof have passed, to keep make
-# pnr within one disk. A top that fails stops before that and keeps them for debugging.
+# pnr within one disk. A top that fails stops before that and keeps them for debugging, and
+# PNR_KEEP_DATABASES=1 keeps them for every top.
 # The layout step clears MAKEFLAGS, because the stock flow's make would otherwise join the
 # job server of make pnr and run its stages in parallel, and a stage then misses the
 # constraint file of the one before it.
@@ -103,7 +105,7 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%:
 	$(EQ_CMD) $* $(TOP_LIST) $(IMPL)/$*/flow/results/asap7/$*/base/6_final.v \
 	  $(IMPL)/$*/synth/stages $(IMPL)/$*/eq $(EQ_BUDGET_S) $(SYNTH_LIBS)
 	@echo equivalent > $(IMPL)/$*/eq/verdict
-	$(PYTHON) syn/pnr_clean.py --top $* --folder $(IMPL)/$*
+	$(if $(filter 1,$(PNR_KEEP_DATABASES)),@echo "pnr: $* keeps its databases",$(PYTHON) syn/pnr_clean.py --top $* --folder $(IMPL)/$*)
 
 gate-sim: synth-l1calo
 	@rm -rf $(IMPL)/gate_sim
