@@ -32,13 +32,14 @@ Targets
    * - ``make pnr-<unit>``
      - Synthesizes one unit, runs it from an empty folder through the stock OpenROAD flow to
        a routed, filled layout, times it at both corners and proves the routed netlist equal
-       to the RTL of the unit. ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
+       to the RTL of the unit. It then removes the stage databases of the layout (see Disk
+       use). ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
        pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
        sums, and ``make pnr-ery_gl_<unit>`` for the units of the global stage.
    * - ``make pnr``
      - Runs ``gate-sim``, ``gate-sim-global`` and ``pnr-<unit>`` for every unit of both
-       tops and for the three wrappers, three at a time, then prints the summary table. It
-       fails if any of them fails.
+       tops and for the three wrappers, three at a time, then prints the summary table and
+       the size of ``build/impl``. It fails if any of them fails.
    * - ``make gate-sim``
      - Synthesizes the block as ``make synth-l1calo`` does, simulates the netlist from an
        unknown state through reset and runs the top-level case ``basic_n3`` on it.
@@ -94,6 +95,79 @@ fails.
    * - Equivalence
      - ``equivalent`` only if the equivalence checker proved the routed netlist equal to
        the RTL
+
+Disk use
+~~~~~~~~
+
+The stock flow writes a database of every stage of a top and keeps them all, so a top of
+40,000 routed cells holds about 1.5 GB when its layout ends and a large top about 5 GB. Once a
+top has passed its layout check and its routed netlist has been proved equal to the RTL,
+``make pnr-<unit>`` runs ``syn/pnr_clean.py`` on the folder of the top. It removes these files:
+
+* Every file of ``flow/results/asap7/<top>/base`` except the final netlist, constraints,
+  parasitics and GDS (``6_final.v``, ``6_final.sdc``, ``6_final.spef`` and ``6_final.gds``).
+* The flow's ``flow/objects`` folder.
+* The copies of the netlist, the reference and the synthesis stages that the equivalence
+  checker read (``eq/in``).
+
+The cleanup lists each removed path with its size in ``build/impl/<top>/removed.txt`` and
+prints the size of the top's folder before and after (``pnr clean: ery_sums held 1,579 MB,
+removed 1,423 MB in 38 paths, 157 MB left``). The logs, reports, ``signoff.out``, the synthesis
+folder and the verdict of the proof stay, so the summary reads the same files as before, and
+the proof can be run again from the kept netlist and synthesis stages. The netlist tests read
+only the syntheses of the two whole tops, which the cleanup does not touch.
+
+Every top of ``PNR_TOPS`` is built by the same rule, so a unit added to the list is cleaned
+up in the same way. A top that fails at any step stops before the cleanup and keeps every
+database for debugging. The cleanup also refuses a top that has no ``signoff.out`` or no ``equivalent`` verdict. To keep
+the databases of passing tops too, for example to open a layout in the GUI, add
+``PNR_KEEP_DATABASES=1``. At the end, ``make pnr`` prints the size of the whole folder
+(``pnr: build/impl holds 613 MB``).
+
+The cleanup was measured by ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"
+IMPL_CORES=6 PNR_JOBS=3`` on commit 54ddd18, from an empty build folder. The run took 5
+minutes, and every top and both netlist tests passed, with the same cell and slack figures
+as the Layout and Global layout tables. ``du -s`` of ``build/impl`` and of each folder in it was sampled every 5 s.
+The databases written after the filler cells are placed are the largest, so the size of a
+folder follows the core area as well as the routed cells. ``ery_gl_input``, whose die is sized
+for its pins, holds two thirds as much as ``ery_sums`` with less than a quarter of its cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top (``make pnr PNR_UNITS=...``)
+     - Routed cells
+     - Peak
+     - After cleanup
+   * - ``ery_line_buf``
+     - 44,413
+     - 1,373 MB
+     - 110 MB
+   * - ``ery_gl_input``
+     - 8,658
+     - 1,056 MB
+     - 69 MB
+   * - ``ery_sums``
+     - 37,866
+     - 1,602 MB
+     - 157 MB
+
+The peak is the largest sample of the top's folder. It lies a little above the size that the
+cleanup prints, because some files of the layout are gone by the time the proof ends. The two
+whole-top syntheses of the netlist tests hold 198 MB (block) and 78 MB (global stage).
+``build/impl`` peaked at 1,859 MB, while ``ery_sums`` was at its own peak, and held 613 MB at
+the end.
+
+A large top was measured alone by ``make pnr-ery_seed IMPL_CORES=2`` on the same commit, with
+the same sampling. ``ery_seed`` (140,388 routed cells) passed, with the same cell and slack
+figures as the Layout table. Its folder peaked at 5,500 MB, and 676 MB were left after the cleanup, of which the GDS
+takes 270 MB and the parasitics 223 MB.
+
+The whole ``make pnr`` over the 24 tops was not run with the cleanup, so its peak disk use is
+not measured. In that run three layouts are in flight at a time, each with all its databases,
+and every finished top keeps only its final files. As an estimate from the runs above, at about
+5 KB kept per routed cell, the 1.8 million routed cells of the 24 tops keep about 9 GB, and the
+three layouts in flight add about 5 GB each.
 
 Sorter instances
 ~~~~~~~~~~~~~~~~

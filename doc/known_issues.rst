@@ -54,11 +54,13 @@ Implementation
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
        formal`` at 315 s and ``make test`` at 321 s, so the target is met on an idle machine.
        Layouts or proofs run on the same cores take it well past half an hour.
-   * - Layout databases of ``make pnr``
-     - The stock flow keeps every stage's database, about 5 GB for each large top, so one
-       ``make pnr`` over the 24 tops needs more than 70 GB of free disk. The release run filled
-       the disk of its machine, and the two layouts that it stopped were run again
-       (``doc/implementation.rst``, Global layout).
+   * - Disk use of ``make pnr``
+     - Each top keeps every stage database of the stock flow until its proof has passed, and a
+       top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
+       a large one. The cleanup that removes them was measured on three small tops in one
+       ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"`` and on ``ery_seed`` alone
+       (*Implementation*, "Disk use"). A whole ``make pnr`` over the 24 tops was not run with
+       it, so its peak disk use is not measured, and each failing top adds its databases to it.
 
 Mutants
 -------
