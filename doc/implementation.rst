@@ -119,15 +119,16 @@ only the syntheses of the two whole tops, which the cleanup does not touch.
 
 Every top of ``PNR_TOPS`` is built by the same rule, so a unit added to the list is cleaned
 up in the same way. A top that fails at any step stops before the cleanup and keeps every
-database for debugging. The cleanup also refuses a top that has no ``signoff.out`` or no ``equivalent`` verdict. To keep
-the databases of passing tops too, for example to open a layout in the GUI, add
-``PNR_KEEP_DATABASES=1``. At the end, ``make pnr`` prints the size of the whole folder
-(``pnr: build/impl holds 613 MB``).
+database for debugging. The cleanup also refuses a top that has no ``signoff.out`` or no
+``equivalent`` verdict. To keep the databases of passing tops too, for example to open a
+layout in the GUI, add ``PNR_KEEP_DATABASES=1``. At the end, ``make pnr`` prints the size of
+the whole folder (``pnr: build/impl holds 613 MB``).
 
 The cleanup was measured by ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"
 IMPL_CORES=6 PNR_JOBS=3`` on commit 54ddd18, from an empty build folder. The run took 5
 minutes, and every top and both netlist tests passed, with the same cell and slack figures
-as the Layout and Global layout tables. ``du -s`` of ``build/impl`` and of each folder in it was sampled every 5 s.
+as the Layout and Global layout tables. ``du -s`` of ``build/impl`` and of each folder in it
+was sampled every 5 s.
 The databases written after the filler cells are placed are the largest, so the size of a
 folder follows the core area as well as the routed cells. ``ery_gl_input``, whose die is sized
 for its pins, holds two thirds as much as ``ery_sums`` with less than a quarter of its cells.
@@ -141,27 +142,28 @@ for its pins, holds two thirds as much as ``ery_sums`` with less than a quarter 
      - After cleanup
    * - ``ery_line_buf``
      - 44,413
-     - 1,373 MB
+     - 1,387 MB
      - 110 MB
    * - ``ery_gl_input``
      - 8,658
-     - 1,056 MB
+     - 1,057 MB
      - 69 MB
    * - ``ery_sums``
      - 37,866
      - 1,602 MB
      - 157 MB
 
-The peak is the largest sample of the top's folder. It lies a little above the size that the
-cleanup prints, because some files of the layout are gone by the time the proof ends. The two
-whole-top syntheses of the netlist tests hold 198 MB (block) and 78 MB (global stage).
-``build/impl`` peaked at 1,859 MB, while ``ery_sums`` was at its own peak, and held 613 MB at
-the end.
+The peak of a top is the larger of its largest sample and the size that the cleanup prints
+before it removes anything. Either can be the larger, because the samples can miss the last
+seconds before the cleanup, and some files of the layout are gone by the time the proof ends.
+The two whole-top syntheses of the netlist tests hold 198 MB (block) and 79 MB (global stage).
+The largest sample of ``build/impl`` was 1,859 MB, taken while ``ery_sums`` was at its own
+peak, and the folder held 613 MB at the end.
 
 A large top was measured alone by ``make pnr-ery_seed IMPL_CORES=2`` on the same commit, with
 the same sampling. ``ery_seed`` (140,388 routed cells) passed, with the same cell and slack
-figures as the Layout table. Its folder peaked at 5,500 MB, and 676 MB were left after the cleanup, of which the GDS
-takes 270 MB and the parasitics 223 MB.
+figures as the Layout table. Its folder peaked at 5,500 MB, and 676 MB were left after the
+cleanup, of which the GDS takes 270 MB and the parasitics 223 MB.
 
 The whole ``make pnr`` over the 24 tops was not run with the cleanup, so its peak disk use is
 not measured. In that run three layouts are in flight at a time, each with all its databases,
