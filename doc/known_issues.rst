@@ -51,17 +51,17 @@ Implementation
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
        clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
    * - Run time of ``.ci/run``
-     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on a clean
-       clone in 4,813 s, but beside the layouts of ``make pnr`` and the mutant proofs on the
-       same 8 cores, and it was not timed on an idle machine. Its ``make formal`` took 1,100 s
-       there against 226 s for release 1.0 of the global stage, with the two bounded proofs of
-       ``dv/formal/gl_merge`` the longest at about 10 minutes each. The target is not shown
-       for these releases.
-   * - Layout databases of ``make pnr``
-     - The stock flow keeps every stage's database, about 5 GB for each large top, so one
-       ``make pnr`` over the 24 tops needs more than 70 GB of free disk. The release run filled
-       the disk of its machine, and the two layouts that it stopped were run again
-       (``doc/implementation.rst``, Global layout).
+     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
+       machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
+       formal`` at 315 s and ``make test`` at 321 s, so the target is met on an idle machine.
+       Layouts or proofs run on the same cores take it well past half an hour.
+   * - Disk use of ``make pnr``
+     - Each top keeps every stage database of the stock flow until its proof has passed, and a
+       top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
+       a large one. The cleanup that removes them was measured on three small tops in one
+       ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"`` and on ``ery_seed`` alone
+       (*Implementation*, "Disk use"). A whole ``make pnr`` over the 24 tops was not run with
+       it, so its peak disk use is not measured, and each failing top adds its databases to it.
 
 Mutants
 -------
