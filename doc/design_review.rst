@@ -344,16 +344,19 @@ unit tests by their line in a ``tests.txt``.
        for ever. A delta-eta or weight read held in its wait states when the reset comes ends
        the same way.
      - High
-     - None in this release. The specification has defined this outcome since release 2.0: a
-       transfer in progress at a reset does not complete (*Interface specification*, "Reset"
-       and the reset row of the outcomes where requests meet), so the host must drop it when
-       it resets the block. Answering an access phase without its setup phase with
-       ``pslverr`` would change the APB behaviour of both tops, and is listed in
-       ``doc/known_issues.rst``.
-     - ``reset_first_cycle``, ``reset_status_first_cycle``, ``olr_reset_write``,
-       ``an_reset_write``, ``gl_reset`` and ``gl_reset_sweep`` check that no transfer
-       completes in reset and that one set up in the first cycle after it is served. No case
-       holds an access phase through a reset.
+     - Fixed in releases 2.2 and 1.2. The port unit of both tops (``ery_apb_port``) notes a
+       setup phase since reset, and answers an access phase without one in the next cycle
+       with ``pslverr``, reading zero and writing nothing (*Interface specification*, "Reset"
+       and the outcomes where requests meet). Every other answer of the port is unchanged.
+       The bound checker of ``ery_apb_port`` asserts the answer and that ``pready`` is low in
+       reset.
+     - ``reset_held_access`` (a ``STATUS`` read set up in the last cycle of a reset, an
+       ``ORBIT_LENGTH`` write set up in its first cycle and a delta-eta read set up in the
+       cycle before it, each held through the reset, and reads set up in the first cycle
+       after a reset), ``gl_reset_held`` (the same with a ``STATUS`` read, a ``FRAME_DELAY``
+       write and a ``MENU_ARM`` write), and ``reset_first_cycle``,
+       ``reset_status_first_cycle``, ``olr_reset_write``, ``an_reset_write``, ``gl_reset`` and
+       ``gl_reset_sweep`` for the transfers that a reset cuts or that follow it
    * - G7
      - A ``FRAME_DELAY`` write during a switch moves a crossing's taking into the cycle in which
        the active menu loads. If that crossing kept its new-menu mark, it would read the shadow,

@@ -161,6 +161,15 @@ setup phase is in that cycle completes as it would at any other time, and a stro
 cycle locks the crossing phase. RAM contents are not cleared, and no RAM word is used before
 it has been written after reset.
 
+A host that is not reset with the block can still be waiting in an access phase when the
+reset ends, because the reset cut its transfer or because it set the transfer up during the
+reset. The port answers an access phase (``psel`` and ``penable`` high) that has had no setup
+phase since the reset in the cycle after the first such cycle with ``rst_n`` high, with
+``pready`` and ``pslverr`` high and ``prdata`` zero. A read so answered returns zero and a
+write changes nothing. A delta-eta table or weight RAM access held in its wait states when
+the reset comes ends the same way. A host that sets its transfer up in the last cycle of a
+reset therefore sees it refused after one wait state.
+
 Crossing timing
 ---------------
 
@@ -851,7 +860,8 @@ A transfer is refused with ``pslverr`` high, and then changes nothing and reads 
 * it writes the shadow menu (``0x0800`` to ``0x0AFF``) while a menu switch is armed or in flight;
 * it writes ``CTRL`` with ``MENU_ARM`` set while a switch is armed or in flight;
 * it writes a delta-eta bank or a weight bank that is in use (see below);
-* it reads the spy RAM while a capture is armed.
+* it reads the spy RAM while a capture is armed;
+* its access phase has had no setup phase since the last reset (section *Reset*).
 
 A register transfer has its access phase in the cycle after its setup phase. A write whose
 access phase is in cycle ``t`` changes its register at the end of that cycle, so a read whose
@@ -882,9 +892,9 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00020100
+     - 0x00020200
      - Release of the block and its register map, major in bits 31:16 and minor in bits 15:8.
-       Release 2.1 has every feature of this specification.
+       Release 2.2 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO
@@ -1275,10 +1285,17 @@ Defined outcomes where requests meet
      - The reset acts at the first rising edge at which ``rst_n`` is low, so in the cycle in
        which ``rst_n`` first falls the outputs still come from before it. A transfer whose
        ``pready`` is high in that cycle completes, and its word holds the bytes written. Any
-       other transfer in progress does not complete, and the addressed word then holds either
-       its old value or the bytes written. A read cut by a reset changes no word. Every other
-       word of both RAMs keeps its value. A transfer whose setup phase is in the first cycle
-       after reset is served as at any other time.
+       other transfer in progress does not complete before the reset, and the addressed word
+       then holds either its old value or the bytes written. A read cut by a reset changes no
+       word. Every other word of both RAMs keeps its value. A transfer whose setup phase is in
+       the first cycle after reset is served as at any other time.
+   * - A reset against any APB transfer, with the host not reset
+     - A transfer whose ``pready`` is high in the cycle in which ``rst_n`` first falls
+       completes. A host that holds the access phase of any other transfer through the reset,
+       or that sets a transfer up while ``rst_n`` is low, has it refused with ``pslverr`` in the
+       cycle after the first cycle with ``rst_n`` high, reading zero and writing nothing
+       (section *Reset*). A transfer whose setup phase is in the first cycle after reset is
+       served as at any other time.
    * - Spy capture against an APB read of the spy RAM
      - A spy RAM read whose setup phase is in a cycle in which ``SPY_ARMED`` is set is refused.
        This is from cycle ``t + 1`` after a ``SPY_ARM`` write in cycle ``t`` up to cycle
@@ -1454,8 +1471,9 @@ Every input port goes straight into a flop, so the wires from the instances have
 cycle. During reset every input is ignored, ``gl_valid``, ``gl_sof``, ``gl_request`` and
 ``gl_data`` are low, and ``pready``, ``pslverr`` and ``prdata`` are low. A reset clears every
 pipeline, store, counter and register, the menu included. In the first cycle with ``rst_n``
-high every port works normally, as for the instance (section *Reset*). A reset of an instance
-alone changes nothing in the global stage but the frames it sees.
+high every port works normally, as for the instance (section *Reset*), and an access phase
+that has had no setup phase since the reset is refused in the next cycle as for the instance.
+A reset of an instance alone changes nothing in the global stage but the frames it sees.
 
 Crossings of the global stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1622,7 +1640,8 @@ Global registers
 The APB4 port of the global stage follows section *Configuration port* exactly: no wait state,
 the same refusals with ``pslverr`` (unmapped address, a write to a read-only register, ``pstrb``
 other than ``4'b1111`` on a write, a value outside a field's legal range, a shadow menu write
-or a ``MENU_ARM`` while a switch is armed or in flight), the same timing of reads and writes,
+or a ``MENU_ARM`` while a switch is armed or in flight, an access phase without a setup phase
+since the last reset), the same timing of reads and writes,
 and reserved bits that read zero. Counters are 32 bits and saturate.
 
 .. list-table::
@@ -1642,9 +1661,9 @@ and reserved bits that read zero. Counters are 32 bits and saturate.
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
      - Release of the global stage and its register map, major in bits 31:16 and minor in
-       bits 15:8. Release 1.1 has every feature of this specification.
+       bits 15:8. Release 1.2 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO
@@ -1808,6 +1827,11 @@ crossing of the new menu is the first passing crossing of each condition.
    * - Reset of the global stage under traffic
      - Frames in progress stop at once. After reset the phase locks again on the next strobe,
        and the first crossing of the new lock is sent.
+   * - Reset of the global stage against an APB transfer
+     - As for the instance. A transfer whose ``pready`` is high in the first cycle of the reset
+       completes, an access phase held through the reset or set up in it is refused in the
+       cycle after the first cycle with ``rst_n`` high, and a transfer set up in that first
+       cycle is served as usual.
 
 Counters count in these cycles. A read whose setup phase is in a later cycle includes the
 event.

@@ -31,9 +31,24 @@ module ery_apb_port
   logic access;
   logic refused;
   logic commit;
+  logic setup_seen;
+  logic orphan;
 
   assign setup = psel && !penable;
   assign access = psel && penable;
+
+  // Refuse an access phase whose setup phase came before a reset
+  // A host that is not reset with the block may still wait in a transfer that the reset cut, so
+  // the port ends that transfer with an error instead of leaving the host waiting.
+  assign orphan = access && !setup_seen && !pready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_seen <= 1'b0;
+    end else if (setup) begin
+      setup_seen <= 1'b1;
+    end
+  end
 
   // Refuse a write with byte strobes outside the windows that take them
   assign refused = request.refused || (pwrite && !request.byte_writes && pstrb != FULL_STRB);
@@ -46,7 +61,8 @@ module ery_apb_port
   assign request.wdata = pwdata;
   assign request.strb = pstrb;
 
-  // Answer a register in the cycle after its setup phase, a held transfer after done
+  // Answer a register in the cycle after its setup phase, a held transfer after done and an
+  // access phase without its setup phase in the next cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pready  <= 1'b0;
@@ -73,6 +89,11 @@ module ery_apb_port
       if (request.done) begin
         pready <= 1'b1;
         prdata <= request.done_rdata;
+      end
+
+      if (orphan) begin
+        pready  <= 1'b1;
+        pslverr <= 1'b1;
       end
     end
   end

@@ -395,6 +395,8 @@ class Builder:
                 self.at(index).insert(1, Command("Q", list(action["probe"])))
             if "cut_write" in action:
                 self.cut_write(index, phase, cycles, action["cut_write"])
+            if "held" in action:
+                self.held(index, phase, cycles, action["held"])
             release = index + (phase + cycles + spec.XING_CYCLES - 1) // spec.XING_CYCLES
             menu = self.menus[action.get("menu_after", self.case["menu"])]
             first_reads = [self.raw_op(["R", addr]) for addr in action.get("first_reads", [])]
@@ -425,6 +427,21 @@ class Builder:
         pending = self.at(crossing)
         first = next((n for n, op in enumerate(pending) if op.kind not in ("Z", "Q")), len(pending))
         pending.insert(first, Command("U", [write_phase, offset + 1, int(addr, 0), int(data, 0), int(strobes, 0), None]))
+
+    # A transfer whose setup phase is offset cycles after the start of the reset, -1 for the cycle
+    # before it, and whose access phase is held through the reset: ["R", addr, offset] or
+    # ["W", addr, data, offset]
+    def held(self, index, phase, cycles, entry):
+        write = entry[0] == "W"
+        addr = int(entry[1], 0)
+        data = int(entry[2], 0) if write else 0
+        offset = int(entry[-1])
+        if not -1 <= offset < cycles:
+            raise system.CaseError("a held transfer needs its setup phase in the reset or in the cycle before it")
+        crossing, setup_phase = divmod(index * spec.XING_CYCLES + phase + offset, spec.XING_CYCLES)
+        pending = self.at(crossing)
+        first = next((n for n, op in enumerate(pending) if op.kind not in ("Z", "Q")), len(pending))
+        pending.insert(first, Command("H", [setup_phase, int(write), addr, data, 0xF if write else 0, None, None]))
 
     # Transfers whose setup phase is in the first cycle after a reset: reads, and writes given as ["W", ...]
     def release_reads(self, index, release, addresses):
@@ -551,10 +568,17 @@ def fill(commands, prediction):
             if cmd.result is None:
                 raise system.CaseError(f"write {cmd.args[2]:#06x} cut by a reset is never played")
             cmd.args[5] = cmd.result[0]
+        elif cmd.kind == "H":
+            if cmd.result is None:
+                raise system.CaseError(f"transfer {cmd.args[2]:#06x} held through a reset is never played")
+            if not cmd.args[1]:
+                cmd.args[3] = cmd.result[0]
+            cmd.args[5:7] = cmd.result[1:3]
 
 
 def snapshot(commands, prediction):
-    ops = [(cmd.kind, tuple(cmd.result) if cmd.result else None) for cmd in commands if cmd.kind in ("W", "R", "U")]
+    ops = [(cmd.kind, tuple(cmd.result) if cmd.result else None) for cmd in commands
+           if cmd.kind in ("W", "R", "U", "H")]
     xs = [cmd.dut_seq for cmd in commands if cmd.kind == "X"]
     frames = [(f.seq, tuple(f.beats)) for f in prediction.outputs.frames]
     words = [(line.seq, line.inputs, line.outputs) for line in prediction.outputs.neighbours]

@@ -502,7 +502,9 @@ def expand_menus(case):
 # APB transfers and stimulus
 
 class Transfer:
-    def __init__(self, write, addr, data=0, strb=0xF, earliest=0, exact=False, label=""):
+    def __init__(self, write, addr, data=0, strb=0xF, earliest=0, exact=False, label="", held=False):
+        self.held = held
+        self.release = None
         self.write = write
         self.addr = addr
         self.data = data
@@ -558,6 +560,15 @@ class Script:
             setup = max(item.earliest, next_free)
             if item.exact and setup != item.earliest:
                 raise GlobalCaseError(f"transfer {item.label} {item.addr:04x} cannot start at cycle {item.earliest}")
+            if item.held:
+                # Hold the access phase through the reset, until the port answers after it
+                cut = [first + length for first, length in self.resets if first <= setup < first + length]
+                if not item.exact or not cut:
+                    raise GlobalCaseError(f"held transfer {item.addr:04x} at cycle {setup} is not set up in a reset")
+                item.setup = setup
+                item.release = cut[0]
+                next_free = item.release + 2
+                continue
             if self.in_reset(setup) or self.in_reset(setup + 1):
                 raise GlobalCaseError(f"transfer {item.addr:04x} at cycle {setup} meets a reset")
             item.setup = setup
@@ -813,9 +824,13 @@ class GlobalCycleModel:
     def run(self):
         script = self.script
         by_setup = {}
+        held = {}
         for item in script.transfers:
-            by_setup.setdefault(item.setup, []).append(item)
-        by_access = {item.setup + 1: item for item in script.transfers}
+            if item.held:
+                held[item.release] = item
+            else:
+                by_setup.setdefault(item.setup, []).append(item)
+        by_access = {item.setup + 1: item for item in script.transfers if not item.held}
         reset_starts = script.reset_starts()
 
         for cycle in range(script.end + 1):
@@ -828,6 +843,12 @@ class GlobalCycleModel:
                             frame["length"] = max(0, cycle - frame["cycle"])
                 self.reset_state(cycle)
                 continue
+
+            # An access phase without its setup phase since reset is refused in the next cycle, reads
+            # zero and writes nothing
+            item = held.get(cycle)
+            if item is not None:
+                item.read_value, item.error = 0, 1
 
             # Reads see the state held in their setup cycle
             for item in by_setup.get(cycle, []):
@@ -1014,6 +1035,11 @@ def build_script(case, menus, rng):
                 length = int(action.get("cycles", 4))
                 script.resets.append((at, length))
                 after = at + length
+                if "held" in action:
+                    entry = action["held"]
+                    transfers.append(Transfer(entry.get("write", False), number(entry["addr"]),
+                                              number(entry.get("data", 0)), 0xF if entry.get("write", False) else 0,
+                                              at + int(entry.get("offset", 0)), True, "held through reset", held=True))
                 for entry in action.get("after", []):
                     transfers.append(Transfer(entry.get("write", False), number(entry["addr"]),
                                               number(entry.get("data", 0)), number(entry.get("strb", 0xF)),
@@ -1184,7 +1210,11 @@ def write_files(folder, script, cycle_model):
     for cycle in sorted(script.strobes):
         lines.append(f"S {cycle} {script.strobes[cycle]}")
     for item in script.transfers:
-        if item.write:
+        if item.held:
+            data = item.data if item.write else item.read_value
+            lines.append(f"H {item.setup} {int(item.write)} {item.addr:04x} {data:08x} {item.strb:x} {item.error} "
+                         f"{item.release - item.setup}")
+        elif item.write:
             lines.append(f"W {item.setup} {item.addr:04x} {item.data:08x} {item.strb:x} {item.error}")
         else:
             lines.append(f"R {item.setup} {item.addr:04x} {item.read_value:08x} ffffffff {item.error}")

@@ -29,6 +29,7 @@ def summary(name, commands, prediction, builder, began):
     refused = sum(1 for cmd in commands if cmd.kind == "W" and cmd.args[3])
     reads = sum(1 for cmd in commands if cmd.kind == "R")
     cut = sum(1 for cmd in commands if cmd.kind == "U")
+    held = sum(1 for cmd in commands if cmd.kind == "H")
     either = sum(1 for cmd in commands if cmd.kind == "R" and len(cmd.args) > 4 and cmd.args[4] is not None)
     absent = [sum(1 for frame in outputs.frames if not frame.dont_care and (frame.beats[9] >> bit) & 1)
               for bit in (96, 97)]
@@ -36,7 +37,7 @@ def summary(name, commands, prediction, builder, began):
                   if not frame.dont_care and (frame.beats[9] >> spec.BEAT_ANOMALY_FLAG_BIT) & 1)
     print(f"gen_vectors: {name}: {crossings} crossings, {len(outputs.frames)} frames ({dont_care} without content), "
           f"{len(outputs.events)} events, {writes} writes ({refused} refused), {reads} reads, "
-          f"{cut} writes cut by a reset, {either} reads of either of two values, "
+          f"{cut} writes cut by a reset, {held} transfers held through a reset, {either} reads of either of two values, "
           f"ALIGN_DELAY {builder.align_delay}, low side absent in {absent[0]} frames, high side in {absent[1]}, "
           f"anomaly flag in {flagged}, "
           f"{time.time() - began:.1f} s")

@@ -106,6 +106,8 @@ def format_command(cmd, memo=None):
         return text
     if cmd.kind == "U":
         return f"U {a[0]} {a[1]} {a[2]:04x} {a[3]:08x} {a[4]:x} {a[5]}"
+    if cmd.kind == "H":
+        return f"H {a[0]} {a[1]} {a[2]:04x} {a[3]:08x} {a[4]:x} {a[5]} {a[6]}"
     if cmd.kind == "X":
         seq = NO_SEQUENCE if a[0] is None else a[0]
         if memo is None:
@@ -148,6 +150,9 @@ def parse_command(line, number=0):
         if kind == "U" and len(fields) == 7:
             return Command("U", [int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16),
                                  int(fields[5], 16), int(fields[6])])
+        if kind == "H" and len(fields) == 8:
+            return Command("H", [int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16),
+                                 int(fields[5], 16), int(fields[6]), int(fields[7])])
         if kind == "X":
             if len(fields) != 7:
                 raise ValueError(f"X line has {len(fields) - 1} fields, expected 6")

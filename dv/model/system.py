@@ -308,6 +308,7 @@ class Player:
         self.bare = []
         self.probes = []
         self.cut_writes = []
+        self.held = []
         self.setup = []
         pending = []
         shift = 0
@@ -361,6 +362,19 @@ class Player:
                         self.apb.setdefault(at, []).append(op)
                         op.x_index = index
                         apb_free = at + op.args[1] + 1
+                    elif op.kind == "H":
+                        # A transfer whose access phase is held through a reset, answered after it
+                        at = start + op.args[0]
+                        if not 0 <= op.args[0] < spec.XING_CYCLES:
+                            raise CaseError(f"H phase {op.args[0]} is outside the crossing")
+                        if apb_free > at:
+                            raise CaseError(f"the transfer held through a reset at cycle {at} meets a transfer "
+                                            "still in progress")
+                        release = self.held_release(at, op)
+                        self.held.append((at, release))
+                        self.apb.setdefault(release, []).append(op)
+                        op.x_index = index
+                        apb_free = release + 2
                     elif op.kind == "L":
                         self.l1a.setdefault(start + op.args[0], []).append(index)
                     elif op.kind == "T":
@@ -411,6 +425,17 @@ class Player:
             if not any(first < low <= last < high for low, high in self.resets):
                 raise CaseError(f"the write at cycle {first} is not cut by a reset that starts while it is held "
                                 "and outlasts it")
+
+    def held_release(self, at, op):
+        """The first cycle after the reset that cuts a transfer set up in cycle at. A register
+        transfer is cut when its setup phase is in the reset. A read of the delta-eta table or the
+        weight RAM waits for its row, so it is also cut when set up in the cycle before the reset."""
+        addr = op.args[2]
+        table = REG_DETA_BASE <= addr < REG_SPY_BASE or REG_ANOMALY_W_BASE <= addr < REG_ANOMALY_W_END
+        for low, high in self.resets:
+            if low <= at < high or (at == low - 1 and table and not op.args[1]):
+                return high
+        raise CaseError(f"the transfer held at cycle {at} is not cut by a reset")
 
     def apb_cycles(self, op):
         if op.kind == "K":
@@ -767,12 +792,27 @@ class Player:
         if op.kind == "U":
             op.result = [self.write_register(op.args[2] & 0xFFFC, op.args[3], op.args[4], t, cut=True)]
             return
+        if op.kind == "H":
+            op.result = self.held_answer(op, t)
+            return
         addr = op.args[0] & 0xFFFC
         if op.kind == "W":
             op.result = [self.write_register(addr, op.args[1], op.args[2], t)]
         else:
             value, err = self.read_register(addr, t)
             op.result = [value, err, None if err else self.read_alternative(addr)]
+
+    def held_answer(self, op, t):
+        """Answer an access phase that the port sees in cycle t without its setup phase: refused in
+        the next cycle, reading zero and writing nothing. Give the read value, the error and the
+        wait states from the access phase after the setup."""
+        if t != self.release_time:
+            raise CaseError(f"the transfer held through a reset is seen at cycle {t}, not in the first cycle after it")
+        return [0, 1, t + 1 - (self.held_setup(op) + 1)]
+
+    def held_setup(self, op):
+        start = self.xs[op.x_index][0]
+        return start + op.args[0]
 
     # Links
     def unlock(self, link, t, view_delay=1):

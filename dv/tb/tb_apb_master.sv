@@ -32,6 +32,7 @@ module tb_apb_master
     bit                    either;
     logic [APB_DATA_W-1:0] other;
     int                    cut_cycles;
+    int                    held_waits;
   } transfer_t;
 
   transfer_t queue           [$];
@@ -42,6 +43,7 @@ module tb_apb_master
   longint    probes = 0;
   longint    cut_writes = 0;
   longint    cut_completed = 0;
+  longint    held = 0;
   longint    either_reads = 0;
   longint    either_other = 0;
   longint    wait_states = 0;
@@ -65,7 +67,7 @@ module tb_apb_master
                             input longint earliest);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
                     earliest: earliest, probe_cycles: 0, exact: 0, either: 0, other: '0,
-                    cut_cycles: 0});
+                    cut_cycles: 0, held_waits: 0});
   endtask
 
   task automatic post_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
@@ -73,7 +75,7 @@ module tb_apb_master
                            input longint earliest);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
                     earliest: earliest, probe_cycles: 0, exact: 0, either: 0, other: '0,
-                    cut_cycles: 0});
+                    cut_cycles: 0, held_waits: 0});
   endtask
 
   // Queue a read of a table word that a reset left undecided, which must return data or other
@@ -84,7 +86,7 @@ module tb_apb_master
                                   input longint earliest);
     queue.push_back('{write: 0, addr: addr, data: data, mask: mask, strb: '0, error: error,
                     earliest: earliest, probe_cycles: 0, exact: 0, either: 1, other: other,
-                    cut_cycles: 0});
+                    cut_cycles: 0, held_waits: 0});
   endtask
 
   // Queue a table write whose setup phase is exactly at cycle at and whose access phase is held
@@ -95,7 +97,17 @@ module tb_apb_master
                                 input longint at, input int cycles);
     queue.push_back('{write: 1, addr: addr, data: data, mask: '0, strb: strb, error: error,
                     earliest: at, probe_cycles: 0, exact: 1, either: 0, other: '0,
-                    cut_cycles: cycles});
+                    cut_cycles: cycles, held_waits: 0});
+  endtask
+
+  // Queue a transfer whose setup phase is exactly at cycle at and whose access phase is held
+  // through a reset, to be answered after exactly waits wait states
+  task automatic post_held(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                           input logic [APB_DATA_W-1:0] data, input logic [APB_STRB_W-1:0] strb,
+                           input bit error, input longint at, input int waits);
+    queue.push_back('{write: write, addr: addr, data: data, mask: '1, strb: strb, error: error,
+                    earliest: at, probe_cycles: 0, exact: 1, either: 0, other: '0, cut_cycles: 0,
+                    held_waits: waits});
   endtask
 
   // Require the last queued transfer to have its setup phase exactly at its earliest cycle
@@ -108,7 +120,7 @@ module tb_apb_master
   task automatic post_probe(input logic [APB_ADDR_W-1:0] addr, input longint at, input int cycles);
     queue.push_back('{write: 0, addr: addr, data: '0, mask: '0, strb: '0, error: 0,
                     earliest: at, probe_cycles: cycles, exact: 1, either: 0, other: '0,
-                    cut_cycles: 0});
+                    cut_cycles: 0, held_waits: 0});
   endtask
 
   function automatic bit idle();
@@ -143,13 +155,25 @@ module tb_apb_master
         errors++;
       end
       waits++;
-      if (waits > MAX_WAIT) begin
-        $error("apb: no pready within %0d wait states at %04h", MAX_WAIT, item.addr);
+      if (waits > (item.held_waits != 0 ? item.held_waits : MAX_WAIT)) begin
+        $error("apb: no pready within %0d wait states at %04h", waits - 1, item.addr);
         errors++;
         break;
       end
     end
     wait_states += longint'(waits);
+
+    // Check the answer to a transfer held through a reset
+    if (item.held_waits != 0) begin
+      held++;
+      if (waits != item.held_waits) begin
+        $error("apb: %s %04h held through a reset answered after %0d wait states, expected %0d (cycle %0d)",
+               item.write ? "write" : "read", item.addr, waits, item.held_waits, cycle);
+        errors++;
+      end
+      $display("apb: cycle %0d %s %04h held through a reset answered after %0d wait states, pslverr %b",
+               cycle, item.write ? "write" : "read", item.addr, waits, pslverr);
+    end
 
     // Check the response
     if (pslverr !== item.error) begin

@@ -250,7 +250,7 @@ module tb_harness
   // Script
   typedef struct {
     byte                       kind;
-    longint                    arg[6];
+    longint                    arg[7];
     int                        line;
     int                        towers;
     logic [NUM_LINKS-1:0][3:0] faults;
@@ -381,6 +381,24 @@ module tb_harness
             end
             if (command.arg[2] > ADDR_MAX || command.arg[3] > DATA_MAX || command.arg[4] > STRB_MAX
                 || command.arg[5] > 1)
+              parse_error(n + 1, "field out of range");
+          end
+        end
+        "H": begin
+          // A transfer held through a reset: phase, write, address, data, strobes, error and
+          // the wait states of its answer after the reset
+          if (fields.size() != 8 || !parse_dec(fields[1], number) || number >= XING) begin
+            parse_error(n + 1, "H needs phase, write, address, data, strobes, error and wait states");
+          end else begin
+            command.arg[0] = number;
+            for (int f = 2; f <= 6; f++) begin
+              if (!parse_number(fields[f], value)) parse_error(n + 1, {"bad number ", fields[f]});
+              command.arg[f-1] = longint'(value);
+            end
+            if (!parse_dec(fields[7], number) || number < 1) parse_error(n + 1, "bad H wait states");
+            command.arg[6] = number;
+            if (command.arg[1] > 1 || command.arg[2] > ADDR_MAX || command.arg[3] > DATA_MAX
+                || command.arg[4] > STRB_MAX || command.arg[5] > 1)
               parse_error(n + 1, "field out of range");
           end
         end
@@ -547,7 +565,7 @@ module tb_harness
         "D": next_start += script[k].arg[0];
         "S": next_start += script[k].arg[0];
         "X": next_start += XING;
-        "W", "R", "K", "U": apb_transfers++;
+        "W", "R", "K", "U", "H": apb_transfers++;
         default: ;
       endcase
     end
@@ -612,6 +630,10 @@ module tb_harness
         end
         "T": u_sink.set_ready_percent(start, int'(command.arg[0]));
         "Q": u_apb.post_probe(REG_IDENT, start + command.arg[0], int'(command.arg[1]));
+        "H":
+        u_apb.post_held(command.arg[1] != 0, APB_ADDR_W'(command.arg[2]), APB_DATA_W'(command.arg[3]),
+                        APB_STRB_W'(command.arg[4]), command.arg[5] != 0, start + command.arg[0],
+                        int'(command.arg[6]));
         "Z": begin
           u_timing.schedule_reset(start + command.arg[1], command.arg[0]);
           reset_here = 1;
@@ -763,9 +785,9 @@ module tb_harness
   task automatic close(output int failed);
     u_scoreboard.publish();
     u_neighbour.publish();
-    note($sformatf("%0d crossings played, %0d accepts, %0d resets, %0d APB writes, %0d reads (%0d refused as expected or not), %0d probes in reset, %0d port check failures",
+    note($sformatf("%0d crossings played, %0d accepts, %0d resets, %0d APB writes, %0d reads (%0d refused as expected or not), %0d probes in reset, %0d held through a reset, %0d port check failures",
         crossings, accepts, resets, u_apb.writes, u_apb.reads, u_apb.refused, u_apb.probes,
-        u_port_chk.failures));
+        u_apb.held, u_port_chk.failures));
     if (u_apb.cut_writes != 0 || u_apb.either_reads != 0) begin
       note($sformatf("%0d table writes met a reset (%0d completed before it), %0d reads of an undecided word (%0d returned the written value)",
           u_apb.cut_writes, u_apb.cut_completed, u_apb.either_reads, u_apb.either_other));

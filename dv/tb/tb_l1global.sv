@@ -320,6 +320,15 @@ module tb_l1global;
             apb_last = at;
           end
         end
+        "H": begin
+          count = $sscanf(text, "H %d %d %h %h %h %d %d", at, flag, addr, data, extra, error, id);
+          if (count != 7 || flag > 1 || id < 1) begin
+            fail($sformatf("stim.txt line %0d: bad H line", line_number));
+          end else begin
+            u_apb.post_held(flag[0], addr, data, extra[APB_STRB_W-1:0], error[0], at, id);
+            apb_last = at;
+          end
+        end
         "R": begin
           count = $sscanf(text, "R %d %h %h %h %d", at, addr, data, extra, error);
           if (count != 5) begin
@@ -516,8 +525,8 @@ module tb_l1global;
     if (masked_frames != 0)
       $display("tb: %0d frames compared without the fields that the specification leaves undefined",
                masked_frames);
-    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads, %0d reset cycles checked",
-             requests_seen, u_apb.writes, u_apb.refused, u_apb.reads, reset_cycles_checked);
+    $display("tb: %0d requests seen, %0d APB writes (%0d refused), %0d reads, %0d held through a reset, %0d reset cycles checked",
+             requests_seen, u_apb.writes, u_apb.refused, u_apb.reads, u_apb.held, reset_cycles_checked);
     if (latency_max >= 0)
       $display("tb: latency from the first input beat to beat 0 of the global frame: %0d to %0d cycles",
                latency_min, latency_max);

@@ -31,9 +31,13 @@ module tb_port_chk
 
   int   failures = 0;
   logic held_in_reset = 1'b0;
+  logic setup_seen = 1'b0;
 
   // Set from the second cycle of a reset on, when the outputs must show reset values
   always @(posedge clk) held_in_reset <= !rst_n;
+
+  // Set by the first setup phase after a reset
+  always @(posedge clk) setup_seen <= rst_n && (setup_seen || (psel && !penable));
 
   function automatic void report(input string rule);
     failures++;
@@ -128,8 +132,15 @@ module tb_port_chk
 
   // APB wait states
   a_apb_register_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && register_window |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && register_window && setup_seen |-> pready)
   else report("register access took a wait state");
+
+  // An access phase held through a reset is refused in the cycle after the reset
+  a_apb_held_refused :
+  assert property (@(posedge clk) rst_n && access && !setup_seen && !pready |=> pready && pslverr
+                                                                             && prdata == '0)
+  else report("access phase without a setup phase since reset not refused in the next cycle");
 
   a_apb_table_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,3 +16,4 @@ rtl/chk/ery_tau_chk.sv
 rtl/chk/ery_lrjet_chk.sv
 rtl/chk/ery_lrmerge_chk.sv
 rtl/chk/ery_anomaly_chk.sv
+rtl/chk/ery_apb_port_chk.sv

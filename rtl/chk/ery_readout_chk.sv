@@ -156,6 +156,7 @@ module ery_readout_chk
   logic started;
   int waits;
   int wait_limit;
+  logic setup_seen;
   int beat;
   logic [COUNTER_W-1:0] counts[COUNTS];
   logic [COUNTER_W-1:0] last_counts[COUNTS];
@@ -275,6 +276,15 @@ module ery_readout_chk
       waits <= 0;
     end else begin
       waits <= waits + 1;
+    end
+  end
+
+  // Track a setup phase since reset, because an access phase without one waits one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_seen <= 1'b0;
+    end else if (psel && !penable) begin
+      setup_seen <= 1'b1;
     end
   end
 
@@ -748,7 +758,8 @@ module ery_readout_chk
   else $error("pslverr or prdata without pready");
 
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |-> waits < wait_limit)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   psel && penable && !pready && setup_seen |-> waits < wait_limit)
   else $error("transfer to %h waits more than %0d states", paddr, wait_limit);
 
   // Readout stream

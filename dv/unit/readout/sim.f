@@ -26,5 +26,6 @@ rtl/ery_ro_derand.sv
 rtl/ery_ro_spy.sv
 rtl/ery_readout.sv
 rtl/chk/ery_readout_chk.sv
+rtl/chk/ery_apb_port_chk.sv
 dv/tb/tb_watchdog.sv
 dv/unit/readout/tb_readout.sv
