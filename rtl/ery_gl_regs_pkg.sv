@@ -4,7 +4,7 @@ package ery_gl_regs_pkg;
 
   // Identification
   localparam logic [31:0] GL_IDENT_VALUE = 32'h4552_5947;
-  localparam logic [31:0] GL_VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] GL_VERSION_VALUE = 32'h0001_0200;
 
   // Control and status
   localparam logic [15:0] GL_REG_IDENT = 16'h0000;

@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_GL_IDENT_VALUE              0x45525947u
-#define ERY_GL_VERSION_VALUE            0x00010100u
+#define ERY_GL_VERSION_VALUE            0x00010200u
 
 /* Block registers */
 #define ERY_GL_REG_IDENT                0x0000u

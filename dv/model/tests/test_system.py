@@ -455,7 +455,7 @@ def test_tau_registers_at_the_port():
     results += [(cmd.args[0], cmd.args[3]) for cmd in commands if cmd.kind == "W" and cmd.args[0] == 0x082C]
     assert results == [(0x0880, 1), (0x0880, 0), (0x088C, 0), (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x0004, 0x00020100), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
+    assert values == [(0x0004, spec.VERSION_VALUE), (0x0880, 0x1), (0x082C, 0x448C), (0x0880, 0x302), (0x082C, 0x38C),
                       (0x088C, 0x7FF), (0x0884, 0), (0x0888, 0)]
 
 
@@ -510,7 +510,7 @@ def test_lrjet_registers_at_the_port():
     assert results == [(0x0894, 1), (0x08BC, 1), (0x0890, 0), (0x089C, 0), (0x08A4, 1), (0x08A4, 0), (0x0898, 0),
                        (0x082C, 1), (0x082C, 0)]
     values = [(cmd.args[0], cmd.args[1]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x082C, 0x448C), (0x0004, 0x00020100), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
+    assert values == [(0x082C, 0x448C), (0x0004, spec.VERSION_VALUE), (0x082C, 0x148C), (0x0890, 0x1FFFFF), (0x0894, 0),
                       (0x0898, 0x40), (0x089C, 0x1FF), (0x08A4, 0x04030201), (0x08BC, 0)]
 
 
@@ -770,7 +770,7 @@ def test_oot_registers_at_the_port():
     assert results == [(0x08C4, 1), (0x08C0, 1), (0x08C0, 1), (0x08C0, 0), (0x08C4, 0), (0x08C0, 1),
                        (0x0058, 1), (0x2600, 1), (0x08C8, 0)]
     values = [(cmd.args[0], cmd.args[1], cmd.args[3]) for cmd in commands if cmd.kind == "R"]
-    assert values == [(0x08C0, 0, 0), (0x08C4, 0, 0), (0x0004, 0x00020100, 0), (0x08C0, 2, 0), (0x08C4, 0x3FFF, 0),
+    assert values == [(0x08C0, 0, 0), (0x08C4, 0, 0), (0x0004, spec.VERSION_VALUE, 0), (0x08C0, 2, 0), (0x08C4, 0x3FFF, 0),
                       (0x0058, 0, 0), (0x08C8, 1, 0), (0x2660, 0, 1)]
 
 
