@@ -53,17 +53,12 @@ module ery_gl_sums
     end
   end
 
-  // Keep the crossing's new menu mark, cleared when the active menu loads
-  logic crossing_new_menu;
+  // Delay the new menu mark of the beats by one cycle, so that it is the mark of beat 9 when
+  // the sums read it, cleared if the active menu loads in that beat's cycle
+  logic score_new_menu;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      crossing_new_menu <= 1'b0;
-    end else if (beat_first) begin
-      crossing_new_menu <= beats.new_menu && !menu.load;
-    end else if (menu.load) begin
-      crossing_new_menu <= 1'b0;
-    end
+    score_new_menu <= beats.new_menu && !menu.load;
   end
 
   // Add pairs of inputs
@@ -198,7 +193,7 @@ module ery_gl_sums
     if (!rst_n) begin
       sums.sums_new_menu <= 1'b0;
     end else if (score_valid) begin
-      sums.sums_new_menu <= crossing_new_menu && !menu.load;
+      sums.sums_new_menu <= score_new_menu && !menu.load;
     end else if (menu.load) begin
       sums.sums_new_menu <= 1'b0;
     end
