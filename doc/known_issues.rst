@@ -7,7 +7,7 @@ of the block, each with its reason. A test that fails today is also named in
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
-Release 2.1 of the block and release 1.1 of the global stage have every feature of the
+Release 2.2 of the block and release 1.2 of the global stage have every feature of the
 specification. No entry below is a known data corruption
 or hang of the block: each is a limit of the design that the specification states, a limit of
 the verification, or a margin, with its reason.
@@ -82,12 +82,6 @@ Mutants
        no reset, and eqy left the sums stage of M80 unproved once it read the menu through a
        select. Both rows rest on their written arguments (``doc/mutants.rst``), which makes four
        rows without a proof with the two waivers, against the table's limit of two.
-   * - Mark load of the sums unit
-     - M74 follows the line of the old MHT threshold copy to the clear of the new-menu mark in
-       ``rtl/ery_gl_sums.sv``. The same inverted condition on the mark's load at beat 0 was run
-       too and survived every global case it was run against, because the mark is read only one
-       cycle after beat 9, when both versions hold the same value. No equivalence proof was run
-       for it, and no test can see it at the ports (``doc/mutants.rst``).
    * - Start state of the mutant proofs
      - The equivalence checker's proofs (M28, M43, M52) start both designs with one reset
        cycle and give registers without a reset the same contents in both. The eqy proofs
@@ -108,12 +102,20 @@ Verification limits
 
    * - Item
      - Reason
-   * - APB transfer cut by a reset
-     - A transfer in progress when the block is reset is never answered, as the *Interface
-       specification* states under "Reset". A host that is not reset with the block and waits
-       in the access phase of that transfer waits for ever, so the host must drop the transfer
-       when it resets the block. No case holds an access phase through a reset
-       (``doc/design_review.rst``, row G6).
+   * - Figures of releases 2.2 and 1.2
+     - The figures of the README and of the implementation, coverage and mutant documents were
+       measured on releases 2.1 and 1.1. Releases 2.2 and 1.2 change the APB port unit and the
+       new-menu mark of the global sums unit. For them ``make lint``, ``make elab``, the model
+       tests, the APB and reset cases of the single-instance testbench, every global case, and
+       the unit testbenches of the RAM access, the readout and the global sums were run.
+       Synthesis, layout, coverage, the mutant run and a whole ``make test`` were not run again.
+   * - Mutant rows on moved lines
+     - Rows M30 and M89 name lines of ``rtl/ery_apb_port.sv``, and rows M73 to M76 lines of
+       ``rtl/ery_gl_sums.sv``, that releases 2.2 and 1.2 moved. The line of M74, the clear of
+       the sums unit's mark at a menu load, is gone, because the mark is now taken from the
+       beats in the cycle before the sums read it. Until the table follows these lines,
+       ``make mutants`` reports the six rows as dropped, because their text is not on the named
+       line.
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
