@@ -37,7 +37,7 @@ module ery_apb_port
   assign setup = psel && !penable;
   assign access = psel && penable;
 
-  // Refuse an access phase whose setup phase came before a reset
+  // Refuse an access phase with no setup phase since reset
   // A host that is not reset with the block may still wait in a transfer that the reset cut, so
   // the port ends that transfer with an error instead of leaving the host waiting.
   assign orphan = access && !setup_seen && !pready;
