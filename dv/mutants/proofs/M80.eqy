@@ -19,11 +19,14 @@ memory_map
 opt_clean
 setundef -init -zero
 
-# Leave the sums stage's select and the menu it picks out, so that they fall into the
-# partitions of the pass bits that read them, with the select's load and reset on both sides
+# Leave the sums stage's select, the menu it picks out and the stage's input valid, so that
+# they fall into the partitions of the stored pass bits with their loads and resets on both
+# sides. A matched valid would be a free cut point, and the select differs from reset until
+# the first ring sums arrive.
 [match ery_gl_decide_ports]
 gold-nomatch /u_decide\.sum_select.*/
 gold-nomatch /u_decide\.sum_menu.*/
+gold-nomatch /u_decide\.sum_in_valid.*/
 
 # Match the mass unit's ports by name
 [match ery_gl_mass]
@@ -33,7 +36,9 @@ gold-match /.*/
 [collect *]
 join /.*/
 
+# Stop a partition after 300 s, so an undecided one fails the proof
 [strategy pdr]
 use sby
 engine abc pdr
 xprop off
+timeout 300

@@ -7,14 +7,18 @@ module ery_gl_decide_ports
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  gl_menu_t                                shadow,
+    input  gl_menu_t                                active,
+    input  logic                                    menu_load,
     input  logic                                    jet_valid,
     input  logic        [       GL_TAG_W-1:0]       jet_tag,
     input  logic                                    jet_first,
+    input  logic                                    jet_new_menu,
     input  gl_jet_t     [        GL_JETS-1:0]       jets,
     input  logic        [ GL_JET_COUNT_W-1:0]       jet_count,
     input  logic                                    obj_valid,
     input  logic        [       GL_TAG_W-1:0]       obj_tag,
     input  logic                                    obj_first,
+    input  logic                                    obj_new_menu,
     input  gl_eg_t      [         GL_EGS-1:0]       egs,
     input  logic        [  GL_EG_COUNT_W-1:0]       eg_count,
     input  gl_tau_t     [        GL_TAUS-1:0]       taus,
@@ -24,6 +28,7 @@ module ery_gl_decide_ports
     input  logic                                    sums_valid,
     input  logic        [       GL_TAG_W-1:0]       sums_tag,
     input  logic                                    sums_first,
+    input  logic                                    sums_new_menu,
     input  logic        [        GL_ET_W-1:0]       et,
     input  logic                                    et_sat,
     input  logic        [        GL_HT_W-1:0]       ht,
@@ -33,6 +38,7 @@ module ery_gl_decide_ports
     input  logic                                    miss_valid,
     input  logic        [       GL_TAG_W-1:0]       miss_tag,
     input  logic                                    miss_first,
+    input  logic                                    miss_new_menu,
     input  logic        [       GL_MET_W-1:0]       met,
     input  logic                                    met_sat,
     input  logic        [       GL_MHT_W-1:0]       mht,
@@ -50,14 +56,18 @@ module ery_gl_decide_ports
 
   // Drive the interfaces
   assign menu.shadow = shadow;
+  assign menu.active = active;
+  assign menu.load = menu_load;
   assign lists.jet_valid = jet_valid;
   assign lists.jet_tag = jet_tag;
   assign lists.jet_first = jet_first;
+  assign lists.jet_new_menu = jet_new_menu;
   assign lists.jets = jets;
   assign lists.jet_count = jet_count;
   assign lists.obj_valid = obj_valid;
   assign lists.obj_tag = obj_tag;
   assign lists.obj_first = obj_first;
+  assign lists.obj_new_menu = obj_new_menu;
   assign lists.egs = egs;
   assign lists.eg_count = eg_count;
   assign lists.taus = taus;
@@ -67,6 +77,7 @@ module ery_gl_decide_ports
   assign sums.sums_valid = sums_valid;
   assign sums.sums_tag = sums_tag;
   assign sums.sums_first = sums_first;
+  assign sums.sums_new_menu = sums_new_menu;
   assign sums.et = et;
   assign sums.et_sat = et_sat;
   assign sums.ht = ht;
@@ -80,6 +91,7 @@ module ery_gl_decide_ports
   assign sums.miss_valid = miss_valid;
   assign sums.miss_tag = miss_tag;
   assign sums.miss_first = miss_first;
+  assign sums.miss_new_menu = miss_new_menu;
   assign sums.met = met;
   assign sums.met_phi = '0;
   assign sums.met_sat = met_sat;
