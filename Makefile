@@ -93,9 +93,9 @@ formal:
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS)
 
-# Run each deliberate test bug of the mutation table against its test
+# Run each deliberate test bug of the mutation table against its test (MUTANTS names a few)
 mutants:
-	$(PYTHON) scripts/run_mutants.py --sim '$(SIM_CMD)' --jobs $(JOBS)
+	$(PYTHON) scripts/run_mutants.py --sim '$(SIM_CMD)' --jobs $(JOBS) $(if $(MUTANTS),--only $(MUTANTS))
 
 # Prove the survivors recorded as equivalent, which CI leaves out (PROOFS names a few)
 mutant-proofs:

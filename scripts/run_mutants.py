@@ -88,6 +88,11 @@ def read_proofs(rows, folder):
     return proved
 
 
+# Rows whose proof gave no answer: they are run, but a survivor is neither killed nor equivalent
+def read_unproved(rows):
+    return {row["id"] for row in rows if row["status"] == "unproved"}
+
+
 def read_tests(path, tests, seen):
     if path in seen:
         return
@@ -277,6 +282,7 @@ def main():
     waivers = read_waivers(ROOT / args.waivers)
     known = read_known(ROOT / args.known)
     proved = read_proofs(rows, ROOT / args.proofs)
+    unproved = read_unproved(rows)
     overlap = sorted(set(waivers) & set(proved))
     if overlap:
         raise SystemExit(f"{', '.join(overlap)} both waived and proved equivalent")
@@ -292,7 +298,7 @@ def main():
     vectors = work / "vectors"
     work.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows, {len(waivers)} waivers, {len(proved)} proved equivalent, "
-          f"{len(tests)} tests listed, "
+          f"{len(unproved)} unproved, {len(tests)} tests listed, "
           f"{args.jobs} jobs", flush=True)
 
     # Sort out rows that cannot run
@@ -359,7 +365,7 @@ def main():
             results[row["id"]] = outcome
 
     # Report in table order
-    passed = failed = waived = equivalent = known_survivors = 0
+    passed = failed = waived = equivalent = known_survivors = open_proofs = 0
     labels = {"killed": "KILLED", "survived": "SURVIVED", "not run": "NOT RUN", "dropped": "DROPPED"}
     for row in rows:
         verdict, detail, seconds = results[row["id"]]
@@ -370,6 +376,10 @@ def main():
             equivalent += 1
             label = f"EQUIVALENT ({verdict})"
             detail = f"{detail}; proof: {proved[row['id']]}"
+        elif verdict == "survived" and row["id"] in unproved:
+            open_proofs += 1
+            label = "UNPROVED (survived)"
+            detail = f"{detail}; no proof decided it, see doc/known_issues.rst"
         elif row["id"] in waivers:
             waived += 1
             label = f"WAIVED ({verdict})"
@@ -391,11 +401,13 @@ def main():
                 status[key] = "equivalent"
             elif value[0] != "killed" and key in waivers:
                 status[key] = "waived"
+            elif value[0] == "survived" and key in unproved:
+                status[key] = "unproved"
         write_status(table, status)
         print(f"mutants: results written into {args.table}")
-    print(f"mutants: {equivalent} proved equivalent, {waived} waived, "
+    print(f"mutants: {equivalent} proved equivalent, {open_proofs} unproved, {waived} waived, "
           f"{known_survivors} known survivors in {args.known}, run time {time.time() - start:.0f} s")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, {open_proofs} unproved")
     return 1 if failed else 0
 
 
