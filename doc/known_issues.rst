@@ -76,12 +76,6 @@ Mutants
        equivalence checker. M25 is waived on its written argument, because eqy leaves
        partitions of the lane multiplier undecided and the equivalence checker gave no answer
        at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
-   * - M66 and M80 not proved on the release
-     - ``make mutant-proofs`` proved 8 of its 10 proofs on the RTL of releases 2.1 and 1.1. The
-       equivalence checker gave no answer on M66 in its 900 s budget once the frame entries had
-       no reset, and eqy left the sums stage of M80 unproved once it read the menu through a
-       select. Both rows rest on their written arguments (``doc/mutants.rst``), which makes four
-       rows without a proof with the two waivers, against the table's limit of two.
    * - Mark load of the sums unit
      - M74 follows the line of the old MHT threshold copy to the clear of the new-menu mark in
        ``rtl/ery_gl_sums.sv``. The same inverted condition on the mark's load at beat 0 was run
@@ -89,10 +83,11 @@ Mutants
        cycle after beat 9, when both versions hold the same value. No equivalence proof was run
        for it, and no test can see it at the ports (``doc/mutants.rst``).
    * - Start state of the mutant proofs
-     - The equivalence checker's proofs (M28, M43, M52) start both designs with one reset
+     - The equivalence checker's proofs (M28, M43, M52, M68) start both designs with one reset
        cycle and give registers without a reset the same contents in both. The eqy proofs
-       (M03, M33, M57) start every register at zero. No proof covers unreset registers that
-       power up differently in the two designs.
+       (M03, M33, M57, M66, M80) start every register at zero. No proof covers unreset
+       registers that power up differently in the two designs, such as the frame entries of
+       M66.
    * - M58 in the old line's form
      - M58 carries the fault of the removed row M12, but the window mask that M12 swapped now
        lies in a select without a ternary. M58 puts M12's faulty text on the line that forms

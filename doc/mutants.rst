@@ -141,7 +141,8 @@ class, on the line that now does the old line's job. Their test is the one the o
    * - ``test``
      - Name of the test, from a test list, that must fail
    * - ``status``
-     - Result of the last recorded run, or ``equivalent`` for a row proved equivalent
+     - Result of the last recorded run, ``equivalent`` for a row proved equivalent, or
+       ``unproved`` for a survivor whose proof gave no answer
 
 The draw works as follows:
 
@@ -200,14 +201,16 @@ to the line that now does that job. A later draw only adds rows: run
 Running the mutants
 -------------------
 
-Run every mutant with::
+Run every mutant, or only the rows that you name, with::
 
     make mutants
+    make mutants MUTANTS="M66 M80" JOBS=2
 
 The target calls ``scripts/run_mutants.py`` with the simulator command of the flow. You can
 also call the script directly from the repository root, with ``--sim`` or with the command in
-``ERY_SIM_CMD``. Use ``--only M04 M08`` to run some rows, ``--jobs N`` to set the parallel
-runs, and ``--record`` to write the results into the ``status`` column.
+``ERY_SIM_CMD``. Use ``--only M04 M08`` to run some rows (``MUTANTS`` passes them on),
+``--jobs N`` to set the parallel runs, and ``--record`` to write the results into the
+``status`` column.
 
 For each row, the script checks that the source line still reads exactly the ``old`` text,
 copies ``rtl/`` and ``dv/`` into ``build/mutants/<id>/``, replaces the line, and runs the row's
@@ -232,9 +235,13 @@ are not run if that baseline fails.
      - The source line no longer reads the ``old`` text. The row must then follow its line, or
        move to the line that now does its job.
 
-The script prints one line per mutant and closes with ``N passed, N failed``. Passed counts
-killed mutants. Failed counts survived, not run and dropped mutants, except those waived in
-``dv/mutants/waivers.txt``. The script exits non-zero when any mutant fails.
+The script prints one line per mutant and closes with ``N passed, N failed, N unproved``.
+Passed counts killed mutants. Failed counts survived, not run and dropped mutants, except those
+waived in ``dv/mutants/waivers.txt``, those proved equivalent and the survivors of rows recorded
+``unproved``. An unproved survivor is printed as ``UNPROVED (survived)`` and counted on its own,
+never as passed, and ``doc/known_issues.rst`` must give its longest proof run. A row recorded
+``unproved`` that does not survive counts as killed or failed like any other row. The script
+exits non-zero when any mutant fails.
 
 Waivers
 -------
@@ -369,29 +376,32 @@ equivalent, in under 30 s.
 Proofs with eqy
 ~~~~~~~~~~~~~~~
 
-M03, M33, M57 and M80 are proved with eqy. The equivalence checker, run by hand on M03 and
-M33 with the claim of the proofs at a cut and at the same ports as their eqy proofs, gave no
-answer within its 900 s budget on either, nor did it on M80 (below). Each eqy proof is set up as follows:
+M03, M33, M57, M66 and M80 are proved with eqy. The equivalence checker, run by hand on M03
+and M33 with the claim of the proofs at a cut and at the same ports as their eqy proofs, gave
+no answer within its 900 s budget on either, nor did it on M66 and M80 (below). Each eqy proof
+is set up as follows:
 
 1. The gold design is the product source and the gate design is the mutant copy in
    ``build/mutants/<id>/``. A unit with interface ports is read through a wrapper with plain
    ports in ``dv/mutants/proofs/`` (``ery_link_rx_ports.sv``, ``ery_pileup_seed_ports.sv``,
-   ``ery_gl_decide_ports.sv``).
+   ``ery_gl_input_frame_ports.sv``, ``ery_gl_decide_ports.sv``). A wrapper must drive
+   every field of the interfaces that its units read from a port of its own.
    Both designs are flattened, and memories are mapped to registers.
 2. Registers without a reset start at zero in both designs (``setundef -init -zero``), and
    X propagation is off. Both designs therefore start in the same state, and the proof
    covers every input sequence from there, with a reset in any cycle. It does not cover
    other power-up contents of the unreset registers inside a partition.
 3. The mutated register and the registers that qualify its use are kept out of name matching,
-   so they fall into one partition with their reset logic. M25 and M80 leave them out with
-   ``gold-nomatch`` and match every other net by name. M03, M33 and M57 match only the ports and the registers outside that
-   group (``nodefault``). Every matched net is a cut point, and each is proved in one
-   partition.
+   so they fall into one partition with their reset logic. M25, M66 and M80 leave them out
+   with ``gold-nomatch`` and match every other net by name. M03, M33 and M57 match only the
+   ports and the registers outside that group (``nodefault``). Every matched net is a cut
+   point, and each is proved in one partition.
 4. Each partition is proved with ABC's PDR (``engine abc pdr``). The M25 partitions that hold
    multipliers and the M57 partitions of the candidate items and keys are given k-induction
-   with an SMT solver instead.
+   with an SMT solver instead. M66 and M80 stop each partition after 300 s (``timeout`` of the
+   strategy), and a partition stopped there fails the proof.
 
-M03, M33, M57 and M80 leave the following registers out of matching:
+M03, M33, M57, M66 and M80 leave the following registers out of matching:
 
 .. list-table::
    :header-rows: 1
@@ -409,9 +419,12 @@ M03, M33, M57 and M80 leave the following registers out of matching:
        finder every register but ``seed``, ``tower_et``, ``window_size``, ``seed_thr``,
        ``jet_thr`` and ``row_equal``, so the quad pipeline and the sideband delay line stay in
        the partitions of the outputs
+   * - M66
+     - ``xing.first`` and ``xing.start``, the first flag and the start strobe of the crossing
+       context, which then lie in the partition of each store entry of the frame builder
    * - M80
-     - ``sum_menu`` in the condition unit, which then lies in the partition of each stored
-       pass bit ``sum_store``
+     - ``sum_select``, ``sum_menu`` and ``sum_in_valid`` in the condition unit, which then
+       lie in the partition of each stored pass bit ``sum_store``
 
 M33 keeps the whole step control in the partition of ``acc_x`` and ``acc_y``, because the
 mutant's ``acc_base`` differs from the product's after a reset until the first step of the
@@ -491,23 +504,20 @@ partitions).
 One whole run of ``make mutant-proofs`` with ``ERY_PROOF_JOBS=2`` on commit 9a2d7f6 (releases
 2.1 and 1.1), beside ``.ci/run`` and the layouts of ``make pnr``, proved M03 in 2,231 s (1025
 partitions), M17 in 1,124 s, M28 in 46 s, M33 in 99 s (109 partitions), M43 in 5 s, M52 in
-96 s, M57 in 1,574 s (44 partitions) and M68 in 100 s. It did not prove M66 and M80:
+96 s, M57 in 1,574 s (44 partitions) and M68 in 100 s. It did not prove M66 and M80, for the
+reasons below, and both are now proved with eqy (Proofs of the global draw):
 
 * M66 first failed because its wrapper ``ery_gl_input_frame_ports.sv`` still read the menu ID
   of ``counts``, which the frame builder no longer reports. With the wrapper following the
   ports of the one active menu, ``make mutant-proofs PROOFS="M66"`` gave no answer within its
   900 s budget, and a trial with the start state of unreset registers chosen after reset gave
   none either. The frame entries lost their reset in release 1.1, and the checker finds no
-  relation between the two designs' registers. The argument under Proofs at a cut still holds.
+  relation between the two designs' registers.
 * M80 failed on the partition of ``sum_menu``, which is now the select of the shadow or the
   active menu by ``sum_select`` and differs in the mutant from reset until the first ring sums
   arrive. With ``sum_menu`` left out of matching as well, the partitions of the sums stage's
   results failed instead, because the stage's input valid is matched and so free at their
-  border. The stage judges only in the cycle after the ring sums arrive, when both designs have
-  loaded ``sum_select`` from the crossing's mark, so the argument under Proofs at a cut holds.
-
-Both rows keep the status ``equivalent`` on these arguments, and ``doc/known_issues.rst`` lists
-them as not proved.
+  border. The wrapper also left the active menu, its load and the new-menu marks undriven.
 
 Results
 -------
@@ -770,11 +780,11 @@ loaded on beats 1 to 9 instead of beat 0, with the same value, and cleared betwe
 while the only reader takes it one cycle after beat 9. The row stands on the clear, and the
 survivor on the load is listed in ``doc/known_issues.rst``. M80, on the reset
 of the sum stage copy, moved to the reset of that stage's select (``sum_select``), and its
-eqy proof leaves ``sum_select`` out of matching in place of ``sum_menu``. The other global
+eqy proof leaves ``sum_select`` out of matching beside ``sum_menu``. The other global
 rows only changed line numbers. ``scripts/run_mutants.py --only`` over the 23 rows of the
 changed files (M62 to M67, M72 to M76, M79, M80 and M82 to M91) then closed with 21 killed and
-M66 and M80 counted equivalent by their proofs. The M80 proof was not run again on its new
-line, so that row stands on the earlier proof and on its survival of ``gl_soak``.
+M66 and M80 counted equivalent. Both rows were proved again on their present lines, as given
+under Proofs of the global draw.
 
 .. list-table::
    :header-rows: 1
@@ -864,8 +874,8 @@ crossings.
 Proofs of the global draw
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-M66 and M68 are proved at a cut with the equivalence checker, set up as under Proofs at a cut.
-M80 is proved with eqy, set up as under Proofs with eqy.
+M68 is proved at a cut with the equivalence checker, set up as under Proofs at a cut. M66 and
+M80 are proved with eqy at a cut, set up as under Proofs with eqy.
 
 .. list-table::
    :header-rows: 1
@@ -875,9 +885,12 @@ M80 is proved with eqy, set up as under Proofs with eqy.
      - Readers inside the cut
    * - M66
      - ``ery_gl_input`` and ``ery_gl_frame`` (``ery_gl_input_frame_ports.sv``)
-     - ``xing.first`` is read only by the frame builder, and only together with
-       ``xing.start``, which resets to zero. The mutant sets it in reset and the first cycle
-       after it, where the product clears it.
+     - ``xing.first`` is read only by the frame builder, which writes it into the store entry
+       of ``xing.start_tag`` when ``xing.start`` is set. The mutant sets it in reset and in the
+       first cycle after it, where the product clears it. ``xing.start`` resets to zero and is
+       set only in the cycle after a taking, when both designs have loaded ``xing.first`` with
+       the same value. The store entries have no reset, so the proof gives them the same start
+       state in both designs.
    * - M68
      - The four merges of ``ery_gl_sort``, with the merge's parameters
        (``ery_gl_rank_ports.sv``)
@@ -892,19 +905,47 @@ M80 is proved with eqy, set up as under Proofs with eqy.
        ``ex`` and ``ey`` and the vectors' phi are tied to zero in the wrapper, because the
        condition unit does not read them. The dijet mass does not read ``sum_menu`` either.
 
-``make mutant-proofs PROOFS="M66"`` proved M66 in 476 s, and ``make mutant-proofs
-PROOFS="M68"`` proved M68 in 63 s, each run beside one other job.
+``make mutant-proofs PROOFS="M68"`` proved M68 in 63 s beside one other job. Before the frame
+entries lost their reset in release 1.1, the equivalence checker proved M66 at the same cut in
+476 s.
 
-The equivalence checker gave no answer on M80 at the ports of ``ery_gl_decide`` within its
-900 s budget, because it found no relation between the two designs' stage menus, which
-differ from reset until the first load. ``M80.eqy`` therefore proves it with eqy at the same
-ports. ``sum_select`` is left out of matching (above), and the dijet mass, which does not read
-it, is read as a black box and everted, as the link buffers of M03 are. The proof passed, 134
-of 134 partitions, in 318 s with 2 parallel jobs, and again in 281 s by ``make mutant-proofs
-PROOFS="M80" ERY_PROOF_JOBS=2``. A first run with the dijet mass as logic
-proved 185 of 186 partitions and failed on the product register ``et_high_2`` of the mass,
-although both designs read the same mass source. The partition gave the undefined bits of
-its cone a free value on each side, so the failure says nothing about the mutant. The checker was also run by
-hand with the same script on two mutants that tests kill, M71 at the cut of M68 and M64 (the
-reset value of the input queue's next tag) at the cut of M66. It found M71 not equivalent in
-48 s and M64 in 117 s.
+On release 1.1 the equivalence checker gave no answer on M66 or M80 within its 900 s budget,
+because it found no relation between the two designs' registers: the unreset frame entries
+of M66 and the stage menus of M80, which differ from reset until the first load. Both are
+therefore proved with eqy, and the M80 wrapper now drives the active menu, its load and the
+four new-menu marks from ports. ``M66.eqy`` leaves ``xing.first`` and ``xing.start`` out of
+matching, so each store entry is proved together with the flag, the strobe and their resets.
+``M80.eqy`` leaves ``sum_select``, ``sum_menu`` and ``sum_in_valid`` out of matching, so each
+stored pass bit is proved together with the select and the stage's input valid, and the
+dijet mass, which does not read them, is read as a black box and everted, as the link buffers
+of M03 are. Each partition is stopped after 300 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Result of ``make mutant-proofs PROOFS="M66 M80" ERY_PROOF_JOBS=2``
+   * - M66
+     - Proved, 223 of 223 partitions, in 232 s. The five store entries are the longest
+       partitions, at about 15 s each.
+   * - M80
+     - Proved, 130 of 130 partitions, in 332 s. The longest partition is ``prescale_count``,
+       at about 70 s, and each stored pass bit ``sum_store`` took under 40 s.
+
+The whole run took 578 s with the mutated copies, on a machine of 8 cores with a load of about
+25. The equivalence checker was not run again on these cuts.
+
+Each proof was also run by hand, with the same eqy file, on a design with a fault that the
+ports show, at the line that the proof depends on. With the crossing's first flag loaded from
+``take_q && !take_first_q``, the M66 proof failed on all five store entries in 375 s. With
+the sums stage's select loaded with 1 on every ring sums, in place of the crossing's mark, the
+M80 proof failed on all five ``sum_store`` partitions in 406 s.
+
+Earlier runs of the M80 proof passed 134 of 134 partitions in 318 s with 2 parallel jobs, on
+the reset of the stage's menu copy that the select replaced, and a first run with the dijet mass as logic proved 185 of 186
+partitions and failed on the product register ``et_high_2`` of the mass, although both
+designs read the same mass source. The partition gave the undefined bits of its cone a free
+value on each side, so the failure says nothing about the mutant. The equivalence checker was
+also run by hand with the same script on two mutants that tests kill, M71 at the cut of M68
+and M64 (the reset value of the input queue's next tag) at the cut of M66. It found M71 not
+equivalent in 48 s and M64 in 117 s.
