@@ -933,7 +933,9 @@ of M03 are. Each partition is stopped after 300 s.
        at about 70 s, and each stored pass bit ``sum_store`` took under 40 s.
 
 The whole run took 578 s with the mutated copies, on a machine of 8 cores with a load of about
-25. The equivalence checker was not run again on these cuts.
+25. The equivalence checker was not run again on these cuts. ``make mutants MUTANTS="M66 M80"
+JOBS=2`` on the same RTL passed the baseline of ``gl_soak``, printed both rows as
+``EQUIVALENT (survived)`` and closed with 0 passed, 0 failed, 0 unproved, in 84 s.
 
 Each proof was also run by hand, with the same eqy file, on a design with a fault that the
 ports show, at the line that the proof depends on. With the crossing's first flag loaded from
