@@ -75,8 +75,8 @@ test-long: vectors
 	$(PYTHON) dv/run_tests.py --sim '$(SIM_CMD)' --jobs $(JOBS) --logs $(BUILD)/test-long $(LONG_LISTS)
 
 # Prove the sorter, the overlap matrix, the readout path, the global merge, the prescale
-# counter and the global crossing queue at small sizes
-FORMAL_PROOFS := sort olr readout gl_merge gl_prescale gl_input
+# counter, the global crossing queue and the preprocessor link frames at small sizes
+FORMAL_PROOFS := sort olr readout gl_merge gl_prescale gl_input pre_frames
 
 formal:
 	@mkdir -p $(BUILD)
