@@ -72,6 +72,13 @@ synth-global:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(GL_TOP).v --top $(GL_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
+# Synthesize one preprocessor unit from its own file list, such as synth-pre-ery_pre_frame
+synth-pre-%: TOP = $*
+synth-pre-%: TOP_LIST = rtl/$*.f
+synth-pre-%: SYNTH_DIR = $(IMPL)/$*/synth
+synth-pre-%:
+	$(call synth_one,$*,$(TOP_LIST),$(SYNTH_DIR))
+
 # Lay out, check and prove every top, simulate both netlists, then summarize
 # The summary is a line of its own, so that make -n only prints it.
 pnr:
