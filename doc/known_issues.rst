@@ -49,6 +49,12 @@ Implementation
        path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
        clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
+   * - Margin of the preprocessor's frame unit
+     - ``ery_pre_frame`` synthesized alone meets the clock by about 17 ps by the layout
+       estimate (``make synth-pre-ery_pre_frame``). The latest path runs from the launch
+       register through the header (the timing bits and error flag read from the result store)
+       into the CRC of the header word. Building the header one cycle earlier would give more
+       margin, but then the lane depth could be at most 7.
    * - Run time of ``.ci/run``
      - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on a clean
        clone in 4,813 s, but beside the layouts of ``make pnr`` and the mutant proofs on the
@@ -108,6 +114,32 @@ Verification limits
 
    * - Item
      - Reason
+   * - Preprocessor link frame proof is bounded
+     - ``make formal`` checks the preprocessor's input and frame units together
+       (``dv/formal/pre_frames``) to 60 cycles from one reset, with any strobe, ``bc0``,
+       resync, ``ADC_DELAY``, ``ORBIT_LENGTH``, ADC port and switch arming, and with free lane
+       results and settings. It shows one header per expected crossing whose ID was locked at
+       its start, in cycle ``E(n) + 19`` with that crossing's decision ID, ten words per frame
+       and the counter header event of every expected crossing. By a count made by hand, the
+       shortest run from reset to a header that follows a crossing that expects no frame takes
+       about 42 cycles, so the bound reaches it, but no cover trace shows that run. The bound
+       holds no whole orbit. The bounded check took 240 s in ``make formal``.
+       The payload, the CRC and the settings switch are not in the proof. The bound checkers
+       and the unit testbench (``dv/unit/pre_frame``) check them in simulation.
+   * - Orbit length written just before a switch boundary
+     - ``ery_pre_input`` repeats the timer's wrap rule to find the boundary crossing in its own
+       start cycle, with ``ORBIT_LENGTH`` of the cycle before. The unit testbench writes
+       ``ORBIT_LENGTH`` under traffic, but no case writes it in the cycle before a crossing
+       with ID 0 while a switch is armed. A copy of the unit that used the orbit length of the
+       start cycle instead passed every unit case.
+   * - Lane depth of the frame unit
+     - ``ery_pre_frame`` takes ``PRE_LANE_DEPTH`` from 1 to 8 and refuses other values at
+       elaboration. It keeps one result store for a lane depth of 7 or 8 and two otherwise.
+       Only a lane depth of 7 has been simulated and synthesized.
+   * - Preprocessor units alone
+     - The input and frame units were simulated with stand-in lanes and a register model in
+       the unit testbench only. The lanes, registers and spy of ``ery_l1pre`` and its top-level
+       testbench were not run with them.
    * - APB transfer cut by a reset
      - A transfer in progress when the block is reset is never answered, as the *Interface
        specification* states under "Reset". A host that is not reset with the block and waits
