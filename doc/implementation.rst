@@ -36,10 +36,10 @@ Targets
        use). ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
        pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
        sums, and ``make pnr-ery_gl_<unit>`` for the units of the global stage.
-   * - ``make synth-<unit>``
-     - Synthesizes one unit of ``SYNTH_UNITS`` alone at the slow corner from its file list
-       ``rtl/<unit>.f``, into ``build/impl/<unit>/synth``, with no layout. The list holds
-       ``ery_pre_lane``.
+   * - ``make synth-pre-<unit>``
+     - Synthesizes one unit of the preprocessor alone at the slow corner from its file list
+       ``rtl/<unit>.f``, into ``build/impl/<unit>/synth``, with no layout, for example ``make
+       synth-pre-ery_pre_lane``.
    * - ``make pnr``
      - Runs ``gate-sim``, ``gate-sim-global`` and ``pnr-<unit>`` for every unit of both
        tops and for the three wrappers, three at a time, then prints the summary table and
@@ -699,7 +699,7 @@ beat on the beat interface.
 The pedestal term is subtracted in all three trees, so the peak compare and the outer
 difference see the same offset on every output and the amplitude needs no further add.
 
-Synthesized alone (``make synth-ery_pre_lane``, lane 0), the lane has 7,549 cells, 1,287 of
+Synthesized alone (``make synth-pre-ery_pre_lane``, lane 0), the lane has 7,549 cells, 1,287 of
 them registers, and meets the 2.5 ns clock at the slow corner with 688.8 ps of ideal-clock
 slack and 683 ps by the layout estimate. The latest path is the add of ``TIMING_LIMIT`` times
 the amplitude in cycle 5. The lane has not been laid out.
