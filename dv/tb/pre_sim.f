@@ -6,4 +6,5 @@ dv/tb/tb_watchdog.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_pre_adc.sv
 dv/tb/tb_pre_link_chk.sv
+dv/tb/tb_pre_unit.sv
 dv/tb/tb_l1pre.sv
