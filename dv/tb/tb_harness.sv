@@ -5,7 +5,8 @@ module tb_harness
   import ery_regs_pkg::*;
   import tb_vector_pkg::*;
 #(
-    parameter bit RING = 0
+    parameter bit RING = 0,
+    parameter bit EXTERNAL_LINKS = 0
 ) (
     input  logic              clk,
     input  longint            cycle,
@@ -19,7 +20,10 @@ module tb_harness
     output logic   [NB_W-1:0] nb_low_out,
     output logic   [NB_W-1:0] nb_high_out,
     input  longint            ring_start,
-    output longint            ring_planned
+    output longint            ring_planned,
+    input  logic   [NUM_LINKS-1:0]             ext_link_valid,
+    input  logic   [NUM_LINKS-1:0]             ext_link_start,
+    input  logic   [NUM_LINKS-1:0][LINK_W-1:0] ext_link_data
 );
 
   localparam int POWER_ON_RESET = 16;
@@ -48,6 +52,9 @@ module tb_harness
   logic   [ NUM_LINKS-1:0]             link_valid;
   logic   [ NUM_LINKS-1:0]             link_start;
   logic   [ NUM_LINKS-1:0][LINK_W-1:0] link_data;
+  logic   [ NUM_LINKS-1:0]             source_valid;
+  logic   [ NUM_LINKS-1:0]             source_start;
+  logic   [ NUM_LINKS-1:0][LINK_W-1:0] source_data;
   logic                                trig_valid;
   logic                                trig_sof;
   logic   [    TRIG_W-1:0]             trig_data;
@@ -71,6 +78,11 @@ module tb_harness
   logic   [APB_DATA_W-1:0]             prdata;
   logic                                pready;
   logic                                pslverr;
+
+  // Links from the sources of the case, or from the testbench around the harness
+  assign link_valid = EXTERNAL_LINKS ? ext_link_valid : source_valid;
+  assign link_start = EXTERNAL_LINKS ? ext_link_start : source_start;
+  assign link_data  = EXTERNAL_LINKS ? ext_link_data : source_data;
 
   // Neighbour inputs from the ring, or from the words of the case
   assign nb_low_in  = RING ? ring_low_in : model_low_in;
@@ -231,9 +243,9 @@ module tb_harness
     ) u_link (
         .clk  (clk),
         .cycle(cycle),
-        .valid(link_valid[i]),
-        .start(link_start[i]),
-        .data (link_data[i])
+        .valid(source_valid[i]),
+        .start(source_start[i]),
+        .data (source_data[i])
     );
 
     initial begin

@@ -33,7 +33,10 @@ module tb_l1calo;
       .nb_low_out  (nb_low_out),
       .nb_high_out (nb_high_out),
       .ring_start  (-1),
-      .ring_planned()
+      .ring_planned(),
+      .ext_link_valid('0),
+      .ext_link_start('0),
+      .ext_link_data ('0)
   );
 
   task automatic finish_run();

@@ -74,7 +74,10 @@ module tb_ring;
         .nb_low_out  (low_out[k]),
         .nb_high_out (high_out[k]),
         .ring_start  (ring_start),
-        .ring_planned(planned[k])
+        .ring_planned(planned[k]),
+        .ext_link_valid('0),
+        .ext_link_start('0),
+        .ext_link_data ('0)
     );
 
     assign watchdog[k] = u_harness.watchdog_limit;
