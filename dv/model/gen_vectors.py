@@ -76,6 +76,17 @@ def main(argv=None):
         print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
         return 0
 
+    # Chains of preprocessors into one instance
+    if raw.get("kind") == "pre_chain":
+        from model import gen_pre_chain, pre_cycle
+        try:
+            gen_pre_chain.generate(raw, args.out, name)
+        except (pre_cycle.PreCaseError, system.CaseError, ValueError, KeyError) as error:
+            print(f"gen_vectors: {name}: {error}", file=sys.stderr)
+            return 1
+        print(f"gen_vectors: {name}: {time.time() - began:.1f} s")
+        return 0
+
     try:
         description = cases.load(args.case)
         if "ring" in description:
