@@ -386,5 +386,18 @@ Tower preprocessor
      - A ``SPY_ARM`` during a capture (the model refuses the case), a strobe in the cycle of a
        resync, a change of ``ORBIT_LENGTH`` under traffic and a ``bc0`` without a strobe. No case
        has them.
+   * - Chain testbench: link words outside the instance's script
+     - The instance model takes a flagged frame before a link's first clean frame as silence,
+       and sees silence after the last crossing of the script where the preprocessors still
+       send flagged frames. The frames are the same either way, but the link error counts after
+       the last crossing differ (``SOURCE`` in the RTL, ``MISSING`` in the model) and are not
+       read.
+   * - Chain testbench: settings not run
+     - Only ``ADC_DELAY`` 0 and 9 at zero transport are run. ``ADC_DELAY`` 3, the largest one on
+       a shared ``bc0`` (offset 52, ``ALIGN_DELAY`` 63), is checked in the chain generator's model
+       test only, and no case resets, resyncs or switches settings in a chain.
+   * - Chain testbench: needs the whole preprocessor
+     - The chain cases need the input, frame, register and spy units of the preprocessor, and
+       fail on a tree where they are still empty.
    * - Coverage and mutants
      - No coverage, mutant or netlist run was made for the preprocessor.

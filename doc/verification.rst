@@ -997,6 +997,76 @@ To run one case::
 The lines with ``@pre-random-init`` start the preprocessor from a random state, with the option
 ``ERY_SIM_OPT_PRE_RANDOM_INIT`` of ``tools/tools.mk``.
 
+Chain testbench
+~~~~~~~~~~~~~~~
+
+``tb_chain`` (``dv/tb/tb_chain.sv``) runs 24 preprocessors into one ``ery_l1calo``, as they sit in
+the system. Instance link ``4 + c`` takes the core link of the preprocessor of core column ``c``.
+Links 0 to 3 take the halo links of the last four core columns of the previous instance, and
+links 20 to 23 those of the first four core columns of the next one. Each preprocessor is a
+``tb_pre_unit`` (``dv/tb/tb_pre_unit.sv``), the same driver, APB master and pair of link checkers
+that ``tb_l1pre`` places, so every link output of every preprocessor is compared word by word
+with its own model, the halo links of the core columns included. The instance runs in the
+harness of the instance testbench with its links taken from the preprocessors, so its frames,
+register reads, latency and neighbour words are judged by the scoreboard and ``compare.py`` as
+in any instance case.
+
+Each preprocessor is set up over its own APB port with the standard settings, all 64 channels
+unmasked, its link IDs and the halo enable of its column, and a switch armed before the first
+strobe, so that every frame after the first six decisions carries no error flag. The instance
+gets its menu, ``ORBIT_LENGTH`` and ``ALIGN_DELAY`` in its first crossing, and the menu switch
+is armed for the next orbit boundary. Every preprocessor and the instance see the same strobe.
+The testbench fails when they differ in any cycle, or when the instance's ``bc0`` does not come
+the case's number of crossings after the preprocessors' one.
+
+The testbench measures the lag and phase of every header without the source error flag against
+the instance's own crossing, which it keeps from the strobe and ``bc0`` that it drives. The lag
+is the instance's crossing ID minus the header's, modulo ``ORBIT_LENGTH``, and the phase is the
+header's cycle minus the start of that crossing. Every such header must show the lag and phase of
+*Interface specification*, "Lag at the instance", which the case gives. The run prints one line
+per link with its source, the lag and phase of its first clean header and the numbers of clean,
+flagged and wrong headers, and fails on a wrong header or a link without a clean one. The
+scoreboard prints the latency from the last payload word of the latest link.
+
+The vectors of a chain case come from ``dv/model/gen_pre_chain.py`` (``dv/model/README.rst``).
+To run one case::
+
+    python3 dv/model/gen_vectors.py --case dv/tests/cases/pre_chain_adc0.json --out build/vectors/pre_chain_adc0
+    python3 dv/run_tests.py --sim '<SIM_CMD>' --jobs 2 --filter pre_chain_adc0 dv/tb/tests_pre.txt
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 12 40
+
+   * - Case
+     - ``ADC_DELAY``
+     - Instance ``bc0``
+     - ``ALIGN_DELAY``
+     - Lag and phase of every link
+   * - ``pre_chain_adc0``
+     - 0
+     - With the preprocessors'
+     - 60
+     - Lag 4, phase 9 (offset 49)
+   * - ``pre_chain_adc9``
+     - 9
+     - One crossing later
+     - 59
+     - Lag 4, phase 8 (offset 48)
+
+Two simplifications of the instance's script are exact for the frames but not for every
+counter. A flagged frame before a link's first clean frame is given to the instance model as
+silence, which is the same for an unlocked link. The preprocessors go on sending flagged frames
+after the last crossing of the script, where the model sees silence: both make the link bad
+for those crossings, but the RTL counts ``SOURCE`` errors where the model counts ``MISSING``
+ones. Read the instance's counters well before the last crossing, as both cases do.
+
+Both cases run 204 crossings at ``ORBIT_LENGTH`` 32 on instance 2. Jets are 3 x 3 groups of
+in-time pulses over neighbouring rows and columns, two every third crossing, with their centre
+on any link but the outer two, on a background of light random pulses. The preprocessor
+counters are read near the end, and the instance's ``LINK_LOCKED``, counters and link error
+counters of every link under traffic.
+
 Cases
 ~~~~~
 
@@ -1051,6 +1121,8 @@ Each case is a ``pre_`` file of ``dv/tests/cases`` (fields in ``dv/model/README.
      - The accuracy targets, checked by the generator on the case's pulses.
    * - ``pre_soak_10k``
      - A frame every crossing for 10,000 crossings with pulses on every channel.
+   * - ``pre_chain_adc0``, ``pre_chain_adc9``
+     - 24 preprocessors into one instance on the chain testbench, at ``ADC_DELAY`` 0 and 9.
 
 Targets
 ~~~~~~~
@@ -1078,7 +1150,18 @@ Targets
 What was run
 ~~~~~~~~~~~~
 
-Every ``pre_`` case was generated, and the 21 lines of ``dv/tb/tests_pre.txt`` were run with
-the simulator against the RTL of the preprocessor with its bound checkers: all 21 passed.
+Every ``pre_`` case was generated, and the 21 lines that ``dv/tb/tests_pre.txt`` held before
+the chain cases were run with the simulator against the RTL of the preprocessor with its bound
+checkers: all 21 passed.
+The two chain cases were then run against the preprocessor with its input, frame, register and
+spy units and the bound checkers of all five of its units, and both passed with every link at
+its specified lag and phase and a latency of 72 cycles. Each run takes about 40 s on one
+simulator job. With the same RTL, 19 of the other 21 lines passed, and ``pre_reset_traffic``
+and its random-start line failed on a bound check of the spy unit, with the testbench before
+and after the chain's changes alike. ``basic_n3``, ``basic_n3_chk``,
+``basic_n3_random_init``, ``egamma_cuts``, ``lrm_ring_boundaries_ring`` and ``chip_basic_chip``
+passed on the changed instance harness. A run of the chain testbench against a wrong lag, a wrong
+expected frame and a wrong expected preprocessor word failed each time, as it must.
+``ADC_DELAY`` 1 to 8, transport delay and resets or resyncs in a chain were not run.
 The model tests passed, except ``test_pre_isolation.py``. No coverage, mutant or netlist run was
 made for the preprocessor.
