@@ -6,6 +6,8 @@ TOP ?= ery_l1calo
 TOP_LIST ?= rtl/ery_l1calo.f
 GL_TOP := ery_l1global
 GL_LIST := rtl/ery_l1global.f
+PRE_TOP := ery_l1pre
+PRE_LIST := rtl/ery_l1pre.f
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -13,7 +15,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include syn/flow.mk
 
-UNIT_LISTS := $(filter-out $(TOP_LIST) $(GL_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
+UNIT_LISTS := $(filter-out $(TOP_LIST) $(GL_LIST) $(PRE_LIST),$(wildcard rtl/ery_*.f)) $(wildcard syn/top/ery_*.f)
 WEIGHT_SETS := anomaly_example
 CASES := $(filter-out $(WEIGHT_SETS),$(notdir $(basename $(wildcard dv/tests/cases/*.json))))
 TEST_LISTS := dv/tb/tests_long.txt dv/tests.txt $(wildcard dv/unit/*/tests.txt) dv/tb/tests.txt \
@@ -38,6 +40,11 @@ lint:
 	@echo "lint: $(GL_LIST) with the bound checkers"
 	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint/checkers.vlt -f $(GL_LIST) -f rtl/chk/gl_checkers.f --top-module $(GL_TOP)
 	slang --quiet -f $(GL_LIST) --top $(GL_TOP)
+	@echo "lint: $(PRE_LIST)"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PRE_LIST) --top-module $(PRE_TOP)
+	@echo "lint: $(PRE_LIST) with the bound checkers"
+	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint/checkers.vlt -f $(PRE_LIST) -f rtl/chk/pre_checkers.f --top-module $(PRE_TOP)
+	slang --quiet -f $(PRE_LIST) --top $(PRE_TOP)
 	@set -e; for list in $(UNIT_LISTS); do \
 	  unit=$$(basename $$list .f); \
 	  echo "lint: $$list"; \
@@ -45,12 +52,14 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Read both tops with the rules that refuse latches, loops and bad nets
+# Read every top with the rules that refuse latches, loops and bad nets
 elab:
 	@echo "elab: $(TOP)"
 	$(ELAB_CMD)
 	@echo "elab: $(GL_TOP)"
 	$(MAKE) --no-print-directory TOP=$(GL_TOP) TOP_LIST=$(GL_LIST) elab-one
+	@echo "elab: $(PRE_TOP)"
+	$(MAKE) --no-print-directory TOP=$(PRE_TOP) TOP_LIST=$(PRE_LIST) elab-one
 	@echo "elab: clean"
 
 elab-one:

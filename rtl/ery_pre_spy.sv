@@ -76,7 +76,12 @@ module ery_pre_spy
   assign spy.done = done;
 
   // Lay out the word: samples, beat error, in-order bit
-  assign write_word = {beats.in_order, beats.error, beats.samples};
+  always_comb begin
+    write_word = '0;
+    write_word[ADC_W-1:0] = beats.samples;
+    write_word[PRE_SPY_ERROR_BIT] = beats.error;
+    write_word[PRE_SPY_IN_ORDER_BIT] = beats.in_order;
+  end
 
   // Take a read and serve it in a cycle the capture leaves free
   // Before the first capture since reset the RAM holds no written word, so the read answers

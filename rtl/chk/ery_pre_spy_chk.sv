@@ -34,9 +34,11 @@ module ery_pre_spy_chk
   localparam logic [PRE_BEAT_W-1:0] LAST_BEAT = PRE_BEAT_W'(PRE_BEATS - 1);
 
   // Beats of a frame follow each other, with two free cycles at least between frames
+  // The antecedent samples rst_n too, because disable iff reads the reset after the edge and
+  // misses a reset of one cycle, whose edge clears the beat stream.
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid && beat != LAST_BEAT |=> valid && beat == $past(beat) + 1'b1)
+                   rst_n && valid && beat != LAST_BEAT |=> valid && beat == $past(beat) + 1'b1)
   else $error("beat %0d not followed by the next", $past(beat));
 
   a_beat_gap :
