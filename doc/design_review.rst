@@ -9,7 +9,10 @@ and rows 23 and 24), of jet merging across instance boundaries (rows 25 to 28) a
 anomaly score (rows 29 and 30). The plan of the global stage was checked the same way before
 its design work (rows G1 to G5), and so were the changes of its closure (one active global
 menu beside the shadow, five frame entries and one APB4 port unit for both tops), after their
-design, by one reviewer with the requirements and their description only (rows G6 to G9). Row 22 is a case that a later reading of the tau path found
+design, by one reviewer with the requirements and their description only (rows G6 to G9).
+The plan of the tower preprocessor was checked the same way before its design work (rows P1 to
+P5, and row P6 for its latency budget). Rows P7 and P8 were found while its specification was
+written, by working the lag and a change of ``ADC_DELAY`` through it. Row 22 is a case that a later reading of the tau path found
 untested. Each row gives the failing case, its severity, the fix or the reason for none, and
 the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
@@ -387,3 +390,86 @@ unit tests by their line in a ``tests.txt``.
      - Low
      - The description now gives 1,173 bits an entry and 5,865 bits in all.
      - ``make synth-global`` (register count of ``u_frame``)
+   * - P1
+     - Settings banks of the preprocessor live unwritten or stale. With the per-channel settings
+       in a register file, the active bank holds random contents after reset, so frames with
+       random ETs and a clear error flag leave once the crossing ID locks. With banks that swap
+       roles, a switch that changes one field runs every channel on settings from two switches
+       back.
+     - High
+     - The settings are reset flops: a shadow copy that software writes and an active copy
+       loaded from it at the switch. The reset values mask every channel, and every frame
+       carries the source error flag until the first switch after a reset.
+     - ``pre_after_reset`` (frames on the reset settings, then the first switch),
+       ``pre_switch_one_field``, ``pre_register_map``
+   * - P2
+     - The saturated-pulse rule overrides the mask and bad samples. A sparking masked channel
+       with one sample at 1023 gets ET 255 from the saturated rule, and a saturated pulse beside
+       a bad sample gets 255 or 0 depending on which rule is read first.
+     - High
+     - The rules apply in a fixed order: bad first (ET 0 and the decision bad), then the mask,
+       then the saturated-pulse rule, then the normal path. The counters count good, unmasked
+       decisions only.
+     - ``pre_saturated`` (a saturated pulse on a masked channel and beside a beat error),
+       ``pre_lane_saturation``
+   * - P3
+     - The switch lands three crossings before the boundary. Applied to the decisions made from
+       the samples of crossing ``n = 0``, new settings reach the frames of crossings 3561 to
+       3563 of the old orbit while the instance switches its menu at crossing 0, and with
+       ``ADC_DELAY`` above 2 one frame's decisions could straddle two settings.
+     - Medium
+     - The first decision with the new settings is that of crossing ``m = 0``, from the ADC
+       frame three crossings after the boundary. Each expected ADC frame is tagged at its
+       crossing start, and every decision uses the settings of its frame.
+     - ``pre_switch`` (pulses in the filter window around the switch, status read at ``S(k)``,
+       ``S(k) + 1``, ``E(n1) + 1`` and ``E(n1) + 3``), ``pre_switch_one_field``
+   * - P4
+     - A frame cut mid-way marks only the later beats bad. Whether an ADC frame is taken is
+       known only at beat 7, after the lanes have processed beats 0 to 6, so a frame whose beat 5
+       has valid low leaves good samples in the history and ETs and counts from a rejected
+       frame.
+     - Medium
+     - The taken bits of the last seven frames are applied in the frame unit, where a decision
+       whose window holds a frame not taken is zeroed and marked bad before the counters count.
+       The sample's own bit carries only beat errors.
+     - ``pre_beat_errors`` (frames cut at each of beats 0 to 7, missing frames, beat errors)
+   * - P5
+     - The spy has no room for the bad bits. 64 samples of 10 bits fill a 640-bit word, so a
+       capture with a beat error cannot show which samples are bad.
+     - Medium
+     - 128 words of 82 bits, one ADC beat with its beat error and in-order bit, written beat by
+       beat, so that APB reads are served in the free cycles during a capture.
+     - ``pre_spy`` (captures with beat errors and a cut frame, read during the capture),
+       ``pre_regs_spy``, ``pre_regs_spy_2``
+   * - P6
+     - The lag at the instance closes only with a short pipeline. With ``ADC_DELAY`` up to 13
+       and 17 to 19 cycles from beat 0 to the header, the lag reaches 6 at zero transport and 7
+       beyond one cycle of transport, which the instance never locks.
+     - Medium
+     - ``ADC_DELAY`` is at most 9 and the header leaves 12 cycles after beat 7, with the
+       pedestal term folded into the adder of ``f(m)``, the rounding into the gain product and
+       the ET compare beside it, so the lag is at most 5 at zero transport.
+     - ``pre_adc_delay0``, ``pre_adc_delay9`` (header 12 cycles after beat 7 in every
+       frame), ``pre_chain_adc0`` (lag 4 measured on all 24 links)
+   * - P7
+     - The lag fits, but the alignment buffers do not. An arrival offset of 49 + ``ADC_DELAY``
+       cycles needs ``ALIGN_DELAY`` of 60 to 69 at the instance, and the instance takes at
+       most 63, so with one timing for both chips a column with ``ADC_DELAY`` above 3 is bad in
+       every crossing although its link locks.
+     - Medium
+     - None in the block. The specification gives the offset, lag and least ``ALIGN_DELAY`` for
+       every ``ADC_DELAY`` (*Interface specification*, "Lag at the instance"), and the
+       instance is given its ``bc0`` one crossing later than the preprocessors when the offset
+       is above 52.
+     - ``pre_chain_adc9`` (the instance's ``bc0`` one crossing later, lag 4 and phase 8 on
+       all 24 links), ``test_pre_chain.py``
+   * - P8
+     - ``ADC_DELAY`` switched with the settings. A smaller value at a switch moves the next ADC
+       frame into the beats of the previous one and the next link frame into the previous
+       frame's words, so both are cut.
+     - Medium
+     - ``ADC_DELAY`` is taken at the phase lock, so a change needs a resync, and a crossing of a
+       new lock whose ADC frame would start less than 10 cycles after the last expected one
+       expects no frame.
+     - ``pre_adc_delay0`` (a write of 9 under traffic that waits for the next lock),
+       ``pre_resync``
