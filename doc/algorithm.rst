@@ -807,8 +807,10 @@ targets, for the standard pulse and settings, are:
 
 * every isolated in-time unsaturated pulse whose true ET is above twice ``NOISE_CUT`` gives its
   nonzero ET at its own crossing and ET 0 at the crossings either side;
-* every in-time saturated pulse with an amplitude from the saturation amplitude up to 10 times
-  it gives 255 at its own crossing and 0 at the crossings either side;
+* every in-time pulse with an amplitude up to 10 times the saturation amplitude whose sample at
+  its own crossing is saturated gives 255 at its own crossing and 0 at the crossings either
+  side (with noise, a pulse of about the saturation amplitude may stay just below 1023, and is
+  then an unsaturated pulse of the first target);
 * at every peak whose fixed-point ET is from 1 to 254, that ET is within one count of the
   float ET.
 

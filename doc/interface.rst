@@ -1952,9 +1952,10 @@ high as having a **beat error**. Cycles that are not beat cycles of an expected 
 ignored, whatever they carry.
 
 A crossing of a new lock whose ``E`` is less than 10 cycles after the ``E`` of the last
-expected frame of the previous lock expects no frame. This happens after a resync whose new
+expected frame of any earlier lock expects no frame. This happens after a resync whose new
 phase starts a crossing less than 10 cycles after the last crossing start, or whose new
-``ADC_DELAY`` is smaller. Such a crossing is not expected, its frame is not taken, it sends no
+``ADC_DELAY`` is smaller. The last expected frame is kept through locks that expect none, so
+two resyncs in quick succession never put two frames on a port at once. Such a crossing is not expected, its frame is not taken, it sends no
 link frame and it counts no missing frame.
 
 Decisions
@@ -2072,7 +2073,7 @@ Settings switch
 
 A ``CTRL.SET_ARM`` write arms a switch. With its access phase in cycle ``t``, the **boundary
 crossing** ``k`` is the first crossing with crossing ID 0 that starts in cycle ``t + 1`` or
-later while the ID is locked. The first expected frame of a crossing that starts three or more
+later while the ID is locked, which includes the crossing whose strobe and ``bc0`` lock the ID. The first expected frame of a crossing that starts three or more
 crossing starts after ``S(k)`` (normally crossing ``k + 3``) is the **first frame of the new
 settings**, ``n1``. Its decision, crossing ``m = n1 - 3`` (normally ``k``, crossing ID 0), and
 every later decision use the new settings, and so does its link frame (link IDs, halo enable
@@ -2120,7 +2121,8 @@ Preprocessor registers
 
 The APB4 rules of section *Configuration port* apply: word accesses, ``pstrb`` all ones on a
 write, an error response to an unmapped address or a write to a read-only register, and the
-reset rules of section *Reset*. Every register transfer completes in the cycle after its setup
+reset rules of section *Reset*. A refused ``CTRL`` write, such as one with ``SET_ARM`` set while
+a switch is armed or in flight, starts none of its commands. Every register transfer completes in the cycle after its setup
 phase, except a spy RAM read, which completes when the RAM has been read.
 
 .. list-table:: Preprocessor register map
