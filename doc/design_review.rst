@@ -12,7 +12,9 @@ menu beside the shadow, five frame entries and one APB4 port unit for both tops)
 design, by one reviewer with the requirements and their description only (rows G6 to G9).
 The plan of the tower preprocessor was checked the same way before its design work (rows P1 to
 P5, and row P6 for its latency budget). Rows P7 and P8 were found while its specification was
-written, by working the lag and a change of ``ADC_DELAY`` through it. Row 22 is a case that a later reading of the tau path found
+written, by working the lag and a change of ``ADC_DELAY`` through it, and rows P9 to P12 by
+one reviewer who read the requirements and the specification of the preprocessor only, after
+its design. Row 22 is a case that a later reading of the tau path found
 untested. Each row gives the failing case, its severity, the fix or the reason for none, and
 the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
@@ -473,3 +475,37 @@ unit tests by their line in a ``tests.txt``.
        expects no frame.
      - ``pre_adc_delay0`` (a write of 9 under traffic that waits for the next lock),
        ``pre_resync``
+   * - P9
+     - Two resyncs in quick succession put two frames on the links at once. A lock ends with
+       crossing ``a`` at ``E = 100``, a resync locks a crossing at ``E = 102``, which expects no
+       frame, and a second resync locks crossing ``c0`` at ``E = 104`` with the ID. Compared only
+       with the lock before it, which expected no frame, ``c0`` expects a frame whose beats fall
+       on beats 4 to 7 of ``a`` and whose link frame falls on words 4 to 9 of ``a``'s.
+     - Medium
+     - A crossing of a new lock is compared with the last expected frame of any earlier lock, kept
+       through locks that expect none, so ``c0`` expects no frame and ``c1`` is the first sent.
+     - ``pre_double_resync`` (these steps, with no frame and no ``MISSING_FRAMES`` count for
+       ``c0``)
+   * - P10
+     - The saturated target fails at its lower edge. An in-time pulse of the saturation
+       amplitude with noise of 1 count stays at 1022 or below in about a third of the crossings,
+       takes the normal path and gives 195, not 255.
+     - Low
+     - The target is stated for pulses whose own sample is saturated. A pulse that stays below
+       1023 is an unsaturated pulse of the first target.
+     - ``test_saturated_lower_edge`` (``test_pre_accuracy.py``, pulses of 973 to 976 counts)
+   * - P11
+     - The switch boundary at the crossing that locks the ID was ambiguous. After an arm and a
+       resync, a strobe with ``bc0`` locks the phase and the ID at a crossing of ID 0, and the
+       switch rule did not say whether that crossing is the boundary or the next orbit's is.
+     - Low
+     - The boundary includes the crossing whose strobe and ``bc0`` lock the ID, as the frame rule
+       does.
+     - ``pre_switch_at_id_lock``
+   * - P12
+     - A refused ``CTRL`` write with other command bits was undefined. ``SET_ARM`` with
+       ``COUNTER_CLEAR`` or ``RESYNC`` while a switch is armed is refused, and the specification
+       did not say whether the other commands act.
+     - Low
+     - A refused ``CTRL`` write starts none of its commands, as for the instance.
+     - ``pre_ctrl_refused``
