@@ -18,9 +18,36 @@ def number(value):
 
 # Settings sets of a case
 
+def random_fields(rule, rng):
+    """Per-channel settings drawn around the standard ones, with a share of channels far from them."""
+    coef = np.array(pre.STANDARD_COEF) + rng.integers(-int(rule.get("coef", 0)), int(rule.get("coef", 0)) + 1,
+                                                      size=(pre.CHANNELS, pre.TAPS))
+    wild = rng.random(pre.CHANNELS) < float(rule.get("wild", 0.0))
+    coef[wild] = rng.integers(-32, 32, size=(int(wild.sum()), pre.TAPS))
+    coef = np.clip(coef, -32, 31)
+    pedestal_spread = int(rule.get("pedestal", 0))
+    pedestal = pre.STANDARD_PEDESTAL * coef.sum(axis=1) + rng.integers(-pedestal_spread, pedestal_spread + 1,
+                                                                       size=pre.CHANNELS)
+    pedestal[wild] = rng.integers(-(1 << 18), 1 << 18, size=int(wild.sum()))
+    gain_low, gain_high = rule.get("gain", [pre.standard_gain(), pre.standard_gain()])
+    gain = rng.integers(int(gain_low), int(gain_high) + 1, size=pre.CHANNELS)
+    cut_low, cut_high = rule.get("noise_cut", [0, 15])
+    noise_cut = rng.integers(int(cut_low), int(cut_high) + 1, size=pre.CHANNELS)
+    mask = rng.random(pre.CHANNELS) < float(rule.get("mask", 0.0))
+    fields = {"coef": [[int(tap) for tap in taps] for taps in coef],
+              "pedestal": [int(value) for value in np.clip(pedestal, -(1 << 18), (1 << 18) - 1)],
+              "gain": [int(value) for value in gain], "noise_cut": [int(value) for value in noise_cut],
+              "mask": [int(value) for value in mask]}
+    for key in ("sat_high", "timing_limit", "timing_min_et"):
+        if key in rule:
+            fields[key] = int(rng.integers(int(rule[key][0]), int(rule[key][1]) + 1))
+    return fields
+
+
 def build_settings(case):
     descriptions = case.get("settings", {})
     built = {}
+    seed = int(case.get("seed", 1))
 
     def resolve(name, depth=0):
         if name in built:
@@ -28,6 +55,10 @@ def build_settings(case):
         if depth > 8 or name not in descriptions:
             raise PreCaseError(f"unknown settings {name}")
         fields = dict(descriptions[name])
+        rule = fields.pop("random", None)
+        if rule is not None:
+            draw = np.random.default_rng([seed, list(descriptions).index(name)])
+            fields = random_fields(rule, draw) | fields
         base = fields.pop("extends", None)
         standard = fields.pop("standard", True)
         if base is not None:
@@ -58,13 +89,20 @@ class Source:
         self.delay = int(case.get("source_delay", case.get("adc_delay", 0)))
         self.start = start
         self.steps = {}
+        self.delays = {}
         for action in case.get("actions", []):
             if action.get("do") == "step":
                 self.steps[int(action["at"])] = self.steps.get(int(action["at"]), 0) + int(action["cycles"])
+            if action.get("do") == "source_delay":
+                self.delays[int(action["at"])] = int(action["delay"])
 
     def strobe(self, crossing):
         shift = sum(cycles for at, cycles in self.steps.items() if at <= crossing)
         return self.start + pre.XING * crossing + shift
+
+    def frame_delay(self, crossing):
+        changes = [at for at in self.delays if at <= crossing]
+        return self.delays[max(changes)] if changes else self.delay
 
     def bc0(self, crossing):
         return (crossing + self.orbit_start) % self.orbit_length == 0
@@ -96,15 +134,31 @@ def traffic_samples(case, rng, crossings):
     return pulses, samples
 
 
+FAULT_KINDS = ("missing", "cut", "valid_low", "beat_error", "error_invalid", "no_sof", "extra_sof")
+
+
+def random_faults(case, rng):
+    """Faults of the listed kinds on a share rate of the crossings, each at a random beat."""
+    faults = []
+    for rule in case.get("random_faults", []):
+        kinds = rule.get("kinds", FAULT_KINDS)
+        for crossing in range(int(rule["from"]), int(rule["to"])):
+            if rng.random() < float(rule["rate"]):
+                kind = kinds[int(rng.integers(len(kinds)))]
+                low = 1 if kind == "extra_sof" else 0
+                faults.append({"at": crossing, "kind": kind, "beat": int(rng.integers(low, pre.BEATS))})
+    return faults
+
+
 def place_frames(script, case, source, samples, rng):
     faults = {}
-    for fault in case.get("faults", []):
+    for fault in case.get("faults", []) + random_faults(case, rng):
         crossings = fault["at"] if isinstance(fault["at"], list) else [fault["at"]]
         for crossing in crossings:
             faults.setdefault(int(crossing), []).append(fault)
     frame_source = {}
     for crossing in range(source.crossings):
-        first = source.strobe(crossing) + source.delay
+        first = source.strobe(crossing) + source.frame_delay(crossing)
         frame_source[first] = crossing
         beats = []
         for beat in range(pre.BEATS):
@@ -230,6 +284,7 @@ def build_script(case, settings_sets, rng):
     place_frames(script, case, source, samples, rng)
 
     transfers = list(setup)
+    placed = len(transfers)
     for action in sorted(case.get("actions", []), key=lambda item: (int(item["at"]), int(item.get("offset", 0)))):
         kind = action["do"]
         at = source.strobe(int(action["at"])) + int(action.get("offset", 0))
@@ -279,12 +334,20 @@ def build_script(case, settings_sets, rng):
                                     number(item.get("strb", 0xF)), release + 2 * index, f"after reset at {action['at']}")
                 transfer.exact = True
                 transfers.append(transfer)
-        elif kind == "step":
+        elif kind in ("step", "source_delay"):
             pass
         elif kind == "strobe":
             script.strobes[at] = int(action.get("bc0", 0))
+        elif kind == "bc0":
+            # A bc0 without a strobe takes the place of the source's strobe in its cycle
+            script.strobes.pop(at, None)
+            script.bc0_alone.add(at)
         else:
             raise PreCaseError(f"unknown action {kind}")
+        if action.get("exact"):
+            for item in transfers[placed:]:
+                item.exact = True
+        placed = len(transfers)
     script.schedule(transfers)
     for item in transfers:
         if getattr(item, "exact", False) and item.setup != item.earliest:
@@ -306,6 +369,8 @@ def write_files(folder, name, script, model):
             handle.write(f"Z {first} {length}\n")
         for cycle in sorted(script.strobes):
             handle.write(f"S {cycle} {script.strobes[cycle]}\n")
+        for cycle in sorted(script.bc0_alone):
+            handle.write(f"S {cycle} 2\n")
         for item in script.transfers:
             if item.write:
                 handle.write(f"W {item.setup} {item.addr:04x} {item.data & 0xFFFFFFFF:08x} {item.strb:x} {item.error}\n")

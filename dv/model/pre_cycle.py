@@ -42,6 +42,7 @@ class Script:
     def __init__(self):
         self.resets = [(0, POWER_ON_RESET)]
         self.strobes = {}
+        self.bc0_alone = set()
         self.adc = {}
         self.transfers = []
         self.end = 0
@@ -101,7 +102,8 @@ class PreCycleModel:
         self.decisions = []
         self.totals = {"crossings": 0, "expected": 0, "sent": 0, "missing": 0, "bad": 0, "sat": 0,
                        "timing": 0, "nonzero": 0, "switches": 0, "resyncs": 0, "captures": 0,
-                       "not_expected": 0}
+                       "not_expected": 0, "abandoned": 0, "bc0_errors": 0, "strobe_errors": 0,
+                       "orbit_writes": 0}
         self.captures = []
         self.reset_state(None)
 
@@ -115,6 +117,7 @@ class PreCycleModel:
         self.locks = 0 if cycle is None else self.locks
         self.last_expected_e = None
         self.orbit_length = pre.ORBIT_LENGTH_RESET
+        self.orbit_length_before = pre.ORBIT_LENGTH_RESET
         self.adc_delay = 0
         self.adc_delay_active = 0
         self.spy_bcid = 0
@@ -135,6 +138,7 @@ class PreCycleModel:
         self.spy_armed_from = None
         self.spy_armed_until = None
         self.spy_capture = None
+        self.spy_dirty = False
 
     # Status and counters
     def switch_busy(self, cycle):
@@ -156,6 +160,8 @@ class PreCycleModel:
     def count(self, cycle, name, amount=1):
         if amount:
             self.events.setdefault(cycle, []).append(("count", name, amount))
+            if name in ("BC0_ERRORS", "STROBE_ERRORS"):
+                self.totals[name.lower()] += amount
 
     def bump(self, name, amount):
         self.counters[name] = min(pre.COUNTER_MAX, self.counters.get(name, 0) + amount)
@@ -204,6 +210,9 @@ class PreCycleModel:
         capturing = self.status(cycle) >> pre.STATUS_SPY_ARMED & 1
         if self.spy_ram is None:
             return 0, 0
+        if self.spy_dirty:
+            raise PreCaseError(f"spy read at cycle {cycle} meets words of an abandoned capture, which the model "
+                               "does not know")
         old = self.spy_part(self.spy_ram, addr)
         if capturing:
             item.pending_spy = (self.spy_capture, addr)
@@ -224,6 +233,7 @@ class PreCycleModel:
             if data & 0xFFF < pre.ORBIT_LENGTH_MIN:
                 return 1
             self.orbit_length = data & 0xFFF
+            self.totals["orbit_writes"] += 1
             return 0
         if addr == pre.REG_ADC_DELAY:
             if data & 0xF > pre.ADC_DELAY_MAX:
@@ -247,8 +257,12 @@ class PreCycleModel:
             self.counters = {}
             self.rates[:] = 0
         if data & pre.CTRL_SPY_ARM:
+            # Abandon a capture in progress, whose words stay in the RAM
             if self.spy_capture is not None:
-                raise PreCaseError(f"SPY_ARM at cycle {cycle} abandons a capture, which the model does not play")
+                self.spy_capture["abandoned"] = cycle
+                if self.spy_capture["frames"] and self.spy_ram is not None:
+                    self.spy_dirty = True
+                self.totals["abandoned"] += 1
             self.spy_armed_from = cycle + 1
             self.spy_armed_until = None
             self.spy_done_from = None
@@ -257,12 +271,16 @@ class PreCycleModel:
         return 0
 
     # Crossings
-    def start_crossing(self, cycle, bc0, first):
-        if first:
+    def start_crossing(self, cycle, bc0, strobe, first):
+        orbit_length = self.orbit_length_before
+        if first or self.last_bcid + 1 >= orbit_length:
             bcid = 0
         else:
-            bcid = (self.last_bcid + 1) % self.orbit_length
-        if bc0:
+            bcid = self.last_bcid + 1
+        if bc0 and not strobe:
+            if not self.id_locked or bcid != 0:
+                self.count(cycle + 1, "BC0_ERRORS")
+        elif bc0:
             if not self.id_locked:
                 self.id_locked = True
                 bcid = 0
@@ -290,7 +308,7 @@ class PreCycleModel:
             return
         self.last_expected_e = taken_at
         frame = Frame(self.lock, index, self.totals["crossings"] - 1, cycle, taken_at, bcid, self.id_locked)
-        frame.orbit_length = self.orbit_length
+        frame.orbit_length = orbit_length
         if self.boundary is not None and self.in_flight_until is None and self.starts_after >= 3:
             self.active = self.shadow.copy(f"switch{self.totals['switches'] + 1}")
             self.active.reset_copy = False
@@ -318,7 +336,7 @@ class PreCycleModel:
 
         # Spy capture from the first expected frame on SPY_BCID after the arm
         capture = self.spy_capture
-        if capture is not None and capture["done"] is None:
+        if capture is not None and capture["done"] is None and "abandoned" not in capture:
             if not capture["frames"] and bcid == self.spy_bcid and cycle > capture["arm"]:
                 capture["frames"].append(frame)
             elif capture["frames"] and len(capture["frames"]) < pre.SPY_XINGS:
@@ -414,6 +432,7 @@ class PreCycleModel:
             what["words"] = words
             if what is self.spy_capture:
                 self.spy_ram = words
+                self.spy_dirty = False
                 self.spy_done_from = cycle + 1
                 self.spy_armed_until = cycle + 1
                 self.spy_capture = None
@@ -447,6 +466,9 @@ class PreCycleModel:
                 self.reset_state(cycle)
                 continue
 
+            # Crossing IDs count with the orbit length held in the cycle before the start
+            held_orbit_length = self.orbit_length
+
             # Reads and refusals see the state held in their setup cycle
             for item in by_setup.get(cycle, []):
                 setup_status[item.setup] = self.status(cycle)
@@ -465,14 +487,14 @@ class PreCycleModel:
                 armed = setup_status[access.setup] >> pre.STATUS_SET_ARMED & 3
                 resync = not (access.data & pre.CTRL_SET_ARM and armed)
             strobe = cycle in script.strobes
-            bc0 = strobe and script.strobes[cycle]
+            bc0 = (strobe and bool(script.strobes[cycle])) or cycle in script.bc0_alone
             if resync:
                 self.phase_locked = False
                 self.id_locked = False
                 self.totals["resyncs"] += 1
             elif self.phase_locked:
                 if cycle == self.next_start:
-                    self.start_crossing(cycle, bc0, False)
+                    self.start_crossing(cycle, bc0, strobe, False)
                 else:
                     if strobe:
                         self.count(cycle + 1, "STROBE_ERRORS")
@@ -483,7 +505,7 @@ class PreCycleModel:
                 self.locks += 1
                 self.lock = Lock(self.locks)
                 self.adc_delay_active = self.adc_delay
-                self.start_crossing(cycle, bc0, True)
+                self.start_crossing(cycle, bc0, strobe, True)
 
             # ADC beats of expected frames
             if cycle in self.expected_beats:
@@ -492,12 +514,16 @@ class PreCycleModel:
             # Writes change their register at the end of the access cycle
             if access is not None and access.write:
                 access.error = self.write(access, cycle, setup_status[access.setup])
+            self.orbit_length_before = held_orbit_length
 
         # Spy reads made during a capture may return the word that it captured
         for item in script.transfers:
             pending = getattr(item, "pending_spy", None)
             if pending is not None:
                 capture, addr = pending
+                if "abandoned" in capture:
+                    raise PreCaseError(f"spy read at cycle {item.setup} falls in a capture that is abandoned later, "
+                                       "whose words the model does not know")
                 if capture["words"] is not None:
                     item.other = self.spy_part(capture["words"], addr)
             if item.error is None:

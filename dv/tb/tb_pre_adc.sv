@@ -22,7 +22,7 @@ module tb_pre_adc
   } beat_t;
 
   beat_t  beats        [longint];
-  bit     strobes      [longint];
+  bit [1:0] strobes    [longint];
   longint reset_first  [$];
   longint reset_length [$];
   longint beats_driven = 0;
@@ -33,8 +33,9 @@ module tb_pre_adc
     reset_length.push_back(length);
   endfunction
 
-  function automatic void add_strobe(input longint at, input bit with_bc0);
-    strobes[at] = with_bc0;
+  // Flag 0 is a strobe, 1 a strobe with bc0 and 2 a bc0 without a strobe
+  function automatic void add_strobe(input longint at, input bit [1:0] flag);
+    strobes[at] = flag;
   endfunction
 
   function automatic void add_beat(input longint at, input logic valid, input logic sof,
@@ -64,9 +65,9 @@ module tb_pre_adc
     longint next;
     next = cycle + 1;
     rst_n <= !in_reset(next);
-    bx_strobe <= strobes.exists(next);
-    bc0 <= strobes.exists(next) && strobes[next];
-    if (strobes.exists(next)) strobes_driven++;
+    bx_strobe <= strobes.exists(next) && strobes[next] != 2'd2;
+    bc0 <= strobes.exists(next) && strobes[next] != 2'd0;
+    if (strobes.exists(next) && strobes[next] != 2'd2) strobes_driven++;
     if (beats.exists(next)) begin
       adc_valid <= beats[next].valid;
       adc_sof <= beats[next].sof;

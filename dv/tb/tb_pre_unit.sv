@@ -164,8 +164,8 @@ module tb_pre_unit
         end
         "S": begin
           count = $sscanf(text, "S %d %d", at, flag);
-          if (count != 2 || flag > 1) fail($sformatf("stim.txt line %0d: bad S line", line_number));
-          else u_adc.add_strobe(at, flag[0]);
+          if (count != 2 || flag > 2) fail($sformatf("stim.txt line %0d: bad S line", line_number));
+          else u_adc.add_strobe(at, flag[1:0]);
         end
         "A": begin
           count = $sscanf(text, "A %d %d %d %d %h", at, valid, sof, error, data);
