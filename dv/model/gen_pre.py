@@ -34,7 +34,7 @@ def random_fields(rule, rng):
     cut_low, cut_high = rule.get("noise_cut", [0, 15])
     noise_cut = rng.integers(int(cut_low), int(cut_high) + 1, size=pre.CHANNELS)
     mask = rng.random(pre.CHANNELS) < float(rule.get("mask", 0.0))
-    fields = {"coef": [[int(tap) for tap in taps] for taps in coef],
+    fields = {"coef": {channel: [int(tap) for tap in taps] for channel, taps in enumerate(coef)},
               "pedestal": [int(value) for value in np.clip(pedestal, -(1 << 18), (1 << 18) - 1)],
               "gain": [int(value) for value in gain], "noise_cut": [int(value) for value in noise_cut],
               "mask": [int(value) for value in mask]}
