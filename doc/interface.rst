@@ -1934,6 +1934,16 @@ section *Crossing timing*: phase lock on the first strobe after reset or after `
 ID lock on the first ``bc0`` at a crossing start, ``ORBIT_LENGTH``, and the strobe and ``bc0``
 error counters. Crossing ``n`` starts in cycle ``S(n)``.
 
+The ID of a crossing is counted with the ``ORBIT_LENGTH`` held in the cycle before its start, as
+in the instance, so a write whose access phase is in cycle ``S(n) - 1`` applies from crossing
+``n + 1``. The next ID is 0 whenever the current ID plus 1 reaches or passes ``ORBIT_LENGTH``,
+so an orbit shortened below the current ID wraps at the next crossing start.
+
+A ``bc0`` without a strobe never locks the ID. While the phase is locked it is counted in
+``BC0_ERRORS``, except at the start of a crossing whose locked ID is 0, where the strobe is
+only missing. While the phase is not locked, and in the access cycle of a resync, strobes and
+``bc0`` are ignored and not counted.
+
 ``ADC_DELAY`` (0 to ``ADC_DELAY_MAX`` = 9) is taken in the cycle in which the phase locks, and
 holds until the next lock. Every crossing that starts while the phase is locked expects an ADC
 frame whose beat 0 is at the port in cycle ``E(n) = S(n) + ADC_DELAY`` and whose beat ``b`` is
@@ -1989,8 +1999,8 @@ channel ``2r`` in bits 7:0 and that of channel ``2r + 1`` in bits 15:8. The head
    * - Bits
      - Content
    * - 11:0
-     - Crossing ID of ``m``: the ID of crossing ``n`` held at ``S(n)``, minus 3, plus
-       ``ORBIT_LENGTH`` when that is negative.
+     - Crossing ID of ``m``: the ID of crossing ``n`` held at ``S(n)``, minus 3, plus the
+       ``ORBIT_LENGTH`` with which that ID was counted when the difference is negative.
    * - 20:16
      - ``LINK_CFG.CORE_ID`` on the core link, ``LINK_CFG.HALO_ID`` on the halo link.
    * - 24
@@ -2102,6 +2112,9 @@ is seen by a read whose setup phase is in the cycle given.
        states. It returns the word's value before the capture or the captured value.
    * - ``SPY_ARM`` while armed
      - Re-arms. A capture in progress is abandoned, and the new one starts as for any arm.
+       ``SPY_DONE`` stays clear until the new capture is done. Words that the abandoned capture
+       wrote keep their values until the new capture writes them, so read the spy only after
+       ``SPY_DONE`` is set again.
    * - ``ORBIT_LENGTH`` write under traffic
      - Takes effect at once, as for the instance.
    * - ``ADC_DELAY`` write
