@@ -15,8 +15,8 @@ the verification, or a margin, with its reason.
 Failing tests
 -------------
 
-In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
-below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
+In ``make test`` only ``test_pre_isolation.py`` and the preprocessor case
+``pre_orbit_length`` fail, as given under *Tower preprocessor* below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
 survivor.
 
 Implementation
@@ -411,10 +411,18 @@ Tower preprocessor
    * - Spy reads during a later capture
      - The testbench accepts the old or the new value of every word read during a later
        capture, also for a word the capture has not reached yet.
-   * - Not played by the model
-     - A ``SPY_ARM`` during a capture (the model refuses the case), a strobe in the cycle of a
-       resync, a change of ``ORBIT_LENGTH`` under traffic and a ``bc0`` without a strobe. No case
-       has them.
+   * - Header after an ``ORBIT_LENGTH`` write (``pre_orbit_length``)
+     - With ``ORBIT_LENGTH`` 20 and a switch armed, a write of 64 whose access phase is in the
+       cycle before the start of a crossing with ID 0 keeps that crossing at ID 0 and the
+       switch at its boundary, as specified. The header of its frame carries 61 (0 - 3 + 64)
+       where the specification adds the orbit length with which the ID was counted, 20, and
+       gives 17, the ID of the decision's crossing. The other headers, the frames and every
+       register read of the case match. The case fails and stays in.
+   * - Spy reads around an abandoned capture
+     - The words that an abandoned capture wrote are not known to the model, so the generator
+       refuses a spy read made during a capture that is abandoned later, or after such a
+       capture and before the next one is done. A ``SPY_ARM`` in the last cycle before
+       ``SPY_DONE`` would set is not run.
    * - Chain testbench: link words outside the instance's script
      - The instance model takes a flagged frame before a link's first clean frame as silence,
        and sees silence after the last crossing of the script where the preprocessors still
@@ -437,12 +445,9 @@ Tower preprocessor
        strobe, as the instance does. If the input unit sets it one cycle later, an
        ``ADC_DELAY`` write whose access phase is in the cycle of the locking strobe gives the
        spy the new delay while the frames use the old one. The spy then starts one crossing
-       early or late, or compares ``SPY_BCID`` of the wrong cycle. The unit tests drive
-       ``PHASE_LOCKED`` by the first rule, and no test runs the spy with the input unit.
-   * - Spy arm across a resync
-     - A ``SPY_ARM`` written while frames of the old lock are still on the beat interface after
-       a resync that changes ``ADC_DELAY`` times those frames with the new delay. No test
-       arms the spy across a resync.
+       early or late, or compares ``SPY_BCID`` of the wrong cycle. ``pre_spy_resync`` makes
+       that write with a capture armed on the whole preprocessor and passes, so the hazard
+       stays only for a change of the input unit's timing.
    * - Preprocessor units tested alone
      - The register and spy tests (``dv/unit/pre_regs``) drive the switch handshake, the
        input events, the frame counts and the beat stream from the testbench. No top-level

@@ -957,8 +957,9 @@ seven samples of each channel and the bad flags, in the order of the rules: bad,
 saturated pulse, normal path. It also builds both link frames word for word with their CRC.
 The cycle model (``dv/model/pre_cycle.py``) plays the ports cycle by cycle: phase and ID lock,
 ``ADC_DELAY`` taken at the lock, the expected frames and their taking, the crossings of a new
-lock that expect no frame, the settings switch and its status bits, the counters in the cycle in
-which each counts, ``COUNTER_CLEAR``, the spy, resync, reset and every register transfer. The
+lock that expect no frame, ``bc0`` with and without a strobe, ``ORBIT_LENGTH`` writes under
+traffic, the settings switch and its status bits, the counters in the cycle in which each counts,
+``COUNTER_CLEAR``, the spy and its re-arm, resync, reset and every register transfer. The
 float model and the pulse generator (``dv/model/pre_pulses.py``) give the true ET and crossing
 of each pulse and the float ET of each peak, and print every miss of the accuracy targets.
 
@@ -981,6 +982,11 @@ The model tests run in ``make test`` with the other model tests:
      - The header 12 cycles after beat 7 and frames every 10 cycles, the first six decisions
        bad, the switch at crossing ID 0, a resync that leaves one crossing without a frame, and
        a ``COUNTER_CLEAR`` in the cycle of a beat error.
+   * - ``test_pre_timing.py``
+     - Crossing IDs and headers after an ``ORBIT_LENGTH`` write two and three cycles before a
+       crossing start and after an orbit shortened below the current ID, ``bc0`` without a
+       strobe in each state, a strobe in the cycle of a resync, and a spy re-arm during a
+       capture, against values worked out from the specification.
    * - ``test_pre_accuracy.py``
      - The accuracy targets on generated standard pulses 8 or more crossings apart.
    * - ``test_pre_isolation.py``
@@ -1141,6 +1147,36 @@ Each case is a ``pre_`` file of ``dv/tests/cases`` (fields in ``dv/model/README.
      - The accuracy targets, checked by the generator on the case's pulses.
    * - ``pre_soak_10k``
      - A frame every crossing for 10,000 crossings with pulses on every channel.
+   * - ``pre_spy_rearm``
+     - ``SPY_ARM`` during a first capture, while armed before a capture starts, and during a
+       capture after a completed one, with status around each arm and the words read after
+       each capture.
+   * - ``pre_spy_resync``
+     - A capture across a resync that lowers ``ADC_DELAY`` from 9 to 0, an arm between a resync
+       and the new lock while frames of the old lock are at the port, and an ``ADC_DELAY``
+       write in the cycle of the locking strobe with a capture armed.
+   * - ``pre_strobe_resync``
+     - Strobes in the access cycle of a resync (at a crossing start, with ``bc0``, and between
+       starts), a strobe in the cycle after a resync, and ``bc0`` without a strobe at a start
+       with a nonzero ID, at a start with ID 0, between starts, before the ID lock, while
+       unlocked and in the cycle of a resync.
+   * - ``pre_orbit_length``
+     - ``ORBIT_LENGTH`` writes under traffic, and with a switch armed, writes in the cycle
+       before a crossing with ID 0, two cycles before, and in the cycle before the crossing
+       that reaches a shorter orbit.
+   * - ``pre_first_lock``
+     - The first frames after power-on and after two resets when the ID locks with the phase,
+       with a switch armed before the locking strobe and one whose boundary is the first
+       crossing ID 0 after the lock.
+   * - ``pre_counter_edges``
+     - ``RATE``, ``SAT_PULSES``, ``ERROR_FRAMES``, ``MISSING_FRAMES`` and ``BEAT_ERRORS`` read
+       with the setup phase in the cycle before, of and after each count, and a
+       ``COUNTER_CLEAR`` in the cycle of a count of each.
+   * - ``pre_random``
+     - 3,200 crossings of random in-time, out-of-time, saturated and neighbouring pulses, three
+       sets of random settings per channel, four switches, random beat errors, cut, missing and
+       malformed frames, a resync to a new phase and a reset, with counters, rates and a spy
+       capture read. It is also run from a random start state.
    * - ``pre_chain_adc0``, ``pre_chain_adc9``
      - 24 preprocessors into one instance on the chain testbench, at ``ADC_DELAY`` 0 and 9.
 
@@ -1185,3 +1221,12 @@ expected frame and a wrong expected preprocessor word failed each time, as it mu
 ``ADC_DELAY`` 1 to 8, transport delay and resets or resyncs in a chain were not run.
 The model tests passed, except ``test_pre_isolation.py``. No coverage, mutant or netlist run was
 made for the preprocessor.
+
+With the cases from ``pre_spy_rearm`` to ``pre_random`` added, every ``pre_`` case was generated
+again and the whole of ``dv/tb/tests_pre.txt`` (31 lines, the chain cases and the four
+random-start lines included) was run with the simulator on 2 jobs against the whole
+preprocessor with its bound checkers: 30 passed and ``pre_orbit_length`` failed on one header,
+as given in *Known issues*. The vectors of the cases that were there before came out the same
+as before the model's changes. The preprocessor model tests (``test_pre_*.py``) ran with 39
+tests passed and ``test_pre_isolation.py`` failed, as before. A wrong expected ``BC0_ERRORS``
+read put into the vectors of ``pre_strobe_resync`` failed the run, as it must.
