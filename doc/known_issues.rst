@@ -15,8 +15,8 @@ the verification, or a margin, with its reason.
 Failing tests
 -------------
 
-In ``make test`` only ``test_pre_isolation.py`` and the preprocessor case
-``pre_orbit_length`` fail, as given under *Tower preprocessor* below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
+In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
+below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
 survivor.
 
 Implementation
@@ -411,13 +411,6 @@ Tower preprocessor
    * - Spy reads during a later capture
      - The testbench accepts the old or the new value of every word read during a later
        capture, also for a word the capture has not reached yet.
-   * - Header after an ``ORBIT_LENGTH`` write (``pre_orbit_length``)
-     - With ``ORBIT_LENGTH`` 20 and a switch armed, a write of 64 whose access phase is in the
-       cycle before the start of a crossing with ID 0 keeps that crossing at ID 0 and the
-       switch at its boundary, as specified. The header of its frame carries 61 (0 - 3 + 64)
-       where the specification adds the orbit length with which the ID was counted, 20, and
-       gives 17, the ID of the decision's crossing. The other headers, the frames and every
-       register read of the case match. The case fails and stays in.
    * - Spy reads around an abandoned capture
      - The words that an abandoned capture wrote are not known to the model, so the generator
        refuses a spy read made during a capture that is abandoned later, or after such a

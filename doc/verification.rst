@@ -1226,7 +1226,8 @@ With the cases from ``pre_spy_rearm`` to ``pre_random`` added, every ``pre_`` ca
 again and the whole of ``dv/tb/tests_pre.txt`` (31 lines, the chain cases and the four
 random-start lines included) was run with the simulator on 2 jobs against the whole
 preprocessor with its bound checkers: 30 passed and ``pre_orbit_length`` failed on one header,
-as given in *Known issues*. The vectors of the cases that were there before came out the same
+which carried the decision's ID with the new orbit length. ``ery_pre_input`` now subtracts the
+lookahead modulo the orbit length that the ID was counted with, and all 31 lines pass. The vectors of the cases that were there before came out the same
 as before the model's changes. The preprocessor model tests (``test_pre_*.py``) ran with 39
 tests passed and ``test_pre_isolation.py`` failed, as before. A wrong expected ``BC0_ERRORS``
 read put into the vectors of ``pre_strobe_resync`` failed the run, as it must.

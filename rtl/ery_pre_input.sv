@@ -51,6 +51,7 @@ module ery_pre_input
   // Settings of the cycle before, which is S(n) when tm_start is high
   logic [ADC_DELAY_W-1:0] delay_before_q;
   logic [     BCID_W-1:0] orbit_before_q;
+  logic [     BCID_W-1:0] orbit_counted_q;
   logic                   locked_before_q;
   logic [ADC_DELAY_W-1:0] delay_q;
   logic                   new_lock;
@@ -125,10 +126,12 @@ module ery_pre_input
     if (!rst_n) begin
       delay_before_q <= ADC_DELAY_W'(ADC_DELAY_RESET);
       orbit_before_q <= BCID_W'(ORBIT_LENGTH_RESET);
+      orbit_counted_q <= BCID_W'(ORBIT_LENGTH_RESET);
       locked_before_q <= 1'b0;
     end else begin
       delay_before_q <= ctrl.adc_delay;
       orbit_before_q <= ctrl.orbit_length;
+      orbit_counted_q <= orbit_before_q;
       locked_before_q <= ctrl.phase_locked;
     end
   end
@@ -167,9 +170,9 @@ module ery_pre_input
     end
   end
 
-  // Subtract the lookahead modulo the orbit held at S(n)
+  // Subtract the lookahead modulo the orbit that the ID of n was counted with, held at S(n) - 1
   assign decision_bcid = tm_bcid >= LOOKAHEAD ? tm_bcid - LOOKAHEAD
-                                              : tm_bcid + orbit_before_q - LOOKAHEAD;
+                                              : tm_bcid + orbit_counted_q - LOOKAHEAD;
 
   assign push_tag = '{
       first: new_lock || first_due_q,

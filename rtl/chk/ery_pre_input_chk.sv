@@ -54,6 +54,7 @@ module ery_pre_input_chk
   longint cycle;
   logic [ADC_DELAY_W-1:0] delay_before;
   logic [BCID_W-1:0] orbit_before;
+  logic [BCID_W-1:0] orbit_counted;
   logic locked_before;
   int lock_delay;
   int start_delay;
@@ -84,6 +85,7 @@ module ery_pre_input_chk
       cycle <= 0;
       delay_before <= ADC_DELAY_W'(ADC_DELAY_RESET);
       orbit_before <= BCID_W'(ORBIT_LENGTH_RESET);
+      orbit_counted <= BCID_W'(ORBIT_LENGTH_RESET);
       locked_before <= 1'b0;
       valid_1 <= 1'b0;
       valid_2 <= 1'b0;
@@ -95,6 +97,7 @@ module ery_pre_input_chk
       cycle <= cycle + 1;
       delay_before <= adc_delay;
       orbit_before <= orbit_length;
+      orbit_counted <= orbit_before;
       locked_before <= phase_locked;
       valid_1 <= adc_valid;
       valid_2 <= valid_1;
@@ -115,7 +118,7 @@ module ery_pre_input_chk
   assign start_e = cycle - 1 + longint'(start_delay);
   assign expect_frame = tm_start && (!any_expected || start_e >= last_e + longint'(XING_CYCLES));
   assign decision_bcid = tm_bcid >= BCID_W'(PRE_LOOKAHEAD) ? tm_bcid - BCID_W'(PRE_LOOKAHEAD)
-      : tm_bcid + orbit_before - BCID_W'(PRE_LOOKAHEAD);
+      : tm_bcid + orbit_counted - BCID_W'(PRE_LOOKAHEAD);
 
   always_comb begin
     head = '{e: -100, bcid: '0, decision_bcid: '0, send: 1'b0, first: 1'b0};

@@ -103,6 +103,7 @@ module fv_pre_frames
   logic [TIME_W-1:0] now_q;
   logic [ADC_DELAY_W-1:0] delay_before_q;
   logic [BCID_W-1:0] orbit_before_q;
+  logic [BCID_W-1:0] orbit_counted_q;
   logic locked_before_q;
   logic [ADC_DELAY_W-1:0] lock_delay_q;
   logic any_q;
@@ -124,13 +125,14 @@ module fv_pre_frames
       && (!any_q || {1'b0, start_e} >= {1'b0, last_e_q} + (TIME_W + 1)'(XING_CYCLES));
   assign decision_bcid = u_input.tm_bcid >= BCID_W'(PRE_LOOKAHEAD)
       ? u_input.tm_bcid - BCID_W'(PRE_LOOKAHEAD)
-      : u_input.tm_bcid + orbit_before_q - BCID_W'(PRE_LOOKAHEAD);
+      : u_input.tm_bcid + orbit_counted_q - BCID_W'(PRE_LOOKAHEAD);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now_q <= '0;
       delay_before_q <= '0;
       orbit_before_q <= BCID_W'(ORBIT_LENGTH_RESET);
+      orbit_counted_q <= BCID_W'(ORBIT_LENGTH_RESET);
       locked_before_q <= 1'b0;
       lock_delay_q <= '0;
       any_q <= 1'b0;
@@ -142,6 +144,7 @@ module fv_pre_frames
       now_q <= now_q + 1'b1;
       delay_before_q <= adc_delay;
       orbit_before_q <= orbit_length;
+      orbit_counted_q <= orbit_before_q;
       locked_before_q <= ctrl.phase_locked;
       if (u_input.tm_start && !locked_before_q) begin
         lock_delay_q <= delay_before_q;

@@ -405,7 +405,7 @@ module tb_pre_frame;
         end
         f.e = e;
         f.bcid = m_id;
-        f.decision_bcid = m_id >= 3 ? m_id - 3 : m_id + int'(orbit_length) - 3;
+        f.decision_bcid = m_id >= 3 ? m_id - 3 : m_id + m_orbit_before - 3;
         f.send = m_id_locked;
         f.first = m_first_due;
         f.generation = m_generation;
