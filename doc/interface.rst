@@ -156,6 +156,11 @@ included, and the ports behave as follows.
    * - ``busy``
      - High.
 
+The trigger output and both neighbour outputs come from flops, so in the first cycle in which
+``rst_n`` is low they still carry their values of before the reset. A beat or a neighbour word
+due in that cycle is sent, a frame in progress stops after that beat, and the table above holds
+for these ports from the next cycle.
+
 In the first cycle with ``rst_n`` high every port works normally. An APB transfer whose
 setup phase is in that cycle completes as it would at any other time, and a strobe in that
 cycle locks the crossing phase. RAM contents are not cleared, and no RAM word is used before
@@ -755,10 +760,16 @@ Reset and menu switches in a ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An instance in reset sends no valid word and ignores its inputs. Its neighbours see that side as
-absent, flag it and count it. After reset its menu has ``LRJ_MERGE`` clear and ``ALIGN_DELAY``
-its reset value, so software must write ``ALIGN_DELAY`` again before it arms the menu. The
-instance merges again from the first crossing of a menu switch that brings it a menu whose check
-word equals its neighbours'.
+absent, flag it and count it. A word due in the first cycle of the reset is still sent (section
+*Reset*). A reset that starts in the cycle of a crossing's piece word or later therefore leaves
+that crossing's side taken by both neighbours, although the instance's own frame of the
+crossing is cut short or never sent. A reset that starts from the cycle of the jet word up to
+the cycle before the piece word leaves that side absent for the crossing.
+
+After reset the instance's menu has ``LRJ_MERGE`` clear and ``ALIGN_DELAY`` its reset value, so
+software must write ``ALIGN_DELAY`` again before it arms the menu. The instance merges again from
+the first crossing of a menu switch that brings it a menu whose check word equals its
+neighbours'.
 
 Software arms the six instances one after another, so an orbit boundary can fall between two
 arms. For up to one orbit two neighbours then compute with different menus. When their check

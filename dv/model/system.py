@@ -1261,7 +1261,8 @@ class Player:
             cmd.dut_seq = None if crossing is None else crossing.seq
 
     def enter_reset(self, t):
-        for cycle in [cycle for cycle in self.outputs_by_cycle if cycle >= t]:
+        # The neighbour outputs are flops, so a word due in the first cycle of the reset is still sent
+        for cycle in [cycle for cycle in self.outputs_by_cycle if cycle > t]:
             del self.outputs_by_cycle[cycle]
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time > t:

@@ -818,9 +818,12 @@ def test_reset_inside_a_frame_stops_it_after_the_beat_of_its_first_cycle(beat):
     assert seqs[:21] == list(range(20)) + [0]
     assert all(c.lost for c in prediction.crossings if c.epoch == cut[0].epoch and c.seq >= 20)
 
-    # The words of crossing 20 were sent before the reset and stay, nothing is sent in the reset
+    # The words of crossing 20 were sent before the reset and stay, and the word of crossing 21
+    # due in the reset's first cycle (beat 0 or 6) is still sent. Nothing is sent after that cycle.
     assert player.outputs(frame - spec.NB_JET_LEAD) != (0, 0)
     assert player.outputs(frame - spec.NB_PIECE_LEAD) != (0, 0)
+    word_due = beat in (spec.XING_CYCLES - spec.NB_JET_LEAD, spec.XING_CYCLES - spec.NB_PIECE_LEAD)
+    assert (player.outputs(start) != (0, 0)) == word_due
     assert all(player.outputs(t) == (0, 0) for t in range(start + 1, start + 20))
 
     # The global stage sees beats 0 to the beat of the reset's first cycle
