@@ -272,6 +272,28 @@ def compare_frames(report, expected, actual, crossings):
                    f"{len(actual.frames)} frames received, {len(expected.frames)} expected")
 
 
+def compare_cut(report, expected, actual):
+    """Judge the frames that a reset cut: the same crossings, the same number of beats and the beats sent."""
+    for index, (want, got) in enumerate(zip(expected.cut, actual.cut)):
+        where = f"cut frame {index} crossing {want.seq}"
+        if want.seq != got.seq:
+            report.add(f"cut frame {index}", f"crossing {got.seq}, expected crossing {want.seq}")
+            continue
+        if want.sent != got.sent:
+            report.add(where, f"{got.sent} beats sent before the reset, expected {want.sent}")
+        if want.dont_care:
+            continue
+        for beat in range(min(want.sent, got.sent)):
+            if got.beats[beat] is None or want.beats[beat] != got.beats[beat]:
+                actual_text = "unknown" if got.beats[beat] is None else f"{got.beats[beat]:032x}"
+                report.add(f"{where} beat {beat}", f"expected {want.beats[beat]:032x} actual {actual_text}"
+                           + ("" if got.beats[beat] is None else
+                              ": " + describe_beat(beat, want.beats[beat], got.beats[beat])))
+    if len(actual.cut) != len(expected.cut):
+        report.add(f"cut frame {min(len(actual.cut), len(expected.cut))}",
+                   f"{len(actual.cut)} frames cut by a reset received, {len(expected.cut)} expected")
+
+
 def event_beat(words, beat):
     return words[1 + 2 * beat] | (words[2 + 2 * beat] << 64)
 
@@ -401,7 +423,8 @@ def main(argv=None):
         print("compare: FAILED")
         return 2
 
-    print(f"compare: {args.case}: {len(expected.frames)} frames and {len(expected.events)} events expected, "
+    print(f"compare: {args.case}: {len(expected.frames)} frames, {len(expected.cut)} frames cut by a reset and "
+          f"{len(expected.events)} events expected, {len(actual.cut)} cut frames received, "
           f"{len(actual.frames)} frames and {len(actual.events)} events received, neighbour words of "
           f"{len(neighbours)} crossings expected and {len(recorded)} recorded")
     try:
@@ -414,6 +437,7 @@ def main(argv=None):
 
     report = Report()
     compare_frames(report, expected, actual, prediction.crossings)
+    compare_cut(report, expected, actual)
     compare_events(report, expected, actual)
     compare_neighbours(report, neighbours, recorded, prediction.crossings)
     check_order(report, actual, prediction.crossings)

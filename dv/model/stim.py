@@ -201,6 +201,19 @@ class FrameLine:
 
 
 @dataclass
+class CutLine:
+    seq: int
+    sent: int
+    beats: list
+    cycle: int = None
+    lock: int = None
+
+    @property
+    def dont_care(self):
+        return self.beats[0] is None
+
+
+@dataclass
 class NeighbourLine:
     seq: int
     inputs: tuple
@@ -213,6 +226,7 @@ class Outputs:
     events: list = field(default_factory=list)
     figures: dict = field(default_factory=dict)
     neighbours: list = field(default_factory=list)
+    cut: list = field(default_factory=list)
 
 
 def format_frame(frame):
@@ -224,10 +238,28 @@ def format_frame(frame):
     return text
 
 
+def format_cut(frame):
+    beats = ["x" * 32 if beat is None else f"{beat:032x}" for beat in frame.beats]
+    if frame.cycle is None:
+        return f"Z {frame.seq} {frame.lock} {frame.sent} " + " ".join(beats)
+    return f"Z {frame.seq} {frame.sent} " + " ".join(beats) + f" {frame.cycle}"
+
+
+def read_beats(fields):
+    beats = []
+    for text in fields:
+        if len(text) != 32:
+            raise ValueError("beat is not 32 digits")
+        beats.append(None if set(text.lower()) == {"x"} else int(text, 16))
+    return beats
+
+
 def write_outputs(path, outputs):
     with open(path, "w") as handle:
         for frame in outputs.frames:
             handle.write(format_frame(frame) + "\n")
+        for frame in outputs.cut:
+            handle.write(format_cut(frame) + "\n")
         for words in outputs.events:
             handle.write("E " + " ".join(f"{word:016x}" for word in words) + "\n")
         for name, value in outputs.figures.items():
@@ -260,6 +292,20 @@ def read_outputs(path, with_cycles=False):
                     lock = None if with_cycles else int(fields[2])
                     outputs.frames.append(FrameLine(int(fields[1]), beats if beats[0] is not None else [None] * 10,
                                                     cycle, lock))
+                elif fields[0] == "Z":
+                    # A frame cut by a reset: its lock and the number of beats sent, or a recorded
+                    # one with that number and its cycle
+                    if len(fields) != 4 + spec.FRAME_BEATS:
+                        raise ValueError(f"Z line has {len(fields)} fields, expected {4 + spec.FRAME_BEATS}")
+                    if with_cycles:
+                        sent, beats, cycle, lock = int(fields[2]), read_beats(fields[3:13]), int(fields[13]), None
+                    else:
+                        sent, beats, cycle, lock = int(fields[3]), read_beats(fields[4:14]), None, int(fields[2])
+                    if not 1 <= sent <= spec.FRAME_BEATS:
+                        raise ValueError(f"Z line sends {sent} beats")
+                    if beats[0] is not None and (None in beats[:sent] or any(b is not None for b in beats[sent:])):
+                        raise ValueError("a cut frame gives exactly its beats sent")
+                    outputs.cut.append(CutLine(int(fields[1]), sent, beats, cycle, lock))
                 elif fields[0] == "E":
                     if len(fields) != 1 + spec.EVENT_WORDS:
                         raise ValueError(f"E line has {len(fields) - 1} words")
@@ -327,8 +373,6 @@ def read_neighbours(path, actual=False):
                         raise ValueError("a recorded word cannot be '-'")
                     lines.append(NeighbourLine(int(fields[0]), None, words))
                 else:
-                    if None in words[:NEIGHBOUR_WORDS]:
-                        raise ValueError("an input word cannot be '-'")
                     outputs = words[NEIGHBOUR_WORDS:]
                     if None in outputs and any(word is not None for word in outputs):
                         raise ValueError("only all four outputs can be '-'")

@@ -7,7 +7,7 @@ import numpy as np
 
 from . import fixed, spec
 from .menu import MENU_RESET, SHADOW_FIRST, SHADOW_LAST, is_menu_register
-from .stim import FrameLine, NeighbourLine, Outputs
+from .stim import CutLine, FrameLine, NeighbourLine, Outputs
 
 REG_IDENT = 0x0000
 REG_VERSION = 0x0004
@@ -176,6 +176,7 @@ class Crossing:
     result: object = None
     words: dict = None
     inputs: tuple = None
+    sampled: tuple = None
     absent: tuple = (False, False)
 
 
@@ -1075,6 +1076,7 @@ class Player:
             raise CaseError(f"crossing {crossing.seq} samples a neighbour word of undefined content")
 
         # Inputs are ignored with merging off, so an undefined word is driven as zero
+        crossing.sampled = tuple(tuple(side) for side in inputs)
         crossing.inputs = tuple(tuple(word or 0 for word in side) for side in inputs)
         result = crossing.result
         absent = (False, False)
@@ -1208,13 +1210,15 @@ class Player:
             for crossing, inputs in zip(listed, words):
                 if crossing.dont_care:
                     crossing.inputs = inputs
+                    crossing.sampled = inputs
                 else:
                     self.finish_crossing(crossing, inputs)
         else:
             # A frame of undefined content is driven with zero for a neighbour word of undefined content
             for crossing in listed:
                 if crossing.dont_care:
-                    crossing.inputs = tuple(tuple(word or 0 for word in side) for side in self.inputs(crossing))
+                    crossing.sampled = tuple(tuple(side) for side in self.inputs(crossing))
+                    crossing.inputs = tuple(tuple(word or 0 for word in side) for side in crossing.sampled)
         self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
@@ -1375,8 +1379,21 @@ class Player:
                     raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
                 outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats), lock=lock))
                 words = tuple(crossing.words[side][kind] for side in SIDES for kind in (0, 1))
-            inputs = tuple(word for side in crossing.inputs for word in side)
+            # An input word of undefined content is written as unknown
+            sampled = crossing.sampled if crossing.sampled is not None else crossing.inputs
+            inputs = tuple(word for side in sampled for word in side)
             outputs.neighbours.append(NeighbourLine(crossing.seq, inputs, words))
+
+        # List the frames that a reset cuts, with the beats sent up to the one due in its first cycle
+        for crossing in sorted((c for c in self.crossings if c.reset_beat is not None), key=lambda c: c.frame_time):
+            sent = crossing.reset_beat + 1
+            if crossing.beats is None and not crossing.dont_care and self.inputs is not None:
+                raise CaseError(f"crossing {crossing.seq} is cut by a reset but was never finished")
+            if crossing.dont_care or crossing.beats is None:
+                beats = [None] * spec.FRAME_BEATS
+            else:
+                beats = list(crossing.beats[:sent]) + [None] * (spec.FRAME_BEATS - sent)
+            outputs.cut.append(CutLine(crossing.seq, sent, beats, lock=locks[crossing.epoch]))
         for event in self.events:
             if event.done_time is None:
                 raise CaseError(f"event {event.number} is not sent before the end")
@@ -1391,6 +1408,7 @@ class Player:
         outputs.figures["frames"] = len(outputs.frames)
         outputs.figures["events"] = len(outputs.events)
         outputs.figures["locks"] = len(locks)
+        outputs.figures["cut"] = len(outputs.cut)
         if self.params["busy_check"]:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,

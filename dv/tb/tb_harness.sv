@@ -164,14 +164,16 @@ module tb_harness
   );
 
   tb_neighbour u_neighbour (
-      .clk       (clk),
-      .cycle     (cycle),
-      .rst_n     (rst_n),
-      .window_end(u_scoreboard.window_end),
-      .low_out   (nb_low_out),
-      .high_out  (nb_high_out),
-      .low_in    (model_low_in),
-      .high_in   (model_high_in)
+      .clk        (clk),
+      .cycle      (cycle),
+      .rst_n      (rst_n),
+      .window_end (u_scoreboard.window_end),
+      .low_out    (nb_low_out),
+      .high_out   (nb_high_out),
+      .dut_low_in (nb_low_in),
+      .dut_high_in(nb_high_in),
+      .low_in     (model_low_in),
+      .high_in    (model_high_in)
   );
 
   tb_busy_chk u_busy_chk (

@@ -12,6 +12,8 @@ module tb_neighbour
     input  longint            window_end,
     input  logic   [NB_W-1:0] low_out,
     input  logic   [NB_W-1:0] high_out,
+    input  logic   [NB_W-1:0] dut_low_in,
+    input  logic   [NB_W-1:0] dut_high_in,
     output logic   [NB_W-1:0] low_in,
     output logic   [NB_W-1:0] high_in
 );
@@ -59,6 +61,7 @@ module tb_neighbour
   int     next_line = 0;
   bit     drive = 1;
   bit     armed = 0;
+  bit     held_in_reset = 0;
   longint last_reset = UNKNOWN;
   string  label = "neighbour";
   string  actual_path;
@@ -71,6 +74,10 @@ module tb_neighbour
   longint words_spurious = 0;
   longint lines_missed = 0;
   longint words_met = 0;
+  longint inputs_checked = 0;
+  longint inputs_wrong = 0;
+  longint inputs_unchecked = 0;
+  longint reset_words = 0;
   int     errors = 0;
   int     reported = 0;
 
@@ -127,7 +134,7 @@ module tb_neighbour
         entry.seen[word] = '0;
         entry.checked[word] = fields[word+1] != "-";
         entry.words[word] = '0;
-        if (word < OUT_LOW_JETS && !entry.checked[word]) begin
+        if (word < OUT_LOW_JETS && !entry.checked[word] && drive) begin
           fail($sformatf("neighbour.txt line %0d: input word %0d is not given", n + 1, word));
           return;
         end
@@ -251,6 +258,34 @@ module tb_neighbour
     end
   endfunction
 
+  // Judge the word that the DUT samples from a neighbour of the ring in a word cycle of its own
+  function automatic void check_input(input int side, input word_t actual);
+    slot_t slot;
+    int    word;
+    slot = slots[cycle];
+    if (!defined(slot.index, slot.pieces)) return;
+    word = (side == SIDE_LOW ? IN_LOW_JETS : IN_HIGH_JETS) + int'(slot.pieces);
+    if (!lines[slot.index].checked[word]) begin
+      inputs_unchecked++;
+      return;
+    end
+    inputs_checked++;
+    if (actual !== lines[slot.index].words[word]) begin
+      inputs_wrong++;
+      fail($sformatf(
+           "crossing %0d (neighbour.txt line %0d, cycle %0d) %s %s word: %s",
+           lines[slot.index].seq,
+           lines[slot.index].line,
+           cycle,
+           side == SIDE_LOW ? "nb_low_in" : "nb_high_in",
+           slot.pieces ? "piece" : "jet",
+           word_difference(
+               actual, lines[slot.index].words[word]
+           )
+           ));
+    end
+  endfunction
+
   // Judge a word outside the listed cycles once the last beat of its frame has passed. A reset
   // that starts after the word and by that beat cuts the crossing, so the word is not listed.
   function automatic void settle_doubts(input bit all);
@@ -283,6 +318,18 @@ module tb_neighbour
       check_side(SIDE_LOW, low_out);
       check_side(SIDE_HIGH, high_out);
     end
+    if (!drive && slots.exists(cycle)) begin
+      check_input(SIDE_LOW, dut_low_in);
+      check_input(SIDE_HIGH, dut_high_in);
+    end
+
+    // Check both outputs at zero from the second cycle of a reset, as the first still shows the
+    // flops of before it
+    if (rst_n !== 1'b1 && held_in_reset && (low_out !== '0 || high_out !== '0)) begin
+      reset_words++;
+      fail($sformatf("a word is sent at cycle %0d, inside a reset", cycle));
+    end
+    held_in_reset = rst_n !== 1'b1;
     if (rst_n !== 1'b1) begin
       armed = 1;
       last_reset = cycle;
@@ -315,6 +362,12 @@ module tb_neighbour
         "%s: lines %0d, words checked %0d, wrong %0d, not compared %0d, spurious %0d, crossings never played %0d, word cycles shared by frames without content %0d",
         label, lines.size(), words_checked, words_wrong, words_unchecked, words_spurious,
         lines_missed, words_met);
+    if (!drive) begin
+      $display("%s: ring inputs checked %0d, wrong %0d, of undefined content %0d, words inside a reset %0d",
+               label, inputs_checked, inputs_wrong, inputs_unchecked, reset_words);
+    end else begin
+      $display("%s: words inside a reset %0d", label, reset_words);
+    end
   endtask
 
   task automatic publish();

@@ -43,6 +43,16 @@ module tb_scoreboard
   } frame_t;
 
   typedef struct {
+    longint seq;
+    int     sent;
+    beats_t value;
+    beats_t care;
+    bit     dont_care;
+    int     line;
+    int     epoch;
+  } cut_t;
+
+  typedef struct {
     words_t value;
     words_t care;
     int     line;
@@ -60,9 +70,11 @@ module tb_scoreboard
   // Expected results
   frame_t expected_frames            [$];
   event_t expected_events            [$];
+  cut_t   expected_cuts              [$];
   listed_t listed                    [$];
   longint figures                    [string];
   int     frames_listed = 0;
+  int     cuts_listed = 0;
   int     events_listed = 0;
 
   // Crossing timing
@@ -81,6 +93,9 @@ module tb_scoreboard
   frame_t frame_expected;
   bit     frame_unlisted = 0;
   logic   [TRIG_W-1:0] unlisted_header;
+  bit     cut_matched;
+  cut_t   cut_expected;
+  bit     running = 0;
 
   // Event capture
   int     word_count = 0;
@@ -97,6 +112,9 @@ module tb_scoreboard
   longint frames_extra = 0;
   longint frames_wrong = 0;
   longint frames_cut = 0;
+  longint cuts_checked = 0;
+  longint cuts_wrong = 0;
+  longint cuts_missing = 0;
   longint events_seen = 0;
   longint events_checked = 0;
   longint events_extra = 0;
@@ -127,6 +145,8 @@ module tb_scoreboard
     bit              read_ok;
     frame_t          frame;
     event_t          item;
+    cut_t            cut;
+    longint          sent;
     longint          number;
     longint          lock;
     int              epoch;
@@ -170,6 +190,35 @@ module tb_scoreboard
         frame.dont_care = frame.care[0] == '0;
         expected_frames.push_back(frame);
         listed.push_back('{epoch: epoch, seq: number});
+      end else if (fields[0] == "Z" && fields.size() == FRAME_BEATS + 4 && parse_dec(
+              fields[1], number
+          ) && parse_dec(
+              fields[2], lock
+          ) && parse_dec(
+              fields[3], sent
+          )) begin
+        // A frame that a reset cuts after its first sent beats, listed after the whole frames
+        if (lock < 0 || lock > longint'(32'h7fff_ffff) || sent < 1 || sent > FRAME_BEATS) begin
+          $error("scoreboard: expect.txt line %0d: lock %0d or beats sent %0d out of range", n + 1,
+                 lock, sent);
+          return;
+        end
+        cut.seq   = number;
+        cut.sent  = int'(sent);
+        cut.line  = n + 1;
+        cut.epoch = int'(lock);
+        cut.value = '0;
+        cut.care  = '0;
+        for (int beat = 0; beat < FRAME_BEATS; beat++) begin
+          if (!parse_hex(fields[beat+4], TRIG_W / 4, value, care)) begin
+            $error("scoreboard: expect.txt line %0d: bad beat %0d", n + 1, beat);
+            return;
+          end
+          cut.value[beat] = value;
+          cut.care[beat]  = care;
+        end
+        cut.dont_care = cut.care[0] == '0;
+        expected_cuts.push_back(cut);
       end else if (fields[0] == "E" && fields.size() == EVENT_WORDS + 1) begin
         item.line = n + 1;
         for (int word = 0; word < EVENT_WORDS; word++) begin
@@ -189,6 +238,7 @@ module tb_scoreboard
       end
     end
     frames_listed = expected_frames.size();
+    cuts_listed = expected_cuts.size();
     events_listed = expected_events.size();
 
     // Write to a file of this run and rename it at the end, as runs with other seeds may share
@@ -239,6 +289,11 @@ module tb_scoreboard
   function automatic longint head_cycle();
     if (expected_frames.size() == 0) return UNKNOWN;
     return due_cycle(expected_frames[0].epoch, expected_frames[0].seq);
+  endfunction
+
+  function automatic longint head_cut_cycle();
+    if (expected_cuts.size() == 0) return UNKNOWN;
+    return due_cycle(expected_cuts[0].epoch, expected_cuts[0].seq);
   endfunction
 
   // Latest epoch in which a frame may start at cycle at
@@ -298,7 +353,64 @@ module tb_scoreboard
     latency_samples++;
   endfunction
 
-  // Fail an unlisted frame that no reset cut
+  // Write a cut frame as its beats sent, and the beats it never sent as unknown
+  function automatic string cut_text(input longint seq, input int sent, input beats_t beats);
+    string text;
+    string unsent;
+    unsent = "";
+    for (int digit = 0; digit < TRIG_W / 4; digit++) unsent = {unsent, "x"};
+    text = $sformatf("Z %0d %0d", seq, sent);
+    for (int beat = 0; beat < FRAME_BEATS; beat++) begin
+      text = {text, " ", beat < sent ? hex128(beats[beat]) : unsent};
+    end
+    return text;
+  endfunction
+
+  // Compare the beats of a frame that the model lists as cut by a reset
+  function automatic void finish_cut(input int sent);
+    int bad_beat;
+    frames_cut++;
+    $fdisplay(fd_actual, "%s %0d", cut_text(cut_expected.seq, sent, frame_beats), frame_cycle);
+    cuts_checked++;
+    if (sent != cut_expected.sent) begin
+      cuts_wrong++;
+      fail($sformatf(
+           "frame of crossing %0d (expect.txt line %0d, cycle %0d) sends %0d beats before the reset, expected %0d",
+           cut_expected.seq, cut_expected.line, frame_cycle, sent, cut_expected.sent));
+      return;
+    end
+    if (cut_expected.dont_care) return;
+    bad_beat = NONE;
+    for (int beat = sent - 1; beat >= 0; beat--) begin
+      if (((frame_beats[beat] ^ cut_expected.value[beat]) & cut_expected.care[beat]) !== '0)
+        bad_beat = beat;
+    end
+    if (bad_beat != NONE) begin
+      cuts_wrong++;
+      fail($sformatf(
+           "frame of crossing %0d cut by a reset (expect.txt line %0d, cycle %0d) beat %0d is %s, expected %s",
+           cut_expected.seq, cut_expected.line, frame_cycle, bad_beat,
+           hex128(frame_beats[bad_beat]), hex128(cut_expected.value[bad_beat])));
+    end
+  endfunction
+
+  // End the frame in progress at a reset
+  function automatic void cut_frame();
+    if (cut_matched) begin
+      finish_cut(beat_count);
+    end else if (frame_matched) begin
+      frames_cut++;
+      frames_wrong++;
+      fail($sformatf("frame of crossing %0d (expect.txt line %0d, cycle %0d) is cut by a reset after %0d beats",
+                     frame_expected.seq, frame_expected.line, frame_cycle, beat_count));
+    end else begin
+      frames_cut++;
+    end
+    judge_unlisted();
+    in_frame = 0;
+  endfunction
+
+  // Fail an unlisted frame, whether or not a reset cut it
   function automatic void judge_unlisted();
     if (!frame_unlisted) return;
     frames_extra++;
@@ -310,6 +422,10 @@ module tb_scoreboard
   function automatic void finish_frame();
     longint seq;
     int     bad_beat;
+    if (cut_matched) begin
+      finish_cut(FRAME_BEATS);
+      return;
+    end
     frames_seen++;
     seq = frame_matched ? frame_expected.seq : seq_of_cycle(frame_cycle, frame_beats);
     $fdisplay(fd_actual, "%s %0d", frame_text(seq, frame_beats), frame_cycle);
@@ -346,11 +462,15 @@ module tb_scoreboard
     measure_latency(frame_expected, frame_cycle);
   endfunction
 
-  // Watch the trigger output
+  // Watch the trigger output. The outputs are flops, so in the first cycle of a reset they still
+  // carry the beat due there, and the frame in progress stops after it.
   always @(posedge clk) begin
     longint due;
-    if (rst_n !== 1'b1) begin
-      if (in_frame) frames_cut++;
+    longint cut_due;
+    bit     live;
+    live = rst_n === 1'b1 || running;
+    running = rst_n === 1'b1;
+    if (!live) begin
       in_frame = 0;
       frame_unlisted = 0;
     end else begin
@@ -366,6 +486,14 @@ module tb_scoreboard
         void'(expected_frames.pop_front());
         due = head_cycle();
       end
+      cut_due = head_cut_cycle();
+      while (cut_due != UNKNOWN && cut_due < cycle) begin
+        cuts_missing++;
+        fail($sformatf("frame of crossing %0d cut by a reset (expect.txt line %0d) missing at cycle %0d",
+                       expected_cuts[0].seq, expected_cuts[0].line, cut_due));
+        void'(expected_cuts.pop_front());
+        cut_due = head_cut_cycle();
+      end
 
       if (trig_valid === 1'b1 && trig_sof === 1'b1) begin
         if (in_frame) fail($sformatf("frame at cycle %0d has %0d beats", frame_cycle, beat_count));
@@ -373,24 +501,34 @@ module tb_scoreboard
         beat_count = 0;
         frame_cycle = cycle;
         frame_matched = 0;
+        cut_matched = 0;
         if (in_frame && due == cycle) begin
           frame_matched  = 1;
           frame_expected = expected_frames.pop_front();
+        end else if (in_frame && cut_due == cycle) begin
+          cut_matched  = 1;
+          cut_expected = expected_cuts.pop_front();
         end else if (in_frame) begin
-          // Judge an unlisted frame at its end, because a reset inside it cuts a crossing that
-          // the model does not list
           frame_unlisted = 1;
           unlisted_header = trig_data;
         end
-      end else if (due == cycle && due < window_end) begin
-        frames_missing++;
-        fail($sformatf(
-             "frame of crossing %0d (expect.txt line %0d) missing at cycle %0d",
-             expected_frames[0].seq,
-             expected_frames[0].line,
-             due
-             ));
-        void'(expected_frames.pop_front());
+      end else begin
+        if (due == cycle && due < window_end) begin
+          frames_missing++;
+          fail($sformatf(
+               "frame of crossing %0d (expect.txt line %0d) missing at cycle %0d",
+               expected_frames[0].seq,
+               expected_frames[0].line,
+               due
+               ));
+          void'(expected_frames.pop_front());
+        end
+        if (cut_due == cycle) begin
+          cuts_missing++;
+          fail($sformatf("frame of crossing %0d cut by a reset (expect.txt line %0d) missing at cycle %0d",
+                         expected_cuts[0].seq, expected_cuts[0].line, cut_due));
+          void'(expected_cuts.pop_front());
+        end
       end
 
       if (in_frame) begin
@@ -408,6 +546,8 @@ module tb_scoreboard
         if (!in_frame) judge_unlisted();
       end
     end
+
+    if (rst_n !== 1'b1 && in_frame) cut_frame();
   end
 
   // Compare a complete event
@@ -495,6 +635,11 @@ module tb_scoreboard
            expected_frames[n].line
            ));
     end
+    foreach (expected_cuts[n]) begin
+      cuts_missing++;
+      fail($sformatf("frame of crossing %0d cut by a reset (expect.txt line %0d) never arrived",
+                     expected_cuts[n].seq, expected_cuts[n].line));
+    end
     foreach (expected_events[n]) begin
       fail($sformatf("event (expect.txt line %0d) never arrived", expected_events[n].line));
     end
@@ -519,6 +664,7 @@ module tb_scoreboard
 
     check_figure("frames", frames_checked);
     check_figure("locks", epochs.size());
+    check_figure("cut", cuts_checked);
     check_figure("events", events_checked);
     check_figure("latency", latency);
     check_figure("crossings", crossings);
@@ -529,6 +675,8 @@ module tb_scoreboard
         "scoreboard: frames listed %0d, checked %0d (%0d without content), missing %0d, extra %0d, wrong %0d, cut by reset %0d",
         frames_listed, frames_checked, frames_dont_care, frames_missing, frames_extra,
         frames_wrong, frames_cut);
+    $display("scoreboard: frames cut by a reset listed %0d, checked %0d, missing %0d, wrong %0d",
+             cuts_listed, cuts_checked, cuts_missing, cuts_wrong);
     $display("scoreboard: events listed %0d, checked %0d, extra %0d, wrong %0d, cut by reset %0d",
              events_listed, events_checked, events_extra, events_wrong, events_cut);
     $display(
