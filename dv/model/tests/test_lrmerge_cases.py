@@ -17,7 +17,7 @@ LRJ_CASES = sorted(path.stem for path in CASES.glob("lrj_*.json"))
 ABSENT_LOW_BIT, ABSENT_HIGH_BIT = 96, 97
 KNOWN = {"lrm_ring_boundaries", "lrm_abc", "lrm_dropped_whole", "lrm_unassigned", "lrm_tie", "lrm_phi_7_8",
          "lrm_reach", "lrm_clips", "lrm_saturated_ring", "lrm_neighbour_reset", "lrm_align_mismatch",
-         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random", "lrm_short_lock"}
+         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random", "lrm_short_lock", "lrm_reset_beats"}
 MIN_CROSSINGS = 8
 REG_LOW_ABSENT, REG_HIGH_ABSENT = 0x005C, 0x0060
 
@@ -261,6 +261,43 @@ def test_neighbour_in_reset_is_absent_then_merges_again():
         print(f"lrm_neighbour_reset: instance {instance} reads its absent counter as {counts}")
         assert counts[0] == 0 and counts[-1] >= MIN_CROSSINGS
     assert seen["absent"] >= 2 * MIN_CROSSINGS and seen["merged after"] >= 2 * MIN_CROSSINGS, seen
+
+
+def test_reset_at_each_beat_keeps_the_words_sent_before_it():
+    case, outcome = play_ring("lrm_reset_beats")
+    _, reset, _ = outcome[3]
+    cut = sorted((c for c in reset.crossings if c.reset_beat is not None), key=lambda c: c.frame_time)
+    beats = [c.reset_beat for c in cut]
+    print(f"lrm_reset_beats: instance 3 is reset at beats {beats}")
+    assert beats == [0, 1, 3, 5, 6, 7, 9]
+
+    # Every reset cuts a crossing that merged, and the frame keeps the beats up to the reset's first cycle
+    assert all(c.menu.lrj_merge and c.absent == (False, False) for c in cut)
+    assert [(line.seq, line.sent) for line in reset.outputs.cut] == [(c.seq, c.reset_beat + 1) for c in cut]
+    for line, crossing in zip(reset.outputs.cut, cut):
+        assert line.beats[:line.sent] == list(crossing.beats[:line.sent])
+
+    # The next crossing's jet word goes out at beat 0 and its piece word at beat 6, so the
+    # neighbours take that crossing's side only when the reset starts at beat 6 or later
+    for instance, side in ((2, spec.SIDE_HIGH), (4, spec.SIDE_LOW)):
+        _, prediction, _ = outcome[instance]
+        by_frame = {c.frame_time: c for c in framed(prediction)}
+        for crossing in cut:
+            own = by_frame[crossing.frame_time]
+            after = by_frame[crossing.frame_time + spec.XING_CYCLES]
+            later = by_frame[crossing.frame_time + 2 * spec.XING_CYCLES]
+            assert own.absent == (False, False), (instance, crossing.reset_beat)
+            assert after.absent[side] == (crossing.reset_beat < spec.XING_CYCLES - spec.NB_PIECE_LEAD), \
+                (instance, crossing.reset_beat)
+            assert later.absent[side] and absent_bits(later) == later.absent, (instance, crossing.reset_beat)
+            jet_word, piece_word = after.inputs[side]
+            assert jet_word & 1
+            assert bool(piece_word & 1) == (crossing.reset_beat >= spec.XING_CYCLES - spec.NB_PIECE_LEAD)
+
+    # Both boundaries merge again once instance 3 runs the merging menu after its last reset
+    for instance in (2, 4):
+        tail = merging_in("lrm_reset_beats", instance, first=case["crossings"] - 20)
+        assert all(c.absent == (False, False) for c in tail), instance
 
 
 def test_crossing_id_mismatch_from_another_align_delay():
