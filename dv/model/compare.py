@@ -134,7 +134,7 @@ def describe_word(kind, expected, actual):
 
 def compare_neighbours(report, expected, actual, crossings):
     """Judge the words recorded on the neighbour outputs against neighbour.txt."""
-    listed = sorted((c for c in crossings if not c.lost), key=lambda c: c.frame_time)
+    listed = sorted((c for c in crossings if not c.lost or c.reset_beat is not None), key=lambda c: c.frame_time)
     for index, want in enumerate(expected):
         crossing = listed[index] if index < len(listed) else None
         menu = f"menu {crossing.menu.menu_id:#06x}" if crossing is not None and crossing.menu else "menu ?"

@@ -35,6 +35,7 @@ def summary(name, commands, prediction, builder, began):
     flagged = sum(1 for frame in outputs.frames
                   if not frame.dont_care and (frame.beats[9] >> spec.BEAT_ANOMALY_FLAG_BIT) & 1)
     print(f"gen_vectors: {name}: {crossings} crossings, {len(outputs.frames)} frames ({dont_care} without content), "
+          f"{len(outputs.cut)} frames cut by a reset, "
           f"{len(outputs.events)} events, {writes} writes ({refused} refused), {reads} reads, "
           f"{cut} writes cut by a reset, {either} reads of either of two values, "
           f"ALIGN_DELAY {builder.align_delay}, low side absent in {absent[0]} frames, high side in {absent[1]}, "

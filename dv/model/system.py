@@ -1202,7 +1202,7 @@ class Player:
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time >= self.end:
                 crossing.lost = True
-        listed = self.listed()
+        listed = self.shown()
         if self.inputs is None:
             if words is None or len(words) != len(listed):
                 raise CaseError(f"{len(listed)} crossings with a frame, {0 if words is None else len(words)} "
@@ -1236,6 +1236,11 @@ class Player:
     def listed(self):
         """Crossings that have a frame, in frame order."""
         return sorted((c for c in self.crossings if not c.lost), key=lambda c: c.frame_time)
+
+    def shown(self):
+        """Crossings that have a frame, whole or cut by a reset, in frame order."""
+        return sorted((c for c in self.crossings if not c.lost or c.reset_beat is not None),
+                      key=lambda c: c.frame_time)
 
     # Words on the neighbour outputs in cycle t, None when their content is not defined
     def outputs(self, t):
@@ -1369,31 +1374,30 @@ class Player:
     def prediction(self):
         outputs = Outputs()
         locks = self.lock_numbers()
-        for crossing in self.listed():
+        for crossing in self.shown():
             lock = locks[crossing.epoch]
-            if crossing.dont_care:
-                outputs.frames.append(FrameLine(crossing.seq, [None] * spec.FRAME_BEATS, lock=lock))
+            if crossing.beats is None and not crossing.dont_care:
+                raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
+            if crossing.dont_care or crossing.beats is None:
+                beats = [None] * spec.FRAME_BEATS
                 words = None
             else:
-                if crossing.beats is None:
-                    raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
-                outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats), lock=lock))
+                beats = list(crossing.beats)
                 words = tuple(crossing.words[side][kind] for side in SIDES for kind in (0, 1))
+
+            # A frame that a reset cuts keeps the beats sent up to the one due in its first cycle
+            if crossing.lost:
+                sent = crossing.reset_beat + 1
+                if beats[0] is not None:
+                    beats = beats[:sent] + [None] * (spec.FRAME_BEATS - sent)
+                outputs.cut.append(CutLine(crossing.seq, sent, beats, lock=lock))
+            else:
+                outputs.frames.append(FrameLine(crossing.seq, beats, lock=lock))
+
             # An input word of undefined content is written as unknown
             sampled = crossing.sampled if crossing.sampled is not None else crossing.inputs
             inputs = tuple(word for side in sampled for word in side)
             outputs.neighbours.append(NeighbourLine(crossing.seq, inputs, words))
-
-        # List the frames that a reset cuts, with the beats sent up to the one due in its first cycle
-        for crossing in sorted((c for c in self.crossings if c.reset_beat is not None), key=lambda c: c.frame_time):
-            sent = crossing.reset_beat + 1
-            if crossing.beats is None and not crossing.dont_care and self.inputs is not None:
-                raise CaseError(f"crossing {crossing.seq} is cut by a reset but was never finished")
-            if crossing.dont_care or crossing.beats is None:
-                beats = [None] * spec.FRAME_BEATS
-            else:
-                beats = list(crossing.beats[:sent]) + [None] * (spec.FRAME_BEATS - sent)
-            outputs.cut.append(CutLine(crossing.seq, sent, beats, lock=locks[crossing.epoch]))
         for event in self.events:
             if event.done_time is None:
                 raise CaseError(f"event {event.number} is not sent before the end")

@@ -776,17 +776,18 @@ module tb_harness
     if (failed != 0) complain($sformatf("%0d errors", failed));
   endtask
 
-  // Check that the neighbour words list exactly the crossings of the expected frames
+  // Check that the neighbour words list exactly the crossings of the expected frames, whole or cut
   function automatic bit words_match_frames();
-    if (u_neighbour.lines_listed() != u_scoreboard.frames_listed) begin
-      complain($sformatf("neighbour.txt lists %0d crossings, expect.txt %0d frames",
-                         u_neighbour.lines_listed(), u_scoreboard.frames_listed));
+    if (u_neighbour.lines_listed() != u_scoreboard.listed.size()) begin
+      complain($sformatf("neighbour.txt lists %0d crossings, expect.txt %0d frames and %0d cut frames",
+                         u_neighbour.lines_listed(), u_scoreboard.frames_listed,
+                         u_scoreboard.cuts_listed));
       return 0;
     end
-    foreach (u_scoreboard.expected_frames[n]) begin
-      if (u_neighbour.line_seq(n) != u_scoreboard.expected_frames[n].seq) begin
+    foreach (u_scoreboard.listed[n]) begin
+      if (u_neighbour.line_seq(n) != u_scoreboard.listed[n].seq) begin
         complain($sformatf("neighbour.txt crossing %0d is %0d in expect.txt", n,
-                           u_scoreboard.expected_frames[n].seq));
+                           u_scoreboard.listed[n].seq));
         return 0;
       end
     end

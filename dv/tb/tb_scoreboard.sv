@@ -147,6 +147,8 @@ module tb_scoreboard
     event_t          item;
     cut_t            cut;
     longint          sent;
+    listed_t         whole[$];
+    listed_t         cut_order[$];
     longint          number;
     longint          lock;
     int              epoch;
@@ -219,6 +221,7 @@ module tb_scoreboard
         end
         cut.dont_care = cut.care[0] == '0;
         expected_cuts.push_back(cut);
+        cut_order.push_back('{epoch: cut.epoch, seq: number});
       end else if (fields[0] == "E" && fields.size() == EVENT_WORDS + 1) begin
         item.line = n + 1;
         for (int word = 0; word < EVENT_WORDS; word++) begin
@@ -239,6 +242,17 @@ module tb_scoreboard
     end
     frames_listed = expected_frames.size();
     cuts_listed = expected_cuts.size();
+
+    // Merge the cut frames into the frame order, which is that of lock and sequence number, as a
+    // reset ends its lock
+    whole = listed;
+    listed = {};
+    while (whole.size() != 0 || cut_order.size() != 0) begin
+      if (cut_order.size() == 0 || (whole.size() != 0 && (whole[0].epoch < cut_order[0].epoch
+          || (whole[0].epoch == cut_order[0].epoch && whole[0].seq < cut_order[0].seq))))
+        listed.push_back(whole.pop_front());
+      else listed.push_back(cut_order.pop_front());
+    end
     events_listed = expected_events.size();
 
     // Write to a file of this run and rename it at the end, as runs with other seeds may share
@@ -281,7 +295,7 @@ module tb_scoreboard
     return epochs[epoch].base + XING * seq + align_delay + OFFSET;
   endfunction
 
-  // Frame cycle of the listed frame at index, in the order of expect.txt
+  // Frame cycle of the frame at index, whole or cut, in frame order
   function automatic longint listed_frame_cycle(input int index);
     return due_cycle(listed[index].epoch, listed[index].seq);
   endfunction

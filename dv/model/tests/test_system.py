@@ -830,6 +830,7 @@ def test_reset_inside_a_frame_stops_it_after_the_beat_of_its_first_cycle(beat):
     assert [(line.seq, line.sent, line.lock) for line in prediction.outputs.cut] == [(20, beat + 1, 0)]
     assert prediction.outputs.cut[0].beats == list(cut[0].beats[:beat + 1]) + [None] * (spec.FRAME_BEATS - beat - 1)
     assert prediction.outputs.figures["cut"] == 1
+    assert [line.seq for line in prediction.outputs.neighbours][:22] == list(range(21)) + [0]
 
     # The global stage sees beats 0 to the beat of the reset's first cycle
     frames = gen_chip.frames_by_cycle(prediction)
