@@ -237,17 +237,14 @@ Chip testbench
        cut by a start bit or by one low beat is played only on the global testbench
        (``gl_absent_cut``).
    * - Frames cut by an instance reset
-     - The model lists no frame that a reset cuts, so the instance scoreboard only counts it,
-       and a frame it does not list is excused when a reset cuts it before its last beat. On the
-       chip testbench the beats sent before the reset are checked through the global frame, but
-       on the ring and single-instance testbenches a spurious frame that a reset cuts would pass.
-   * - Neighbour words in the first reset cycle
-     - The model clears an instance's neighbour words from the first cycle of a reset, while
-       its trigger frame follows the reset only from the edge that samples it low. With merging
-       on, a reset that starts in the cycle of a piece word, 6 cycles after the jet word of the
-       same crossing, would then make that side absent in the model even if the design still
-       sends the word in that cycle. No case starts a reset there with merging on, and the
-       neighbour check does not compare a word in a reset cycle. This was found by reasoning.
+     - The scoreboard compares every frame that a reset cuts with the model, beat by beat up to
+       the beat of the reset's first cycle. The words that a reset instance sends for a crossing
+       whose frame the reset stops before beat 0 are compared only on the ring and chip
+       testbenches, in the two neighbours that take them. On the single-instance testbench they
+       are accepted without a comparison once a reset follows them. ``lrm_reset_beats`` starts
+       its resets at beats 0, 1, 3, 5, 6, 7 and 9 of a frame with merging on. Beats 2, 4 and 8
+       are reached with merging off in ``chip_cut_beats``, and every beat in the model's own
+       test.
    * - Absent inputs
      - The chip cases make inputs absent by a missing frame, the lock bit, the menu ID and the
        crossing ID. The ring wires instance ``i`` to input ``i`` and every instance sends beat 0

@@ -97,11 +97,12 @@ driver, an AXI4-Stream sink with random ready and a model of the neighbour ports
 instance with all of its models, its script player and its scoreboard forms a harness
 (``tb_harness.sv``), and ``tb_l1calo`` runs one harness. A scoreboard checks every trigger
 frame at its exact cycle and every readout event, and checks that no crossing is lost,
-duplicated or reordered. A frame that a reset cuts is counted and not compared. A frame that the
-model does not list fails at its end, unless a reset cuts it first, because the model lists no
-crossing whose frame a reset cuts. It measures the latency from the last payload word of the latest link,
-which must be ``LATENCY`` (72 cycles) with ``ALIGN_DELAY`` at its smallest good value and
-never above 80 cycles. ``dv/model/compare.py`` then writes a structured mismatch
+duplicated or reordered. The model lists every frame that a reset cuts, with the beats sent up to
+the one due in the first cycle of the reset, because the trigger output still carries that beat.
+The scoreboard compares the number of beats sent and every beat sent of such a frame, and a frame
+that the model lists neither whole nor cut fails, also when a reset cuts it. It measures the
+latency from the last payload word of the latest link, which must be ``LATENCY`` (72 cycles)
+with ``ALIGN_DELAY`` at its smallest good value and never above 80 cycles. ``dv/model/compare.py`` then writes a structured mismatch
 report (crossing, position, expected, actual, menu) and checks the invariants: every jet is a
 local maximum under the tie rule, every tau is a local maximum of tower ET over 3 x 3 under
 the same rule, and a jet is removed if and only if a qualifying e/gamma lies within the cut.
@@ -132,8 +133,8 @@ has been played. The neighbour model drives ``nb_low_in`` and
 ``F(n) - 4``, and with zero in every other cycle. In those two cycles it compares both outputs
 with the expected words, reports the first header field or slot that differs, and writes what
 it saw into ``neighbour_actual.txt`` for ``compare.py``. In every other cycle both outputs must
-be zero. A word outside those cycles is accepted only when a reset starts after it and no later
-than the last beat of its crossing's frame, which the word's kind places 10 or 4 cycles after the
+be zero, and from the second cycle of a reset both outputs must be zero in every cycle. A word
+outside those cycles is accepted only when a reset starts after it and no later than the last beat of its crossing's frame, which the word's kind places 10 or 4 cycles after the
 word, and the words of crossings whose frame falls after the end of the
 scoreboard's frame window are not compared. The crossings of ``neighbour.txt`` must be those of the frames
 of ``expect.txt``. A case without a ring drives all-zero words, so an instance with merging on
@@ -146,9 +147,13 @@ reset, links, APB master, accept driver, sink, scoreboard and recorded output. T
 ``bc0`` follow the script of instance 0, and the run fails in any cycle in which another
 instance's script asks for a different strobe. Every instance starts its traffic in the same
 cycle, the latest that any of them plans after its setup. The input columns of
-``neighbour.txt`` are not driven, and the output words of each instance are checked against
-its own file. The latency of the ring is counted from the latest link of all six instances. It
-must be the same for every instance and equal ``LATENCY`` with ``ALIGN_DELAY`` at its smallest
+``neighbour.txt`` are not driven but compared: in cycles ``F(n) - 10`` and ``F(n) - 4`` of
+every crossing with defined content, the words that each instance takes on ``nb_low_in`` and
+``nb_high_in`` must equal its input columns. The output words of each instance are checked
+against its own file, which lists the crossings of its cut frames too. The words that a reset
+instance sends for a crossing whose frame it never starts, the word of the reset's first cycle
+included, are checked in the two neighbours that take them. The latency of the ring is counted
+from the latest link of all six instances. It must be the same for every instance and equal ``LATENCY`` with ``ALIGN_DELAY`` at its smallest
 good value for the ring, and every instance must see its frames within 80 cycles of its own
 latest link. When the instances run with different ``ALIGN_DELAY`` values, as in
 ``lrm_align_mismatch``, the ring latency is not specified, so only each instance's own
@@ -156,10 +161,11 @@ scoreboard checks its latency and the log says so. A ring run passes only when t
 passes and ``compare.py`` passes on all six instance folders.
 
 ``dv/tb/tests.txt`` and ``dv/tb/tests_long.txt`` run every case on the single-instance testbench, the merging cases with
-both neighbours modelled through the inputs. ``dv/tb/tests_ring.txt`` runs three ring cases on
+both neighbours modelled through the inputs. ``dv/tb/tests_ring.txt`` runs four ring cases on
 the ring testbench in ``make test``: the straddle of all six boundaries
-(``lrm_ring_boundaries``), a neighbour in reset (``lrm_neighbour_reset``) and the staggered
-menu switch (``lrm_staggered_switch``). The other ring cases are listed in
+(``lrm_ring_boundaries``), a neighbour in reset (``lrm_neighbour_reset``), the staggered
+menu switch (``lrm_staggered_switch``) and resets of one instance at seven beats of a frame
+(``lrm_reset_beats``). The other ring cases are listed in
 ``dv/tb/tests_ring_long.txt``, which ``make test-long`` runs and CI does not.
 
 The chip testbench (``tb_chip``) instances the ring testbench and places one ``ery_l1global``
@@ -444,6 +450,15 @@ side (``dv/run_tests.py`` with 2 jobs).
      - One instance of a running ring held in reset and armed again. Its neighbours flag and
        count the absent side, keep their own pieces and merge again after its switch, and the
        counters are read back
+   * - ``lrm_reset_beats``
+     - Instance 3 of a ring with merging on is reset for 30 cycles at beats 0, 1, 3, 5, 6, 7
+       and 9 of a frame, seven times in one run, with large-radius jets across both of its
+       boundaries over a random background, and armed again after each reset. Instances 2 and 4
+       take the side of the crossing after the cut frame only when the reset starts at beat 6
+       (its piece word) or later, and are absent, flagged and counted from the next crossing
+       until instance 3 switches to the merging menu. The words they take, their large-radius
+       lists and absent flags, the seven cut frames of instance 3 and its first frames after each
+       reset are compared with the model, and the absent counters are read back
    * - ``lrm_align_mismatch``
      - One instance on another ``ALIGN_DELAY``, whose words carry the crossing ID before. Both
        sides of its boundaries are absent, flagged and counted, and the counters are read back
