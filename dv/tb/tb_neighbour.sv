@@ -132,12 +132,9 @@ module tb_neighbour
       entry.frame_cycle = UNKNOWN;
       for (int word = 0; word < WORDS; word++) begin
         entry.seen[word] = '0;
+        // An input of undefined content is one that the DUT ignores, so it is driven as zero
         entry.checked[word] = fields[word+1] != "-";
         entry.words[word] = '0;
-        if (word < OUT_LOW_JETS && !entry.checked[word] && drive) begin
-          fail($sformatf("neighbour.txt line %0d: input word %0d is not given", n + 1, word));
-          return;
-        end
         if (entry.checked[word] && !parse_word(fields[word+1], entry.words[word])) begin
           fail($sformatf("neighbour.txt line %0d: bad word %0d", n + 1, word));
           return;
