@@ -7,7 +7,7 @@ import numpy as np
 
 from . import fixed, spec
 from .menu import MENU_RESET, SHADOW_FIRST, SHADOW_LAST, is_menu_register
-from .stim import FrameLine, NeighbourLine, Outputs
+from .stim import CutLine, FrameLine, NeighbourLine, Outputs
 
 REG_IDENT = 0x0000
 REG_VERSION = 0x0004
@@ -176,6 +176,7 @@ class Crossing:
     result: object = None
     words: dict = None
     inputs: tuple = None
+    sampled: tuple = None
     absent: tuple = (False, False)
 
 
@@ -1115,6 +1116,7 @@ class Player:
             raise CaseError(f"crossing {crossing.seq} samples a neighbour word of undefined content")
 
         # Inputs are ignored with merging off, so an undefined word is driven as zero
+        crossing.sampled = tuple(tuple(side) for side in inputs)
         crossing.inputs = tuple(tuple(word or 0 for word in side) for side in inputs)
         result = crossing.result
         absent = (False, False)
@@ -1240,7 +1242,7 @@ class Player:
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time >= self.end:
                 crossing.lost = True
-        listed = self.listed()
+        listed = self.shown()
         if self.inputs is None:
             if words is None or len(words) != len(listed):
                 raise CaseError(f"{len(listed)} crossings with a frame, {0 if words is None else len(words)} "
@@ -1248,13 +1250,15 @@ class Player:
             for crossing, inputs in zip(listed, words):
                 if crossing.dont_care:
                     crossing.inputs = inputs
+                    crossing.sampled = inputs
                 else:
                     self.finish_crossing(crossing, inputs)
         else:
             # A frame of undefined content is driven with zero for a neighbour word of undefined content
             for crossing in listed:
                 if crossing.dont_care:
-                    crossing.inputs = tuple(tuple(word or 0 for word in side) for side in self.inputs(crossing))
+                    crossing.sampled = tuple(tuple(side) for side in self.inputs(crossing))
+                    crossing.inputs = tuple(tuple(word or 0 for word in side) for side in crossing.sampled)
         self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
@@ -1272,6 +1276,11 @@ class Player:
     def listed(self):
         """Crossings that have a frame, in frame order."""
         return sorted((c for c in self.crossings if not c.lost), key=lambda c: c.frame_time)
+
+    def shown(self):
+        """Crossings that have a frame, whole or cut by a reset, in frame order."""
+        return sorted((c for c in self.crossings if not c.lost or c.reset_beat is not None),
+                      key=lambda c: c.frame_time)
 
     # Words on the neighbour outputs in cycle t, None when their content is not defined
     def outputs(self, t):
@@ -1301,7 +1310,8 @@ class Player:
             cmd.dut_seq = None if crossing is None else crossing.seq
 
     def enter_reset(self, t):
-        for cycle in [cycle for cycle in self.outputs_by_cycle if cycle >= t]:
+        # The neighbour outputs are flops, so a word due in the first cycle of the reset is still sent
+        for cycle in [cycle for cycle in self.outputs_by_cycle if cycle > t]:
             del self.outputs_by_cycle[cycle]
         for crossing in self.crossings:
             if crossing.frame_time is None or crossing.frame_time > t:
@@ -1404,17 +1414,29 @@ class Player:
     def prediction(self):
         outputs = Outputs()
         locks = self.lock_numbers()
-        for crossing in self.listed():
+        for crossing in self.shown():
             lock = locks[crossing.epoch]
-            if crossing.dont_care:
-                outputs.frames.append(FrameLine(crossing.seq, [None] * spec.FRAME_BEATS, lock=lock))
+            if crossing.beats is None and not crossing.dont_care:
+                raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
+            if crossing.dont_care or crossing.beats is None:
+                beats = [None] * spec.FRAME_BEATS
                 words = None
             else:
-                if crossing.beats is None:
-                    raise CaseError(f"crossing {crossing.seq} has a frame but was never finished")
-                outputs.frames.append(FrameLine(crossing.seq, list(crossing.beats), lock=lock))
+                beats = list(crossing.beats)
                 words = tuple(crossing.words[side][kind] for side in SIDES for kind in (0, 1))
-            inputs = tuple(word for side in crossing.inputs for word in side)
+
+            # A frame that a reset cuts keeps the beats sent up to the one due in its first cycle
+            if crossing.lost:
+                sent = crossing.reset_beat + 1
+                if beats[0] is not None:
+                    beats = beats[:sent] + [None] * (spec.FRAME_BEATS - sent)
+                outputs.cut.append(CutLine(crossing.seq, sent, beats, lock=lock))
+            else:
+                outputs.frames.append(FrameLine(crossing.seq, beats, lock=lock))
+
+            # An input word of undefined content is written as unknown
+            sampled = crossing.sampled if crossing.sampled is not None else crossing.inputs
+            inputs = tuple(word for side in sampled for word in side)
             outputs.neighbours.append(NeighbourLine(crossing.seq, inputs, words))
         for event in self.events:
             if event.done_time is None:
@@ -1430,6 +1452,7 @@ class Player:
         outputs.figures["frames"] = len(outputs.frames)
         outputs.figures["events"] = len(outputs.events)
         outputs.figures["locks"] = len(locks)
+        outputs.figures["cut"] = len(outputs.cut)
         if self.params["busy_check"]:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,
