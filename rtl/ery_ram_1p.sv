@@ -65,6 +65,30 @@ module ery_ram_1p #(
     end
 
     assign rdata = bank_rdata[bank_q];
+  end else if (DEPTH == 128 && WIDTH > 64 && WIDTH <= 128) begin : g_ram_narrow
+    localparam int HALF_W = 64;
+
+    logic [2*HALF_W-1:0] wide_wdata;
+    // verilator lint_off UNUSEDSIGNAL
+    // The pad bits of the high macro are never read
+    logic [2*HALF_W-1:0] wide_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tie the pad bits of the high macro to zero
+    assign wide_wdata = (2 * HALF_W)'(wdata);
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      fakeram7_128x64 u_macro (
+          .clk(clk),
+          .rd_out(wide_rdata[HALF_W*half+:HALF_W]),
+          .we_in(we),
+          .ce_in(en),
+          .addr_in(addr),
+          .wd_in(wide_wdata[HALF_W*half+:HALF_W])
+      );
+    end
+
+    assign rdata = wide_rdata[WIDTH-1:0];
   end else begin : g_model
     ery_ram_1p_model #(
         .DEPTH(DEPTH),

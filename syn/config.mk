@@ -18,7 +18,7 @@ export VERILOG_FILES = $(ERY_NETLIST)
 export SDC_FILE = $(ERY_ROOT)/syn/ery_l1calo.sdc
 
 # RAM macros
-ERY_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
+ERY_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeram7_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(ERY_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ERY_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -15,7 +15,8 @@ SLOW_LIBS = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 MACRO_LIBS = $(ASAP7_LIB)/fakeram7_64x256.lib \
 	$(ASAP7_LIB)/fakeram7_256x256.lib \
-	$(ASAP7_LIB)/fakeregfile_64x64.lib
+	$(ASAP7_LIB)/fakeregfile_64x64.lib \
+	$(ASAP7_LIB)/fakeram7_128x64.lib
 SYNTH_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
 
 # Layout tops, largest first, each laid out on its own
