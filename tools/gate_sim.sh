@@ -3,8 +3,9 @@
 #
 # tools/gate_sim.sh NETLIST BUILD_DIR TEST [CASE_DIR]
 #   TEST is reset_x (syn/sim/ery_reset_x_tb.sv) or top (dv/tb/tb_l1calo.sv with +case=CASE_DIR)
-#   on the block, or gl_reset_x (syn/sim/ery_gl_reset_x_tb.sv) or gl_top (dv/tb/tb_l1global.sv
-#   with +glcase=CASE_DIR) on the global stage
+#   on the block, gl_reset_x (syn/sim/ery_gl_reset_x_tb.sv) or gl_top (dv/tb/tb_l1global.sv
+#   with +glcase=CASE_DIR) on the global stage, or pre_reset_x (syn/sim/ery_pre_reset_x_tb.sv)
+#   or pre_top (dv/tb/tb_l1pre.sv with +precase=CASE_DIR) on the preprocessor
 set -euo pipefail
 
 netlist=$(realpath "$1")
@@ -24,6 +25,10 @@ list="$build/$test.f"
   if [[ $test == gl_* ]]; then
     echo rtl/ery_gl_pkg.sv
     echo rtl/ery_gl_regs_pkg.sv
+  fi
+  if [[ $test == pre_* ]]; then
+    echo rtl/ery_pre_pkg.sv
+    echo rtl/ery_pre_regs_pkg.sv
   fi
   ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v"
   ls "$root"/syn/sim/fake*.sv
@@ -50,6 +55,16 @@ case $test in
     grep -v '^-f rtl/ery_l1global.f' "$root/dv/tb/gl_sim.f" >> "$list"
     top=tb_l1global
     plusargs=("+glcase=$case_dir")
+    ;;
+  pre_reset_x)
+    echo syn/sim/ery_pre_reset_x_tb.sv >> "$list"
+    top=ery_pre_reset_x_tb
+    plusargs=()
+    ;;
+  pre_top)
+    grep -v '^-f rtl/ery_l1pre.f' "$root/dv/tb/pre_sim.f" >> "$list"
+    top=tb_l1pre
+    plusargs=("+precase=$case_dir")
     ;;
   *)
     echo "gate_sim: unknown test $test" >&2
