@@ -5,6 +5,9 @@ IMPL_CORES ?= $(JOBS)
 SDC ?= syn/ery_l1calo.sdc
 GATE_CASE ?= basic_n3
 GL_GATE_CASE ?= gl_basic
+PRE_GATE_CASE ?= pre_basic
+PRE_TOP := ery_l1pre
+PRE_LIST := rtl/ery_l1pre.f
 EQ_BUDGET_S ?= 3600
 
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -31,6 +34,11 @@ PNR_WRAPPERS := ery_sort_eg ery_sort_tau ery_win_sum_cone
 # Global stage units, largest first, each read from the file list of the global top
 GL_PNR_TOPS := ery_gl_decide ery_gl_sort ery_gl_sums ery_gl_frame ery_gl_regs ery_gl_input
 PNR_TOPS += $(GL_PNR_TOPS)
+
+# Preprocessor units, each read from the file list of the preprocessor
+# The eight lanes differ only in their index, so lane 0 stands for them all.
+PRE_PNR_TOPS := ery_pre_regs ery_pre_lane ery_pre_frame ery_pre_input ery_pre_spy
+PNR_TOPS += $(PRE_PNR_TOPS)
 PNR_UNITS ?= $(PNR_TOPS)
 
 # Layouts side by side in make pnr, sharing IMPL_CORES
@@ -42,9 +50,11 @@ PNR_CORES ?= $(shell echo $$(( $(IMPL_CORES) / $(PNR_JOBS) > 0 ? $(IMPL_CORES) /
 
 # File list of one top
 top_list = $(strip $(if $(filter $(1),$(PNR_WRAPPERS)),syn/top/$(1).f,\
-	$(if $(filter $(1),$(GL_PNR_TOPS)),$(GL_LIST),rtl/$(1).f)))
+	$(if $(filter $(1),$(GL_PNR_TOPS)),$(GL_LIST),\
+	$(if $(filter $(1),$(PRE_PNR_TOPS)),$(PRE_LIST),rtl/$(1).f))))
 
-.PHONY: synth synth-l1calo synth-global pnr gate-sim gate-sim-global $(addprefix pnr-,$(PNR_TOPS))
+.PHONY: synth synth-l1calo synth-global synth-pre pnr gate-sim gate-sim-global gate-sim-pre \
+	$(addprefix pnr-,$(PNR_TOPS))
 
 # Synthesize one top: name, file list, folder
 define synth_one
@@ -54,8 +64,8 @@ define synth_one
 	$(PYTHON) tools/synth_summary.py $(3)/synth.log | tee $(3)/summary.txt; exit $${PIPESTATUS[0]}
 endef
 
-# Synthesize both tops at the slow corner
-synth: synth-l1calo synth-global
+# Synthesize the three tops at the slow corner
+synth: synth-l1calo synth-global synth-pre
 
 synth-l1calo: TOP = ery_l1calo
 synth-l1calo: TOP_LIST = rtl/ery_l1calo.f
@@ -73,6 +83,14 @@ synth-global:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(GL_TOP).v --top $(GL_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
+synth-pre: TOP = $(PRE_TOP)
+synth-pre: TOP_LIST = $(PRE_LIST)
+synth-pre: SYNTH_DIR = $(IMPL)/$(PRE_TOP)/synth
+synth-pre:
+	$(call synth_one,$(TOP),$(TOP_LIST),$(SYNTH_DIR))
+	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(PRE_TOP).v --top $(PRE_TOP) \
+	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
+
 # Units synthesized alone at the slow corner, without a layout
 SYNTH_UNITS := ery_pre_lane
 
@@ -84,13 +102,13 @@ $(addprefix synth-,$(SYNTH_UNITS)): SYNTH_DIR = $(IMPL)/$*/synth
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_one,$*,$(TOP_LIST),$(SYNTH_DIR))
 
-# Lay out, check and prove every top, simulate both netlists, then summarize
+# Lay out, check and prove every top, simulate the three netlists, then summarize
 # The summary is a line of its own, so that make -n only prints it.
 pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) tops and the netlist tests, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	@mkdir -p $(IMPL); start=$$(date +%s); \
 	$(MAKE) --no-print-directory --output-sync=target -k -j$(PNR_JOBS) IMPL_CORES=$(PNR_CORES) \
-	  gate-sim gate-sim-global $(addprefix pnr-,$(PNR_UNITS)); \
+	  gate-sim gate-sim-global gate-sim-pre $(addprefix pnr-,$(PNR_UNITS)); \
 	echo $$? > $(IMPL)/pnr_make_status; \
 	echo "pnr: layouts and netlist tests done after $$(( $$(date +%s) - start )) s"
 	$(PYTHON) syn/pnr_summary.py --impl $(IMPL) --out $(IMPL)/pnr_summary.txt $(PNR_UNITS) \
@@ -129,3 +147,12 @@ gate-sim-global: synth-global
 	$(GATE_SIM_CMD) $(IMPL)/$(GL_TOP)/synth/$(GL_TOP).v $(IMPL)/gate_sim_global gl_top \
 	  $(BUILD)/vectors/$(GL_GATE_CASE)
 	@echo passed > $(IMPL)/gate_sim_global/verdict
+
+gate-sim-pre: synth-pre
+	@rm -rf $(IMPL)/gate_sim_pre
+	$(GATE_SIM_CMD) $(IMPL)/$(PRE_TOP)/synth/$(PRE_TOP).v $(IMPL)/gate_sim_pre pre_reset_x
+	$(PYTHON) dv/model/gen_vectors.py --case dv/tests/cases/$(PRE_GATE_CASE).json \
+	  --out $(BUILD)/vectors/$(PRE_GATE_CASE)
+	$(GATE_SIM_CMD) $(IMPL)/$(PRE_TOP)/synth/$(PRE_TOP).v $(IMPL)/gate_sim_pre pre_top \
+	  $(BUILD)/vectors/$(PRE_GATE_CASE)
+	@echo passed > $(IMPL)/gate_sim_pre/verdict

@@ -102,9 +102,10 @@ def main():
         failures += [f"{top}: {problem}" for problem in problems]
         passed += not problems
 
-    # Netlist tests of both tops
+    # Netlist tests of the three tops
     gate_results = []
-    for folder, name in (("gate_sim", "block"), ("gate_sim_global", "global")):
+    for folder, name in (("gate_sim", "block"), ("gate_sim_global", "global"),
+                         ("gate_sim_pre", "preprocessor")):
         verdict = read_lines(f"{args.impl}/{folder}/verdict")
         result = "passed" if verdict == ["passed"] else "failed or not run"
         gate_results.append(f"{name} {result}")
