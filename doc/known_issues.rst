@@ -51,17 +51,17 @@ Implementation
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
        clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
    * - Run time of ``.ci/run``
-     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on a clean
-       clone in 4,813 s, but beside the layouts of ``make pnr`` and the mutant proofs on the
-       same 8 cores, and it was not timed on an idle machine. Its ``make formal`` took 1,100 s
-       there against 226 s for release 1.0 of the global stage, with the two bounded proofs of
-       ``dv/formal/gl_merge`` the longest at about 10 minutes each. The target is not shown
-       for these releases.
-   * - Layout databases of ``make pnr``
-     - The stock flow keeps every stage's database, about 5 GB for each large top, so one
-       ``make pnr`` over the 24 tops needs more than 70 GB of free disk. The release run filled
-       the disk of its machine, and the two layouts that it stopped were run again
-       (``doc/implementation.rst``, Global layout).
+     - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
+       machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
+       formal`` at 315 s and ``make test`` at 321 s, so the target is met on an idle machine.
+       Layouts or proofs run on the same cores take it well past half an hour.
+   * - Disk use of ``make pnr``
+     - Each top keeps every stage database of the stock flow until its proof has passed, and a
+       top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
+       a large one. The cleanup that removes them was measured on three small tops in one
+       ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"`` and on ``ery_seed`` alone
+       (*Implementation*, "Disk use"). A whole ``make pnr`` over the 24 tops was not run with
+       it, so its peak disk use is not measured, and each failing top adds its databases to it.
 
 Mutants
 -------
@@ -463,3 +463,31 @@ Tower preprocessor
        has them.
    * - Coverage and mutants
      - No coverage, mutant or netlist run was made for the preprocessor.
+   * - ADC delay seen by the spy
+     - The register file keeps its own copy of the locked ``ADC_DELAY`` for the spy. It takes
+       the value held in the cycle before ``PHASE_LOCKED`` rises, which is the cycle of the
+       locking strobe when the input unit sets ``PHASE_LOCKED`` from the cycle after that
+       strobe, as the instance does. If the input unit sets it one cycle later, an
+       ``ADC_DELAY`` write whose access phase is in the cycle of the locking strobe gives the
+       spy the new delay while the frames use the old one. The spy then starts one crossing
+       early or late, or compares ``SPY_BCID`` of the wrong cycle. The unit tests drive
+       ``PHASE_LOCKED`` by the first rule, and no test runs the spy with the input unit.
+   * - Spy arm across a resync
+     - A ``SPY_ARM`` written while frames of the old lock are still on the beat interface after
+       a resync that changes ``ADC_DELAY`` times those frames with the new delay. No test
+       arms the spy across a resync.
+   * - Preprocessor units tested alone
+     - The register and spy tests (``dv/unit/pre_regs``) drive the switch handshake, the
+       input events, the frame counts and the beat stream from the testbench. No top-level
+       case runs them with the input, lane and frame units, which are built apart.
+   * - Counter saturation of the preprocessor
+     - No test reaches the largest value of a 32-bit counter. Saturation is checked by the
+       bound checker's assertions on every counter, and the counter module at 4 and 6 bits by
+       ``readout_counter``.
+   * - Synthesis of the preprocessor registers
+     - The register file was synthesized alone at the slow corner with the block's synthesis
+       script and constraint file, by hand: 42,150 cells, 11,569 registers, the clock met by
+       46 ps by the layout estimate, on a path from the ``counts.header`` input (with the
+       port budget of 500 ps) to a rate counter. No path from ``paddr`` is among the four
+       latest paths reported. No make target synthesizes the preprocessor yet, and it was not laid
+       out.
