@@ -36,8 +36,11 @@ GL_PNR_TOPS := ery_gl_decide ery_gl_sort ery_gl_sums ery_gl_frame ery_gl_regs er
 PNR_TOPS += $(GL_PNR_TOPS)
 
 # Preprocessor units, each read from the file list of the preprocessor
-# The eight lanes differ only in their index, so lane 0 stands for them all.
-PRE_PNR_TOPS := ery_pre_regs ery_pre_lane ery_pre_frame ery_pre_input ery_pre_spy
+# The eight lanes differ only in their index, so lane 0 stands for them all. It is laid out as
+# ery_pre_lane_zero (syn/top), which brings out its own results alone, because a lane leaves
+# the result elements of the seven others undriven.
+PRE_PNR_TOPS := ery_pre_regs ery_pre_lane_zero ery_pre_frame ery_pre_input ery_pre_spy
+PNR_WRAPPERS += ery_pre_lane_zero
 PNR_TOPS += $(PRE_PNR_TOPS)
 PNR_UNITS ?= $(PNR_TOPS)
 PNR_KEEP_DATABASES ?=
