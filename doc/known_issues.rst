@@ -62,6 +62,12 @@ Implementation
        ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"`` and on ``ery_seed`` alone
        (*Implementation*, "Disk use"). A whole ``make pnr`` over the 24 tops was not run with
        it, so its peak disk use is not measured, and each failing top adds its databases to it.
+   * - Margin of the preprocessor's frame unit
+     - ``ery_pre_frame`` synthesized alone meets the clock by about 17 ps by the layout
+       estimate (``make synth-pre-ery_pre_frame``). The latest path runs from the launch
+       register through the header (the timing bits and error flag read from the result store)
+       into the CRC of the header word. Building the header one cycle earlier would give more
+       margin, but then the lane depth could be at most 7.
 
 Mutants
 -------
@@ -77,17 +83,12 @@ Mutants
        equivalence checker. M25 is waived on its written argument, because eqy leaves
        partitions of the lane multiplier undecided and the equivalence checker gave no answer
        at the ports of ``ery_sums_xy`` in 15 minutes (``doc/mutants.rst``).
-   * - M66 and M80 not proved on the release
-     - ``make mutant-proofs`` proved 8 of its 10 proofs on the RTL of releases 2.1 and 1.1. The
-       equivalence checker gave no answer on M66 in its 900 s budget once the frame entries had
-       no reset, and eqy left the sums stage of M80 unproved once it read the menu through a
-       select. Both rows rest on their written arguments (``doc/mutants.rst``), which makes four
-       rows without a proof with the two waivers, against the table's limit of two.
    * - Start state of the mutant proofs
-     - The equivalence checker's proofs (M28, M43, M52) start both designs with one reset
+     - The equivalence checker's proofs (M28, M43, M52, M68) start both designs with one reset
        cycle and give registers without a reset the same contents in both. The eqy proofs
-       (M03, M33, M57) start every register at zero. No proof covers unreset registers that
-       power up differently in the two designs.
+       (M03, M33, M57, M66, M80) start every register at zero. No proof covers unreset
+       registers that power up differently in the two designs, such as the frame entries of
+       M66.
    * - M58 in the old line's form
      - M58 carries the fault of the removed row M12, but the window mask that M12 swapped now
        lies in a select without a ternary. M58 puts M12's faulty text on the line that forms
@@ -229,6 +230,32 @@ Verification limits
        ``test_anomaly_example.py`` then fail. The set was
        generated with NumPy 2.4. The example separates its signal mainly by energy, because a
        narrow deposit looks much like a jet at the region level.
+   * - Preprocessor link frame proof is bounded
+     - ``make formal`` checks the preprocessor's input and frame units together
+       (``dv/formal/pre_frames``) to 60 cycles from one reset, with any strobe, ``bc0``,
+       resync, ``ADC_DELAY``, ``ORBIT_LENGTH``, ADC port and switch arming, and with free lane
+       results and settings. It shows one header per expected crossing whose ID was locked at
+       its start, in cycle ``E(n) + 19`` with that crossing's decision ID, ten words per frame
+       and the counter header event of every expected crossing. By a count made by hand, the
+       shortest run from reset to a header that follows a crossing that expects no frame takes
+       about 42 cycles, so the bound reaches it, but no cover trace shows that run. The bound
+       holds no whole orbit. The bounded check took 240 s in ``make formal``.
+       The payload, the CRC and the settings switch are not in the proof. The bound checkers
+       and the unit testbench (``dv/unit/pre_frame``) check them in simulation.
+   * - Orbit length written just before a switch boundary
+     - ``ery_pre_input`` repeats the timer's wrap rule to find the boundary crossing in its own
+       start cycle, with ``ORBIT_LENGTH`` of the cycle before. The unit testbench writes
+       ``ORBIT_LENGTH`` under traffic, but no case writes it in the cycle before a crossing
+       with ID 0 while a switch is armed. A copy of the unit that used the orbit length of the
+       start cycle instead passed every unit case.
+   * - Lane depth of the frame unit
+     - ``ery_pre_frame`` takes ``PRE_LANE_DEPTH`` from 1 to 8 and refuses other values at
+       elaboration. It keeps one result store for a lane depth of 7 or 8 and two otherwise.
+       Only a lane depth of 7 has been simulated and synthesized.
+   * - Preprocessor units alone
+     - The input and frame units were simulated with stand-in lanes and a register model in
+       the unit testbench only. The lanes, registers and spy of ``ery_l1pre`` and its top-level
+       testbench were not run with them.
 
 Chip testbench
 --------------
@@ -364,82 +391,7 @@ Tower preprocessor
        targets of *Algorithm specification*, "Tower preprocessor", against the float model are
        not measured by them.
    * - Synthesis and layout of the lane
-     - The lane was synthesized alone as lane 0 only (``make synth-ery_pre_lane``). It has not
-       been laid out, and no netlist of it has been proved equal to the RTL.
-   * - Design-rule read
-     - The design-rule read of the lane alone reports the elements of the seven other lanes
-       on the result interface as undriven, since each lane drives only its own. The read of
-       ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
-       clean design-rule read of the lane exists yet.
-   * - Accuracy at the isolation distance (``test_pre_isolation.py``)
-     - The accuracy targets first called a pulse isolated when no other pulse lay within 4
-       crossings. A pulse 5 crossings earlier still reaches the decisions' samples (its tail
-       lasts to ``x = 4``, the windows of the three decisions around a pulse to ``m - 4``), and
-       a saturated pulse of several times the saturation amplitude saturates its neighbours'
-       samples, so pulses 5 crossings apart missed the targets. *Algorithm specification*,
-       "Float model of the preprocessor", now isolates a pulse from 8 crossings before it to 6
-       after, and ``test_pulses_at_the_isolation_bounds`` meets the targets with pulses 9
-       crossings apart. ``test_pulses_five_crossings_apart`` keeps the earlier definition's
-       case, fails and stays in.
-   * - First cycle of a reset
-     - The outputs of the cycle in which ``rst_n`` first falls still come from before the reset,
-       so the testbench does not compare that cycle. From the next cycle of the reset every
-       output is compared with zero.
-   * - ``bc0`` without a strobe
-     - The vectors give ``bc0`` only together with a strobe, so no case plays the
-       ``BC0_ERRORS`` rule for a ``bc0`` alone.
-   * - Zero vector
-     - For a zero MET or MHT vector the testbench expects the phi that the CORDIC steps leave,
-       1136, although the specification gives it no meaning.
-   * - Trigger word at beat 0
-     - ``ery_gl_frame`` does not store the trigger word. It reads it at beat 0 from the output
-       registers of ``ery_gl_decide``, which hold it until the word of the next crossing, at
-       least 10 cycles later. This timing between two units is asserted by ``a_trig_held`` of
-       the frame checker in simulation only, and no proof covers it.
-   * - Counter saturation
-     - No case reaches 2^32 - 1 events, so the saturation of the global counters is not run.
-
-Condition unit
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - Width of the global prescale proof
-     - The proof of ``dv/formal/gl_prescale`` narrows the prescale counter and factor of
-       ``ery_gl_decide`` to 4 bits and leaves the unit's pass vector free. The 24-bit counters
-       of the product are checked only by the bound checker in simulation, where the unit tests
-       draw a factor above 5 for one condition in ten.
-   * - Reference of the condition unit tests
-     - The unit tests of ``ery_gl_decide`` (``dv/unit/gl_decide``) take their expected trigger
-       words from the reference in its bound checker, which was written beside the unit. It
-       computes in 64-bit integers per crossing and takes ``COSD`` from ``$cos``, not from the
-       generated table. The model of the global stage is the independent reference only in the
-       top-level tests.
-
-Tower preprocessor
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - Peak proof on the compare alone
-     - ``dv/formal/pre_peak`` proves the one-peak rule on ``ery_pre_peak`` fed by a harness, at
-       the lane's width and bounded at 24 cycles from reset. The path from the history to the
-       compare is checked only in simulation, by the unit tests and by
-       ``a_one_peak_per_plateau`` of the lane checker.
-   * - Accuracy targets
-     - The unit tests compare every result with the exact fixed-point rules. The accuracy
-       targets of *Algorithm specification*, "Tower preprocessor", against the float model are
-       not measured by them.
-   * - Synthesis and layout of the lane
-     - The lane was synthesized alone as lane 0 only (``make synth-ery_pre_lane``). It has not
+     - The lane was synthesized alone as lane 0 only (``make synth-pre-ery_pre_lane``). It has not
        been laid out, and no netlist of it has been proved equal to the RTL.
    * - Design-rule read
      - The design-rule read of the lane alone reports the elements of the seven other lanes
@@ -463,6 +415,19 @@ Tower preprocessor
      - A ``SPY_ARM`` during a capture (the model refuses the case), a strobe in the cycle of a
        resync, a change of ``ORBIT_LENGTH`` under traffic and a ``bc0`` without a strobe. No case
        has them.
+   * - Chain testbench: link words outside the instance's script
+     - The instance model takes a flagged frame before a link's first clean frame as silence,
+       and sees silence after the last crossing of the script where the preprocessors still
+       send flagged frames. The frames are the same either way, but the link error counts after
+       the last crossing differ (``SOURCE`` in the RTL, ``MISSING`` in the model) and are not
+       read.
+   * - Chain testbench: settings not run
+     - Only ``ADC_DELAY`` 0 and 9 at zero transport are run. ``ADC_DELAY`` 3, the largest one on
+       a shared ``bc0`` (offset 52, ``ALIGN_DELAY`` 63), is checked in the chain generator's model
+       test only, and no case resets, resyncs or switches settings in a chain.
+   * - Chain testbench: needs the whole preprocessor
+     - The chain cases need the input, frame, register and spy units of the preprocessor, and
+       fail on a tree where they are still empty.
    * - Coverage and mutants
      - No coverage, mutant or netlist run was made for the preprocessor.
    * - ADC delay seen by the spy

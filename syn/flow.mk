@@ -95,15 +95,11 @@ synth-pre:
 	$(PYTHON) syn/unit_registers.py --netlist $(SYNTH_DIR)/$(PRE_TOP).v --top $(PRE_TOP) \
 	  --synth-summary $(SYNTH_DIR)/summary.txt --lib $(SYNTH_LIBS)
 
-# Units synthesized alone at the slow corner, without a layout
-SYNTH_UNITS := ery_pre_lane
-
-.PHONY: $(addprefix synth-,$(SYNTH_UNITS))
-
-$(addprefix synth-,$(SYNTH_UNITS)): TOP = $*
-$(addprefix synth-,$(SYNTH_UNITS)): TOP_LIST = rtl/$*.f
-$(addprefix synth-,$(SYNTH_UNITS)): SYNTH_DIR = $(IMPL)/$*/synth
-$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+# Synthesize one preprocessor unit from its own file list, such as synth-pre-ery_pre_frame
+synth-pre-%: TOP = $*
+synth-pre-%: TOP_LIST = rtl/$*.f
+synth-pre-%: SYNTH_DIR = $(IMPL)/$*/synth
+synth-pre-%:
 	$(call synth_one,$*,$(TOP_LIST),$(SYNTH_DIR))
 
 # Lay out, check and prove every top, simulate the three netlists, then summarize
