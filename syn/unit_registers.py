@@ -10,7 +10,7 @@ CELL = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)\s*\{")
 STORAGE = re.compile(r"^\s*(ff|latch|ff_bank|latch_bank)\s*\(")
 MODULE = re.compile(r"^\s*module\s+(\w+)")
 INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(")
-TOP_LEVEL_NAME = re.compile(r"^\\?(u_\w+?)[./]")
+TOP_LEVEL_NAME = re.compile(r"^\\?((?:g_\w+\[\d+\]\.)?u_\w+?)[./]")
 SYNTH_REGISTERS = re.compile(r"^\s+registers\s+(\d+)$")
 
 
