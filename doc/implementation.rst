@@ -6,8 +6,9 @@ of ``rtl/ery_l1calo.sv`` is its own top in layout, with the one constraint file
 ``syn/ery_l1calo.sdc`` and the one flow configuration ``syn/config.mk``. The e/gamma and tau
 instances of ``ery_sort`` and the cone instance of ``ery_win_sum`` are laid out through
 wrappers (see Sorter instances). The global stage ``ery_l1global`` is built the same way,
-from the same constraint file and flow configuration (see Global stage). The tools behind each
-step, and their versions, are listed in ``tools/README.rst``.
+from the same constraint file and flow configuration (see Global stage), and so is the tower
+preprocessor ``ery_l1pre`` (see Tower preprocessor). The tools behind each step, and their
+versions, are listed in ``tools/README.rst``.
 
 Targets
 -------
@@ -18,7 +19,7 @@ Targets
    * - Target
      - What it does
    * - ``make synth``
-     - Runs ``synth-l1calo`` and ``synth-global``.
+     - Runs ``synth-l1calo``, ``synth-global`` and ``synth-pre``.
    * - ``make synth-l1calo``
      - Synthesizes the whole block at the slow corner (ASAP7 RVT SS) with ``ERY_USE_MACROS``,
        so the RAM wrappers become ``fakeram7_64x256``, ``fakeram7_256x256`` and
@@ -29,20 +30,24 @@ Targets
    * - ``make synth-global``
      - Synthesizes ``ery_l1global`` whole in the same way, into
        ``build/impl/ery_l1global/synth``.
+   * - ``make synth-pre``
+     - Synthesizes ``ery_l1pre`` whole in the same way, into ``build/impl/ery_l1pre/synth``.
    * - ``make pnr-<unit>``
      - Synthesizes one unit, runs it from an empty folder through the stock OpenROAD flow to
        a routed, filled layout, times it at both corners and proves the routed netlist equal
        to the RTL of the unit. It then removes the stage databases of the layout (see Disk
        use). ``make pnr-ery_sort_eg``, ``make pnr-ery_sort_tau`` and ``make
        pnr-ery_win_sum_cone`` do the same for the e/gamma and tau sorters and the cone window
-       sums, and ``make pnr-ery_gl_<unit>`` for the units of the global stage.
+       sums, ``make pnr-ery_gl_<unit>`` for the units of the global stage and ``make
+       pnr-ery_pre_<unit>`` for those of the preprocessor, with ``make pnr-ery_pre_lane_zero``
+       for its lanes.
    * - ``make synth-pre-<unit>``
      - Synthesizes one unit of the preprocessor alone at the slow corner from its file list
        ``rtl/<unit>.f``, into ``build/impl/<unit>/synth``, with no layout, for example ``make
        synth-pre-ery_pre_lane``.
    * - ``make pnr``
-     - Runs ``gate-sim``, ``gate-sim-global`` and ``pnr-<unit>`` for every unit of both
-       tops and for the three wrappers, three at a time, then prints the summary table and
+     - Runs ``gate-sim``, ``gate-sim-global``, ``gate-sim-pre`` and ``pnr-<unit>`` for every
+       unit of the three tops and for the four wrappers, three at a time, then prints the summary table and
        the size of ``build/impl``. It fails if any of them fails.
    * - ``make gate-sim``
      - Synthesizes the block as ``make synth-l1calo`` does, simulates the netlist from an
@@ -50,11 +55,14 @@ Targets
    * - ``make gate-sim-global``
      - Synthesizes the global stage as ``make synth-global`` does, simulates the netlist from
        an unknown state through reset and runs the global case ``gl_basic`` on it.
+   * - ``make gate-sim-pre``
+     - Synthesizes the preprocessor as ``make synth-pre`` does, simulates the netlist from an
+       unknown state through reset and runs the preprocessor case ``pre_basic`` on it.
 
 Build outputs are written to ``build/impl/<top>``. Use ``IMPL_CORES`` to limit the cores of
 one run, and ``PNR_UNITS`` to lay out fewer units. To simulate a netlist that ``make synth``
-has already written, run ``make -o synth-l1calo gate-sim`` or ``make -o synth-global
-gate-sim-global``.
+has already written, run ``make -o synth-l1calo gate-sim``, ``make -o synth-global
+gate-sim-global`` or ``make -o synth-pre gate-sim-pre``.
 
 Laying out the whole block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -64,9 +72,9 @@ From an empty build folder, the whole layout is one command::
     make pnr IMPL_CORES=8
 
 ``make pnr`` runs ``PNR_JOBS`` jobs side by side (3 by default) and gives each
-``IMPL_CORES / PNR_JOBS`` cores. ``gate-sim`` and ``gate-sim-global`` start first, and then
-each layout is one job, the units of the block largest first and then those of the global
-stage. A layout keeps fewer than two cores busy on average, because most
+``IMPL_CORES / PNR_JOBS`` cores. ``gate-sim``, ``gate-sim-global`` and ``gate-sim-pre``
+start first, and then each layout is one job, the units of the block largest first and then
+those of the global stage and of the preprocessor. A layout keeps fewer than two cores busy on average, because most
 stages of the flow run on one thread. Memory limits the number of jobs. The block synthesis
 peaks at 4.6 GB (``make synth-l1calo``), ``make pnr-ery_line_buf`` at 1.0 GB and ``make
 pnr-ery_sort_eg`` at 1.9 GB. A linear estimate from the routed cells puts ``ery_seed`` near
@@ -119,7 +127,7 @@ prints the size of the top's folder before and after (``pnr clean: ery_sums held
 removed 1,423 MB in 38 paths, 157 MB left``). The logs, reports, ``signoff.out``, the synthesis
 folder and the verdict of the proof stay, so the summary reads the same files as before, and
 the proof can be run again from the kept netlist and synthesis stages. The netlist tests read
-only the syntheses of the two whole tops, which the cleanup does not touch.
+only the syntheses of the three whole tops, which the cleanup does not touch.
 
 Every top of ``PNR_TOPS`` is built by the same rule, so a unit added to the list is cleaned
 up in the same way. A top that fails at any step stops before the cleanup and keeps every
@@ -702,7 +710,7 @@ difference see the same offset on every output and the amplitude needs no furthe
 Synthesized alone (``make synth-pre-ery_pre_lane``, lane 0), the lane has 7,549 cells, 1,287 of
 them registers, and meets the 2.5 ns clock at the slow corner with 688.8 ps of ideal-clock
 slack and 683 ps by the layout estimate. The latest path is the add of ``TIMING_LIMIT`` times
-the amplitude in cycle 5. The lane has not been laid out.
+the amplitude in cycle 5. Its layout is given under Preprocessor layout.
 
 APB port
 ~~~~~~~~
@@ -1881,6 +1889,261 @@ synth-global gate-sim-global`` on the netlist of the first.
        latency 40 cycles in every frame)
      - Passed
 
+Tower preprocessor
+------------------
+
+``ery_l1pre`` is synthesized whole at the slow corner by ``make synth-pre``, with the
+libraries, options and constraint file of the block. It is laid out unit by unit, like the
+global stage, and each layout top is read from ``rtl/ery_l1pre.f`` with the unit as the top.
+The five layout tops of ``make pnr`` are ``ery_pre_regs``, ``ery_pre_frame``,
+``ery_pre_input``, ``ery_pre_spy`` and lane 0 through the wrapper ``ery_pre_lane_zero``.
+``ery_pre_taps``, ``ery_pre_peak`` and ``ery_pre_product`` are laid out inside the lane, and
+``ery_apb_port`` inside ``ery_pre_regs``. The constraints are those of the block (see
+Constraints), and no timing exception was added for the preprocessor.
+
+Lane layout
+~~~~~~~~~~~
+
+The eight lanes differ only in ``LANE``, which selects the channels that a lane reads and
+the element of ``ery_pre_result_if`` that it drives, so the layout of lane 0 stands for all
+of them. With ``ery_pre_lane`` itself as the top, the 84 result bits of the seven other lanes
+are output ports without a driver. Synthesis ties them low while the RTL reference leaves them
+open, and the equivalence checker gave no answer on them, although the routed lane passed its
+layout check. The lane is therefore laid out through ``syn/top/ery_pre_lane_zero.sv`` (file
+list ``syn/top/ery_pre_lane_zero.f``), which instantiates lane 0 with a result interface of
+its own and brings out element 0 as flat ports. It is a layout top only and is not part of
+``ery_l1pre``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``ery_pre_lane_zero``
+     - Direction
+     - Width
+     - Lane signal
+   * - ``clk``, ``rst_n``
+     - input
+     - 1
+     - ``clk``, ``rst_n``
+   * - ``settings``
+     - input
+     - ``ery_pre_set_if.unit``
+     - ``settings``
+   * - ``beats``
+     - input
+     - ``ery_pre_beat_if.sink``
+     - ``beats``
+   * - ``result_valid``, ``result_timing``, ``result_bad``, ``result_sat``
+     - output
+     - 1
+     - ``result.valid[0]``, ``result.timing[0]``, ``result.bad[0]``, ``result.sat[0]``
+   * - ``result_et``
+     - output
+     - ``PRE_ET_W``
+     - ``result.et[0]``
+
+Spy RAM
+~~~~~~~
+
+The spy keeps ``PRE_SPY_WORDS`` = 128 words of ``PRE_SPY_W`` = 82 bits in ``ery_ram_1p``.
+With ``ERY_USE_MACROS``, a RAM of 128 words and 65 to 128 bits becomes two
+``fakeram7_128x64`` macros side by side (branch ``g_ram_narrow`` of ``rtl/ery_ram_1p.sv``).
+Bits 63:0 of the word are in the first macro and bits 81:64 in the second. Both macros take
+the same enable, write enable and address. The 46 upper data inputs of the second macro are
+tied to zero and its 46 upper outputs are left open. The macro gives the read data in the
+cycle after the read, as the RAM model does, and ``syn/sim/fakeram7_128x64.sv`` models it
+for the netlist tests.
+
+The other shapes map as before. A RAM of at most 64 words and a multiple of 256 bits becomes
+``fakeram7_64x256`` macros, one of more than 256 words of 256 bits ``fakeram7_256x256``
+banks, and every other shape is built from registers by the RAM model. The new branch is
+tried after the two earlier ones and takes only 128-word RAMs, and no RAM of the block or of
+the global stage has 128 words. The Liberty file of the macro is in ``MACRO_LIBS`` of
+``syn/flow.mk``, and its LEF and Liberty files are in ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` of ``syn/config.mk`` through ``ERY_MACROS``.
+
+Preprocessor synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+The figures come from ``make synth-pre`` (``IMPL_CORES=4``, run by ``make gate-sim-pre``) on
+commit 8833e76. The whole preprocessor meets the clock by 53 ps by the layout estimate. The
+latest path runs from the launch register of ``ery_pre_frame`` (``u_frame.launch_q[8]``, which
+drives 65 loads) into the CRC of the header word (``u_frame.core_crc_q[13]``). The routed
+``ery_pre_frame`` meets the clock by 823.0 ps at the slow corner (see Preprocessor layout).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make synth-pre``)
+     - Value
+   * - Cells
+     - 103,188
+   * - Registers
+     - 22,007
+   * - Area
+     - 15,644 um2
+   * - Macros
+     - 2 ``fakeram7_128x64``
+   * - Worst setup slack, layout estimate
+     - 53 ps
+   * - Worst setup slack, ideal clock and unbuffered nets
+     - 184.4 ps
+
+``make synth-pre`` counts the registers of the flat netlist per instance, as ``make
+synth-l1calo`` does for the block. The lanes are counted under their generated names. Each
+holds fewer registers than the lane synthesized alone (1,287), because synthesis keeps one copy
+of registers that hold the same value in every lane, such as the valid pipeline and the staged
+copies of ``SAT_HIGH``, ``TIMING_LIMIT`` and ``TIMING_MIN_ET``, and places it in one of the
+lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (``make synth-pre``)
+     - Registers
+   * - ``u_regs``
+     - 11,565
+   * - ``g_lane[0].u_lane`` to ``g_lane[7].u_lane``
+     - 1,115 to 1,176, together 9,094
+   * - ``u_frame``
+     - 948
+   * - ``u_input``
+     - 380
+   * - ``u_spy``
+     - 20
+   * - Total
+     - 22,007
+
+Preprocessor layout
+~~~~~~~~~~~~~~~~~~~
+
+Each row comes from its own ``make pnr-<unit>`` with ``IMPL_CORES=3``, two at a time. The
+rows of ``ery_pre_lane_zero`` and ``ery_pre_spy`` were run on commit 2174962, that of
+``ery_pre_regs`` on commit 02af366 and those of ``ery_pre_frame`` and ``ery_pre_input`` on
+commit 9253386. The sources of each unit, the constraint file and the flow configuration are
+the same in these commits and in commit 8833e76. ``syn/pnr_summary.py`` over the five folders
+gives 5 of 5 tops passing. The columns are those of the Layout table. The dies of the lane,
+the register file and the frame unit are sized for their pins, 4,648, 4,773 and 4,937 port
+bits, most of them the settings interface. Their cores (17,898, 18,991 and 20,416 um2) are
+therefore far larger than their cells need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top (``make pnr-<unit>``)
+     - Cells
+     - Area um2
+     - Registers
+     - Cells routed
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - Unrouted nets
+     - Router DRC
+     - Flow time s
+     - Layout check
+     - Equivalence
+   * - ery_pre_regs
+     - 42172
+     - 6114
+     - 11570
+     - 50322
+     - 510.1 / 0.0
+     - 49.3 / 0.0
+     - 1235.1 / 0.0
+     - 12.0 / 0.0
+     - 0
+     - 0
+     - 102
+     - pass
+     - equivalent
+   * - ery_pre_lane_zero
+     - 7461
+     - 1070
+     - 1287
+     - 8624
+     - 867.7 / 0.0
+     - 27.4 / 0.0
+     - 1620.3 / 0.0
+     - 13.7 / 0.0
+     - 0
+     - 0
+     - 115
+     - pass
+     - equivalent
+   * - ery_pre_frame
+     - 3967
+     - 566
+     - 955
+     - 4550
+     - 823.0 / 0.0
+     - 25.1 / 0.0
+     - 1618.0 / 0.0
+     - 14.8 / 0.0
+     - 0
+     - 0
+     - 53
+     - pass
+     - equivalent
+   * - ery_pre_input
+     - 1155
+     - 176
+     - 369
+     - 1495
+     - 1225.7 / 0.0
+     - 25.1 / 0.0
+     - 1361.5 / 0.0
+     - 14.5 / 0.0
+     - 0
+     - 0
+     - 41
+     - pass
+     - equivalent
+   * - ery_pre_spy
+     - 141
+     - 706
+     - 20
+     - 442
+     - 1233.0 / 0.0
+     - 45.0 / 0.0
+     - 1599.5 / 0.0
+     - 11.5 / 0.0
+     - 0
+     - 0
+     - 41
+     - pass
+     - equivalent
+
+The area of ``ery_pre_spy`` includes its two macros, 688 um2 by their Liberty area.
+
+Preprocessor netlist simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of ``make synth-pre`` of commit 8833e76 was simulated by ``make gate-sim-pre``
+with the ASAP7 cell models and the macro model of ``syn/sim``, without timing. Every register
+starts unknown, and so does every word of the spy RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make gate-sim-pre``)
+     - Result
+   * - ``syn/sim/ery_pre_reset_x_tb.sv``: reset held 16 cycles, with every output checked low
+       in reset. After reset, strobes every 10 cycles with ``bc0`` on the first, the ADC port
+       idle, and reads of ``IDENT``, ``STATUS``, ``MISSING_FRAMES`` and spy word 0.
+       ``core_valid``, ``core_start``, ``halo_valid``, ``halo_start``, ``pready`` and
+       ``pslverr`` are checked known on each of 400 cycles, ``core_data`` and ``halo_data``
+       zero while their valid is low, every read answered within 32 cycles with known data,
+       and at least one core frame started
+     - Passed (39 core frames, 4 reads)
+   * - ``tb_l1pre`` with the case ``pre_basic`` (160 crossings, 167 core and 164 halo frames
+       compared word by word, 198 APB writes, 71 reads, 15 reset cycles checked)
+     - Passed
+
+The reset test was also run on the RTL of a tree in which the input, frame, register and spy
+units were still empty, and it failed there on unknown controls and on the missing frames.
+
 Not run
 -------
 
@@ -1901,6 +2164,18 @@ The following was not run, and it is not counted as passed.
        paths between its units are covered only by the port budgets of the constraints. The
        tightest path of its synthesis, a step of the MET CORDIC, meets the layout estimate by
        6 ps.
+   * - Layout of the whole preprocessor
+     - Not run. ``ery_l1pre`` has 103,188 cells, so it is laid out unit by unit, and paths
+       between its units are covered only by the port budgets of the constraints. The tightest
+       path of its synthesis, from the launch register of ``ery_pre_frame`` into the CRC,
+       meets the layout estimate by 53 ps.
+   * - Lanes 1 to 7
+     - Not laid out. Lane 0 stands for them, since they differ only in ``LANE``.
+   * - ``make pnr`` with the preprocessor
+     - Not run as one command. Its five preprocessor tops were run one by one with ``make
+       pnr-<unit>`` and its netlist tests with ``make gate-sim-pre``.
    * - Other cases on the netlists
-     - Not run. The block netlist runs only the case ``basic_n3`` and the global netlist only
-       ``gl_basic``, each beside its start from unknown state.
+     - Not run. The block netlist runs only the case ``basic_n3``, the global netlist only
+       ``gl_basic`` and the preprocessor netlist only ``pre_basic``, each beside its start from
+       unknown state. No spy capture runs on the preprocessor netlist, since ``pre_basic`` has
+       none.

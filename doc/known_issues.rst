@@ -67,7 +67,15 @@ Implementation
        estimate (``make synth-pre-ery_pre_frame``). The latest path runs from the launch
        register through the header (the timing bits and error flag read from the result store)
        into the CRC of the header word. Building the header one cycle earlier would give more
-       margin, but then the lane depth could be at most 7.
+       margin, but then the lane depth could be at most 7. The same path is the latest of the
+       whole preprocessor, met by 53 ps (``make synth``, target ``synth-pre``), and the routed
+       unit meets the clock by 823.0 ps at the slow corner (``make pnr-ery_pre_frame``).
+   * - Layout of the whole preprocessor
+     - ``ery_l1pre`` has about 103,000 cells, so it is laid out unit by unit, with lane 0
+       standing for the eight lanes (*Implementation*, "Tower preprocessor"). Paths between its
+       units are covered only by the port budgets of the one constraint file. ``make pnr`` was
+       not run as one command with the preprocessor's tops. Each was run by its own ``make
+       pnr-<unit>``, and the netlist tests by ``make gate-sim-pre``.
 
 Mutants
 -------
@@ -390,9 +398,11 @@ Tower preprocessor
      - The unit tests compare every result with the exact fixed-point rules. The accuracy
        targets of *Algorithm specification*, "Tower preprocessor", against the float model are
        not measured by them.
-   * - Synthesis and layout of the lane
-     - The lane was synthesized alone as lane 0 only (``make synth-pre-ery_pre_lane``). It has not
-       been laid out, and no netlist of it has been proved equal to the RTL.
+   * - Layout of the lane
+     - Only lane 0 is laid out, through the wrapper ``ery_pre_lane_zero``, which brings out
+       its own results alone (``make pnr-ery_pre_lane_zero``). With the lane itself as the
+       top, the result bits of the seven other lanes are undriven output ports, and the
+       equivalence checker gives no answer on them.
    * - Design-rule read
      - The design-rule read of the lane alone reports the elements of the seven other lanes
        on the result interface as undriven, since each lane drives only its own. The read of
@@ -429,7 +439,11 @@ Tower preprocessor
      - The chain cases need the input, frame, register and spy units of the preprocessor, and
        fail on a tree where they are still empty.
    * - Coverage and mutants
-     - No coverage, mutant or netlist run was made for the preprocessor.
+     - No coverage or mutant run was made for the preprocessor.
+   * - Netlist tests of the preprocessor
+     - The netlist of ``make synth-pre`` runs only the start from unknown state and the case
+       ``pre_basic`` (``make gate-sim-pre``). No spy capture, resync, reset under traffic or
+       saturated pulse runs on it.
    * - ADC delay seen by the spy
      - The register file keeps its own copy of the locked ``ADC_DELAY`` for the spy. It takes
        the value held in the cycle before ``PHASE_LOCKED`` rises, which is the cycle of the
@@ -456,5 +470,5 @@ Tower preprocessor
        script and constraint file, by hand: 42,150 cells, 11,569 registers, the clock met by
        46 ps by the layout estimate, on a path from the ``counts.header`` input (with the
        port budget of 500 ps) to a rate counter. No path from ``paddr`` is among the four
-       latest paths reported. No make target synthesizes the preprocessor yet, and it was not laid
-       out.
+       latest paths reported. Laid out by ``make pnr-ery_pre_regs``, the unit meets the clock
+       by 510.1 ps at the slow corner (*Implementation*, "Preprocessor layout").
