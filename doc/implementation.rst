@@ -2140,6 +2140,10 @@ starts unknown, and so does every word of the spy RAM.
    * - ``tb_l1pre`` with the case ``pre_basic`` (160 crossings, 167 core and 164 halo frames
        compared word by word, 198 APB writes, 71 reads, 15 reset cycles checked)
      - Passed
+   * - ``tb_l1pre`` with the case ``pre_spy``, by ``make -o synth-pre gate-sim-pre
+       PRE_GATE_CASE=pre_spy`` on the same netlist (1,500 crossings, 2 captures, 1,713 core and
+       1,710 halo frames, 202 APB writes, 1,164 reads, 18 of them during a later capture)
+     - Passed
 
 The reset test was also run on the RTL of a tree in which the input, frame, register and spy
 units were still empty, and it failed there on unknown controls and on the missing frames.
@@ -2177,5 +2181,5 @@ The following was not run, and it is not counted as passed.
    * - Other cases on the netlists
      - Not run. The block netlist runs only the case ``basic_n3``, the global netlist only
        ``gl_basic`` and the preprocessor netlist only ``pre_basic``, each beside its start from
-       unknown state. No spy capture runs on the preprocessor netlist, since ``pre_basic`` has
-       none.
+       unknown state. ``pre_spy`` was also run once on the preprocessor netlist, outside ``make
+       pnr``.

@@ -442,8 +442,8 @@ Tower preprocessor
      - No coverage or mutant run was made for the preprocessor.
    * - Netlist tests of the preprocessor
      - The netlist of ``make synth-pre`` runs only the start from unknown state and the case
-       ``pre_basic`` (``make gate-sim-pre``). No spy capture, resync, reset under traffic or
-       saturated pulse runs on it.
+       ``pre_basic`` (``make gate-sim-pre``). The spy capture was run on it once with
+       ``PRE_GATE_CASE=pre_spy``. No resync or reset under traffic runs on it.
    * - ADC delay seen by the spy
      - The register file keeps its own copy of the locked ``ADC_DELAY`` for the spy. It takes
        the value held in the cycle before ``PHASE_LOCKED`` rises, which is the cycle of the
