@@ -1958,7 +1958,9 @@ The other shapes map as before. A RAM of at most 64 words and a multiple of 256 
 ``fakeram7_64x256`` macros, one of more than 256 words of 256 bits ``fakeram7_256x256``
 banks, and every other shape is built from registers by the RAM model. The new branch is
 tried after the two earlier ones and takes only 128-word RAMs, and no RAM of the block or of
-the global stage has 128 words. The Liberty file of the macro is in ``MACRO_LIBS`` of
+the global stage has 128 words. ``make synth-l1calo`` on commit 8833e76 gave the macros of the
+release, 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256`` and 3 ``fakeram7_64x256``, and no
+``fakeram7_128x64``. The global stage instantiates no RAM wrapper. The Liberty file of the macro is in ``MACRO_LIBS`` of
 ``syn/flow.mk``, and its LEF and Liberty files are in ``ADDITIONAL_LEFS`` and
 ``ADDITIONAL_LIBS`` of ``syn/config.mk`` through ``ERY_MACROS``.
 
