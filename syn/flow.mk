@@ -6,8 +6,6 @@ SDC ?= syn/ery_l1calo.sdc
 GATE_CASE ?= basic_n3
 GL_GATE_CASE ?= gl_basic
 PRE_GATE_CASE ?= pre_basic
-PRE_TOP := ery_l1pre
-PRE_LIST := rtl/ery_l1pre.f
 EQ_BUDGET_S ?= 3600
 
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
