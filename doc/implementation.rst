@@ -1967,8 +1967,9 @@ release, 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256`` and 3 ``fakeram7_64x25
 Preprocessor synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-pre`` (``IMPL_CORES=4``, run by ``make gate-sim-pre``) on
-commit 8833e76. The whole preprocessor meets the clock by 53 ps by the layout estimate. The
+The figures come from ``make synth-pre`` (``IMPL_CORES=3``, run by ``make gate-sim-pre``) on
+commit f9e884a. An earlier run on commit 8833e76, before a change of the spy's word layout that
+keeps its function, gave the same figures. The whole preprocessor meets the clock by 53 ps by the layout estimate. The
 latest path runs from the launch register of ``ery_pre_frame`` (``u_frame.launch_q[8]``, which
 drives 65 loads) into the CRC of the header word (``u_frame.core_crc_q[13]``). The routed
 ``ery_pre_frame`` meets the clock by 823.0 ps at the slow corner (see Preprocessor layout).
@@ -2020,14 +2021,14 @@ Preprocessor layout
 ~~~~~~~~~~~~~~~~~~~
 
 Each row comes from its own ``make pnr-<unit>`` with ``IMPL_CORES=3``, two at a time. The
-rows of ``ery_pre_lane_zero`` and ``ery_pre_spy`` were run on commit 2174962, that of
-``ery_pre_regs`` on commit 02af366 and those of ``ery_pre_frame`` and ``ery_pre_input`` on
-commit 9253386. The sources of each unit, the constraint file and the flow configuration are
-the same in these commits and in commit 8833e76. ``syn/pnr_summary.py`` over the five folders
-gives 5 of 5 tops passing. The columns are those of the Layout table. The dies of the lane,
-the register file and the frame unit are sized for their pins, 4,648, 4,773 and 4,937 port
-bits, most of them the settings interface. Their cores (17,898, 18,991 and 20,416 um2) are
-therefore far larger than their cells need.
+row of ``ery_pre_lane_zero`` was run on commit 2174962, that of ``ery_pre_regs`` on commit
+02af366, those of ``ery_pre_frame`` and ``ery_pre_input`` on commit 9253386 and that of
+``ery_pre_spy`` on commit f9e884a. The sources of each unit, the constraint file and the flow
+configuration are the same in its commit and in commit f9e884a. ``syn/pnr_summary.py`` over
+the five folders gives 5 of 5 tops passing. The columns are those of the Layout table. The
+dies of the lane, the register file and the frame unit are sized for their pins, 4,648, 4,773
+and 4,937 port bits, most of them the settings interface. Their cores (17,898, 18,991 and
+20,416 um2) are therefore far larger than their cells need.
 
 .. list-table::
    :header-rows: 1
@@ -2113,7 +2114,7 @@ therefore far larger than their cells need.
      - 11.5 / 0.0
      - 0
      - 0
-     - 41
+     - 48
      - pass
      - equivalent
 
@@ -2122,7 +2123,7 @@ The area of ``ery_pre_spy`` includes its two macros, 688 um2 by their Liberty ar
 Preprocessor netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-pre`` of commit 8833e76 was simulated by ``make gate-sim-pre``
+The netlist of ``make synth-pre`` of commit f9e884a was simulated by ``make gate-sim-pre``
 with the ASAP7 cell models and the macro model of ``syn/sim``, without timing. Every register
 starts unknown, and so does every word of the spy RAM.
 
