@@ -46,7 +46,16 @@ GLOBAL_UNIT_FILES = {
     "gl_regs": ("ery_gl_regs.sv",),
 }
 
-BLOCKS = {"calo": UNIT_FILES, "global": GLOBAL_UNIT_FILES}
+# Units of the tower preprocessor, a block of its own
+PRE_UNIT_FILES = {
+    "pre_input": ("ery_pre_input.sv",),
+    "pre_lane": ("ery_pre_lane.sv", "ery_pre_taps.sv", "ery_pre_peak.sv", "ery_pre_product.sv"),
+    "pre_frame": ("ery_pre_frame.sv",),
+    "pre_regs": ("ery_pre_regs.sv",),
+    "pre_spy": ("ery_pre_spy.sv",),
+}
+
+BLOCKS = {"calo": UNIT_FILES, "global": GLOBAL_UNIT_FILES, "pre": PRE_UNIT_FILES}
 
 # The test that should catch a fault in each unit. Units with their own testbench use a unit
 # test; the others use a top-level case with the bound checkers where one exists.
@@ -72,6 +81,11 @@ UNIT_TEST = {
     "gl_decide": "gl_soak",
     "gl_frame": "gl_soak",
     "gl_regs": "gl_soak",
+    "pre_input": "pre_frame_basic",
+    "pre_lane": "pre_lane_random",
+    "pre_frame": "pre_frame_basic",
+    "pre_regs": "pre_regs_all_1",
+    "pre_spy": "pre_regs_spy",
 }
 
 CONTROL_WORDS = {

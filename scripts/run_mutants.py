@@ -22,7 +22,7 @@ PROOF_KINDS = (".eqy", ".cut")
 WORK = "build/mutants"
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status")
 DEFAULT_LISTS = ("dv/tests.txt", "dv/unit/*/tests.txt", "dv/tb/tests.txt",
-                 "dv/tb/tests_global.txt", "dv/tests/extra_mutant_tests.txt")
+                 "dv/tb/tests_global.txt", "dv/tb/tests_pre.txt", "dv/tests/extra_mutant_tests.txt")
 MAX_WAIVERS = 2
 COPIED = ("rtl", "dv")
 
@@ -113,10 +113,11 @@ def read_tests(path, tests, seen):
                            "seed": words[3], "args": words[4:]}
 
 
-# Vector folder of a case: +case for the instance, +glcase for the global stage
+# Vector folder of a case: +case for the instance, +glcase for the global stage, +precase for the
+# preprocessor
 def case_of(test):
     return next((arg.split("=", 1)[1] for arg in test["args"]
-                 if arg.startswith(("+case=", "+glcase="))), None)
+                 if arg.startswith(("+case=", "+glcase=", "+precase="))), None)
 
 
 # Global testbenches compare with the expected frames themselves, so only instance cases go to
