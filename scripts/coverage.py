@@ -22,6 +22,7 @@ KNOWN = "dv/known_failures.txt"
 TARGET = 90.0
 MEASURED = re.compile(r"^rtl/(?!chk/)[^/]+\.sv$")
 GLOBAL_FILE = re.compile(r"^rtl/(ery_gl_[^/]+|ery_l1global)\.sv$")
+PRE_FILE = re.compile(r"^rtl/(ery_pre_[^/]+|ery_l1pre)\.sv$")
 
 # Each part is measured on its own runs only, so that neither pads the other's files. The shared
 # modules that the global stage reuses (ery_link_timer, ery_ro_counter, ery_trig_rom,
@@ -29,11 +30,14 @@ GLOBAL_FILE = re.compile(r"^rtl/(ery_gl_[^/]+|ery_l1global)\.sv$")
 PARTS = {
     "instance": {
         "title": "ery_l1calo",
-        "lists": ["dv/tb/tests.txt", *(name for name in UNIT_LISTS if not name.startswith("dv/unit/gl_"))],
+        "lists": ["dv/tb/tests.txt",
+                  *(name for name in UNIT_LISTS if not name.startswith(("dv/unit/gl_", "dv/unit/pre_")))],
         "cover": "dv/coverage/cover.f",
         "checkers": None,
-        "files": lambda name: MEASURED.match(name) and not GLOBAL_FILE.match(name),
+        "files": lambda name: MEASURED.match(name) and not GLOBAL_FILE.match(name)
+                              and not PRE_FILE.match(name),
         "indexed": [],
+        "left_out": {},
     },
     "global": {
         "title": "ery_l1global",
@@ -55,11 +59,29 @@ PARTS = {
             (re.compile(r"^cover: input (\d+) absent (\d+), cut (\d+)$", re.MULTILINE), "g_input",
              ("input_absent", "input_cut")),
         ],
+        "left_out": {},
+    },
+    "preprocessor": {
+        "title": "ery_l1pre",
+        "lists": ["dv/tb/tests_pre.txt",
+                  *(name for name in UNIT_LISTS if name.startswith("dv/unit/pre_"))],
+        "cover": "dv/coverage/cover_pre.f",
+        "checkers": "rtl/chk/pre_checkers.f",
+        "files": lambda name: PRE_FILE.match(name),
+        "indexed": [
+            (re.compile(r"^cover: channel (\d+) isolated pulses (\d+)$", re.MULTILINE), "g_channel",
+             ("pre_isolated_pulse",)),
+            (re.compile(r"^cover: cut at beat (\d+) frames (\d+)$", re.MULTILINE), "g_cut",
+             ("pre_frame_cut",)),
+        ],
+        # The chain testbench is left out: its 24 preprocessors and one instance take far longer
+        # to build than every other preprocessor model together, and tb_l1pre runs the same RTL
+        "left_out": {"tb_chain": "24 preprocessors and one instance in one model"},
     },
 }
 DEFAULT_LISTS = [name for part in PARTS.values() for name in part["lists"]]
 # Plusargs that name a folder of vectors
-CASE_ARGUMENTS = ("+case=", "+glcase=", "+ring=")
+CASE_ARGUMENTS = ("+case=", "+glcase=", "+ring=", "+precase=")
 RING_INSTANCES = 6
 # Ternary arms share a line with their statement, so they count as branches only
 LINE_KINDS = {"line"}
@@ -68,7 +90,8 @@ BRANCH_ARMS_WITH_LINES = {"if", "else"}
 COMPILE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # Counterparts of the simulator options a test line can ask for with @name. Random reset here
 # also reaches the testbench's own variables, not only the design.
-RUN_OPTIONS = {"random-init": ["+verilator+rand+reset+2"], "gl-random-init": ["+verilator+rand+reset+2"]}
+RUN_OPTIONS = {"random-init": ["+verilator+rand+reset+2"], "gl-random-init": ["+verilator+rand+reset+2"],
+               "pre-random-init": ["+verilator+rand+reset+2"]}
 
 
 def log(text):
@@ -86,6 +109,9 @@ def part_of(path):
     if name in PARTS["global"]["lists"] or name.startswith("dv/unit/gl_") \
             or re.match(r"dv/tb/tests_(global|chip)", name):
         return "global"
+    if name in PARTS["preprocessor"]["lists"] or name.startswith("dv/unit/pre_") \
+            or re.match(r"dv/tb/tests_pre", name):
+        return "preprocessor"
     return "instance"
 
 
@@ -109,6 +135,11 @@ def read_tests(paths):
             for option in options:
                 if option not in RUN_OPTIONS:
                     raise Failure(f"{path}:{number}: option @{option} has no coverage-build counterpart")
+            part = part_of(path)
+            if words[2] in PARTS[part]["left_out"]:
+                log(f"{path}:{number}: {words[0]} runs {words[2]}, which the {part} part leaves out "
+                    f"({PARTS[part]['left_out'][words[2]]})")
+                continue
             tests.append({
                 "name": words[0],
                 "list": words[1],
@@ -116,7 +147,7 @@ def read_tests(paths):
                 "seed": words[3],
                 "options": options,
                 "plusargs": [word for word in words[4:] if not word.startswith("@")],
-                "part": part_of(path),
+                "part": part,
             })
     names = [test["name"] for test in tests]
     twice = sorted({name for name in names if names.count(name) > 1})
@@ -788,9 +819,11 @@ def measure_part(part, tests, instrumented, merged, rules, out):
     if spec["checkers"]:
         checker_points = checker_labels(spec["checkers"])
         left_off = read_left_off()
-        stale = sorted(where for item, where in left_off.items() if item not in checker_points)
+        every_point = {item for other in PARTS.values() if other["checkers"]
+                       for item in checker_labels(other["checkers"])}
+        stale = sorted(where for item, where in left_off.items() if item not in every_point)
         if stale:
-            raise Failure(f"entries of {LEFT_OFF} name no cover property of {spec['checkers']}: "
+            raise Failure(f"entries of {LEFT_OFF} name no cover property of any checker list: "
                           + ", ".join(stale))
         missed += report_checker_cover(checker_points, placed, left_off)
     return {
@@ -805,7 +838,7 @@ def main():
     parser.add_argument("lists", nargs="*", default=DEFAULT_LISTS,
                         help="test lists to run; a list of the global stage counts in its part")
     parser.add_argument("--part", choices=["all", *PARTS], default="all",
-                        help="run and report one part only, the instance or the global stage")
+                        help="run and report one part only: the instance, the global stage or the preprocessor")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test run")

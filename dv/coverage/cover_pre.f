@@ -1,0 +1,1 @@
+dv/coverage/cover_pre.sv
