@@ -9,7 +9,7 @@ BUDGET=${ERY_PROOF_BUDGET:-900}
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  ids=(M03 M17 M28 M33 M43 M52 M57 M66 M68 M80)
+  ids=(M03 M17 M28 M33 M43 M52 M57 M66 M68 M80 M107 M115 M119)
 fi
 failed=()
 
