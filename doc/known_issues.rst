@@ -16,8 +16,8 @@ Failing tests
 -------------
 
 In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
-below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
-survivor.
+below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records one
+survivor, M97, given under *Mutants* below.
 
 Implementation
 --------------
@@ -86,9 +86,26 @@ Mutants
    * - Start state of the mutant proofs
      - The equivalence checker's proofs (M28, M43, M52, M68) start both designs with one reset
        cycle and give registers without a reset the same contents in both. The eqy proofs
-       (M03, M33, M57, M66, M80) start every register at zero. No proof covers unreset
+       (M03, M33, M57, M66, M80, M107, M115, M119) start every register at zero. No proof covers unreset
        registers that power up differently in the two designs, such as the frame entries of
        M66.
+   * - M97 survives
+     - M97 makes the near entry of the preprocessor's frame queue take every pushed frame. It
+       differs from the product only when a frame is pushed while the near entry still waits
+       for its beat 0. Expected frames are at least 10 cycles apart, so that needs an
+       ``ADC_DELAY`` of 11 or more, and the register refuses values above 9. No test with a compliant APB master
+       can therefore kill it. It is not equivalent at the input unit's ports, where eqy found the
+       frame start and tag differing with a delay above 9, and a proof under the assumption of a
+       delay of at most 9 was not made. It is listed in ``dv/known_failures.txt``, so ``make
+       mutants`` reports it as known.
+   * - Unused far entry of the frame queue
+     - For the same reason the far entry of the queue in ``ery_pre_input`` is never loaded in
+       any run. ``make coverage`` reports its three lines and three branches as not reached.
+   * - Block settings written from the access phase
+     - The register file of the preprocessor checks ``ADC_DELAY`` and ``ORBIT_LENGTH`` on the
+       setup phase's ``pwdata`` and writes the access phase's. A master that changes ``pwdata``
+       between the two phases, against the APB protocol, can set a value that the register
+       refuses, such as an ``ADC_DELAY`` of 10 to 15.
    * - M58 in the old line's form
      - M58 carries the fault of the removed row M12, but the window mask that M12 swapped now
        lies in a select without a ternary. M58 puts M12's faulty text on the line that forms
@@ -117,13 +134,6 @@ Verification limits
        tests, the APB and reset cases of the single-instance testbench, every global case, and
        the unit testbenches of the RAM access, the readout and the global sums were run.
        Synthesis, layout, coverage, the mutant run and a whole ``make test`` were not run again.
-   * - Mutant rows on moved lines
-     - Rows M30 and M89 name lines of ``rtl/ery_apb_port.sv``, and rows M73 to M76 lines of
-       ``rtl/ery_gl_sums.sv``, that releases 2.2 and 1.2 moved. The line of M74, the clear of
-       the sums unit's mark at a menu load, is gone, because the mark is now taken from the
-       beats in the cycle before the sums read it. Until the table follows these lines,
-       ``make mutants`` reports the six rows as dropped, because their text is not on the named
-       line.
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
@@ -428,8 +438,9 @@ Tower preprocessor
    * - Chain testbench: needs the whole preprocessor
      - The chain cases need the input, frame, register and spy units of the preprocessor, and
        fail on a tree where they are still empty.
-   * - Coverage and mutants
-     - No coverage, mutant or netlist run was made for the preprocessor.
+   * - Coverage and netlist runs
+     - No netlist run was made for the preprocessor. The chain cases are not part of
+       ``make coverage`` (``doc/coverage.rst``).
    * - ADC delay seen by the spy
      - The register file keeps its own copy of the locked ``ADC_DELAY`` for the spy. It takes
        the value held in the cycle before ``PHASE_LOCKED`` rises, which is the cycle of the

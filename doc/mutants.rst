@@ -9,10 +9,11 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 86 mutants, one a row, from eight draws of
+The table ``dv/mutants/mutants.tsv`` holds 116 mutants, one a row, from nine draws of
 ``scripts/draw_mutants.py`` and five rows that carry earlier faults again. The first seven
-draws cover the units of ``ery_l1calo``, and the eighth covers the global stage
-``ery_l1global`` (see The global stage, below). The first draw gave
+draws cover the units of ``ery_l1calo``, the eighth covers the global stage ``ery_l1global``
+(see The global stage, below) and the ninth the tower preprocessor ``ery_l1pre`` (see The
+tower preprocessor, below). The first draw gave
 M01 to M30 and was committed before any mutant was run. When the seed finder, the e/gamma
 finder and the pileup were rebuilt with fewer pipeline stages, the lines of M11 to M15 were
 gone, so those rows left the table. Their faults came back later as M57 to M61 (below). A
@@ -128,7 +129,7 @@ class, on the line that now does the old line's job. Their test is the one the o
    * - Column
      - Contents
    * - ``id``
-     - Name of the mutant (``M01`` to ``M91``, without M11 to M15, whose faults M57 to M61
+     - Name of the mutant (``M01`` to ``M121``, without M11 to M15, whose faults M57 to M61
        carry)
    * - ``unit``, ``file``, ``line``
      - Unit and source line that carry the fault
@@ -152,11 +153,12 @@ The draw works as follows:
    stream made from SHA-256 of a fixed seed (``erinys-jet-mutants-1`` for the first draw,
    ``erinys-jet-mutants-2`` for the second, ``erinys-jet-mutants-3`` for the third,
    ``erinys-jet-mutants-4`` for the fourth, ``erinys-jet-mutants-5`` for the fifth,
-   ``erinys-jet-mutants-6`` for the sixth, ``erinys-jet-mutants-7`` for the seventh and
-   ``erinys-jet-mutants-8`` for the eighth), so each draw can be repeated exactly.
+   ``erinys-jet-mutants-6`` for the sixth, ``erinys-jet-mutants-7`` for the seventh,
+   ``erinys-jet-mutants-8`` for the eighth and ``erinys-jet-mutants-9`` for the ninth), so
+   each draw can be repeated exactly.
 3. The shuffled lines are taken in order, at most one per unit and class in the first pass,
    two in the second and so on, until the draw has its number of control and datapath lines:
-   15 of each in the first and eighth draws, 3 of each in the second (``--per-class 3``) and
+   15 of each in the first, eighth and ninth draws, 3 of each in the second (``--per-class 3``) and
    2 of each in the third to seventh. Lines that carry a row already are skipped, and new rows are numbered
    after the highest id.
 4. Each line gets the first operator of the fixed list below that applies to it.
@@ -280,7 +282,7 @@ failed nor as a waiver. A row is set to ``equivalent`` only after its proof has 
 Run the proofs from the repository root with ``make mutant-proofs``, which calls
 ``dv/mutants/proofs/run.sh``::
 
-    make mutant-proofs                  # M03, M17, M28, M33, M43, M52, M57, M66, M68 and M80
+    make mutant-proofs                  # every proof, M03 to M119
     make mutant-proofs PROOFS="M28 M57" # named proofs only
 
 The script makes the mutated copies with ``scripts/run_mutants.py --copy-only``, runs each
@@ -376,7 +378,8 @@ equivalent, in under 30 s.
 Proofs with eqy
 ~~~~~~~~~~~~~~~
 
-M03, M33, M57, M66 and M80 are proved with eqy. The equivalence checker, run by hand on M03
+M03, M33, M57, M66, M80, M107, M115 and M119 are proved with eqy (the last three under Proofs
+of the preprocessor draw). The equivalence checker, run by hand on M03
 and M33 with the claim of the proofs at a cut and at the same ports as their eqy proofs, gave
 no answer within its 900 s budget on either, nor did it on M66 and M80 (below). Each eqy proof
 is set up as follows:
@@ -786,6 +789,23 @@ changed files (M62 to M67, M72 to M76, M79, M80 and M82 to M91) then closed with
 M66 and M80 counted equivalent. Both rows were proved again on their present lines, as given
 under Proofs of the global draw.
 
+Releases 2.2 and 1.2 moved the lines of six rows again. M30 and M89 name the same text further
+down ``rtl/ery_apb_port.sv`` (lines 83 and 102), and M73, M75 and M76 the same text further up
+``rtl/ery_gl_sums.sv`` (lines 205, 280 and 367). The line of M74 is gone: the sums unit no
+longer keeps the crossing's new-menu mark from beat 0 and clears it at a menu load, but delays
+the mark of the beats by one cycle, so that it is the mark of beat 9 when the sums read it.
+The clear at a load is now the ``&& !menu.load`` term of that register,
+``score_new_menu <= beats.new_menu && !menu.load``, and M74 moves there with its operator:
+the condition of the clear, ``menu.load``, is inverted, which gives
+``beats.new_menu && !(!(menu.load))``. Like M58, M74 is therefore a row whose new text is the
+old operator applied to one term of the present line. ``gl_sums_random`` never loads a menu,
+so the row names ``gl_switch_load_beat9``, the global case that loads the active menu in the
+cycle of beat 9. The load at beat 0, whose fault survived every global case, is gone with
+the old line. ``make mutants MUTANTS="M30 M73 M74 M75 M76 M89" JOBS=2`` closed with 6 passed
+and 0 failed in 53 s. M74 was killed by the condition unit's checker (a sums stage that reads
+a menu other than its crossing's), M30 by the readout checker, M89 by the global register
+checker, and M73, M75 and M76 by the reference of ``gl_sums_random``.
+
 .. list-table::
    :header-rows: 1
 
@@ -951,3 +971,186 @@ value on each side, so the failure says nothing about the mutant. The equivalenc
 also run by hand with the same script on two mutants that tests kill, M71 at the cut of M68
 and M64 (the reset value of the input queue's next tag) at the cut of M66. It found M71 not
 equivalent in 48 s and M64 in 117 s.
+
+The tower preprocessor
+----------------------
+
+The ninth draw added M92 to M121 over the units of the preprocessor. Run it with::
+
+    python3 scripts/draw_mutants.py --add --block pre --seed erinys-jet-mutants-9 --per-class 15
+
+``--block pre`` takes the candidate lines from the preprocessor's units alone. The top
+``ery_l1pre`` only connects its units and has no candidate line. The draw was committed before
+any of its rows was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test named by the draw
+   * - ``pre_input``
+     - ``ery_pre_input.sv``
+     - ``pre_frame_basic``
+   * - ``pre_lane``
+     - ``ery_pre_lane.sv``, ``ery_pre_taps.sv``, ``ery_pre_peak.sv``, ``ery_pre_product.sv``
+     - ``pre_lane_random``
+   * - ``pre_frame``
+     - ``ery_pre_frame.sv``
+     - ``pre_frame_basic``
+   * - ``pre_regs``
+     - ``ery_pre_regs.sv``
+     - ``pre_regs_all_1``
+   * - ``pre_spy``
+     - ``ery_pre_spy.sv``
+     - ``pre_regs_spy``
+
+Each unit has a unit testbench with its bound checkers, and the draw names the broadest test
+of it. ``pre_frame_basic`` runs the input and frame units together, with random strobes, ADC
+delays, frame faults and resyncs. ``pre_lane_random`` compares the eight lanes with the
+testbench's own model of the algorithm. ``pre_regs_all_1`` and ``pre_regs_spy`` drive the
+register and spy units through the APB bus model. The shared modules that the preprocessor
+reuses (the crossing timer, the CRC, the counters, the RAM and the APB port) stay in the
+readout and link receiver units of the block's draws.
+
+The preprocessor's units have 533 candidate lines. The preprocessor is a third top with its own
+ports, test lists and checkers, so the block rule applies to it as it did to the global stage:
+30 rows, 15 of each class.
+
+Results of the preprocessor draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutants MUTANTS="M92 ... M121" JOBS=2`` with the tests that the draw named closed with
+25 passed and 5 failed, in 12 s of mutant runs. The five survivors were M92, M97, M107, M115
+and M119.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Outcome
+   * - M92
+     - The input unit takes ``ADC_DELAY`` in every cycle but the lock, in place of at the lock
+       only. ``pre_frame_basic`` changes the delay only while unlocked.
+     - Killed by the input checker in ``pre_adc_delay0`` (a beat outside the slots of the
+       expected frames), which writes the delay while the phase is locked. The row names it.
+   * - M97
+     - The near entry of the frame queue takes every pushed frame, and keeps counting down
+       only while a frame waits in it and none is pushed.
+     - No test with a compliant bus can kill it (below). Listed in ``dv/known_failures.txt`` and in
+       ``doc/known_issues.rst``.
+   * - M107
+     - Reset value of ``good_q``, the good flag of the frame being sent
+     - Proved equivalent (below)
+   * - M115
+     - Reset value of ``phase_locked_q``, the register file's copy of the phase lock
+     - Proved equivalent (below)
+   * - M119
+     - Reset value of ``read_part``, the part of a pending spy read
+     - Proved equivalent (below)
+
+Before the proofs each survivor was also run against other cases and unit tests, from a
+temporary table with ``scripts/run_mutants.py --table``. M92 survived 13 of the 14 it was given
+and was killed only by ``pre_adc_delay0``. M107 survived ``pre_frame_reset``,
+``pre_reset_traffic`` and both random-start cases of those, M115 survived
+``pre_reset_traffic``, ``pre_regs_all_2`` and both random-start cases, and M119 survived
+``pre_spy``, ``pre_regs_spy_2`` and ``pre_reset_traffic_random_init``. M97 survived all 41
+tests of ``dv/tb/tests_pre.txt`` and ``dv/unit/pre_*/tests.txt`` outside the chain testbench.
+
+M97 differs from the product only when a frame is pushed while the near entry still waits
+for its beat 0. A frame pushed at crossing start ``S`` waits ``ADC_DELAY`` cycles, and the
+next frame is expected only when its beat 0 is at least 10 cycles after this one, so a second
+push within the wait needs an ``ADC_DELAY`` of 11 or more. The register refuses values above 9,
+so with a compliant APB master no test can kill M97. It is not equivalent at the ports of the
+input unit: eqy at those ports found the frame start and its tag differing with an
+``ADC_DELAY`` above 9. The register checks the value in the setup phase and writes the data of
+the access phase, so a master that changes ``pwdata`` between the phases, against the
+protocol, can reach it too. No proof under the assumption of a delay of at most 9 was made, so
+M97 stays a known survivor. The same argument leaves the far entry of the queue unreached in
+``make coverage`` (``doc/coverage.rst``).
+
+Proofs of the preprocessor draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs are eqy proofs, set up as under Proofs with eqy, each through a wrapper with plain
+ports in ``dv/mutants/proofs/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Cut and wrapper
+     - Registers left out of matching, and why the ports do not show the fault
+   * - M107
+     - ``ery_pre_frame`` (``ery_pre_frame_ports.sv``)
+     - ``good_q``, ``sending_q``, and the payload, words, trailer flag and CRC logic built
+       from them. ``good_q`` is read only by the payload, which reaches the links and the CRCs
+       only while ``sending_q`` is set. ``sending_q`` resets to zero and is set by a launch,
+       which loads ``good_q`` in the same cycle.
+   * - M115
+     - ``ery_pre_regs`` with the crossing timer of the input unit that drives its lock
+       status (``ery_pre_regs_timer_ports.sv``)
+     - ``phase_locked_q``, ``locked_delay`` and the status word in the register file, the
+       lock status and every register of the timer. The copy is read only to find the rising
+       edge of the lock, and the timer's lock is low in the first cycle after a reset, so the
+       edge is never seen there. The timer is inside the cut, because at the register file's
+       own ports the lock is a free input.
+   * - M119
+     - ``ery_pre_spy`` (``ery_pre_spy_ports.sv``), with its RAM as a box, everted
+     - ``read_part``, ``read_pending``, ``read_now``, ``read_zero`` and ``reading``.
+       ``read_part`` is read only while ``reading`` is set, which follows a pending read, and
+       every read request loads ``read_part`` as it sets the pending flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Result of ``dv/mutants/proofs/run.sh``
+   * - M107
+     - Proved, 80 of 80 partitions, in 111 s with 1 job (``run.sh M107``)
+   * - M115
+     - Proved, 578 of 578 partitions, in 367 s with 2 jobs (``run.sh M115``). Most
+       partitions are the settings and counters of the register file, each under a second.
+   * - M119
+     - Proved, 44 of 44 partitions, in 29 s with 1 job (``run.sh M119``)
+
+The first tries of the three proofs failed on their set-up, not on the mutants, and were
+mended as follows. The M119 proof first matched ``read_now``, so ``reading`` had a free input.
+The M107 proof first matched the CRC unit's inner nets, which carry the payload combinationally
+and differ in the mutant after a reset without reaching a port. The M115 proof first matched
+the status word, whose lock bit then entered the partition of the spy's crossing ID as a free
+input. No proof of this draw was run by hand on a design with a fault that the ports show.
+
+With the three proofs recorded, ``scripts/run_mutants.py --only M92 ... M121 --jobs 2
+--record`` closed with 26 passed, 0 failed, M107, M115 and M119 proved equivalent and M97
+reported as a known survivor, in 20 s. No row of the draw is waived, and the two waivers of the
+table stay M17 and M25. A whole ``make mutants`` over all 116 rows was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Killed
+     - Proved equivalent
+     - Survived
+   * - pre_input
+     - M92, M93, M94, M95, M96
+     -
+     - M97
+   * - pre_lane
+     - M98, M99, M100, M101, M102, M103
+     -
+     -
+   * - pre_frame
+     - M104, M105, M106, M108, M109
+     - M107
+     -
+   * - pre_regs
+     - M110, M111, M112, M113, M114
+     - M115
+     -
+   * - pre_spy
+     - M116, M117, M118, M120, M121
+     - M119
+     -
