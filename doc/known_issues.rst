@@ -128,12 +128,14 @@ Verification limits
        database. The global merge proof has not been seen to fail so, but the same race can
        give it a task with no status, which ``make formal`` counts as a failure.
    * - Figures of releases 2.2 and 1.2
-     - The figures of the README and of the implementation, coverage and mutant documents were
-       measured on releases 2.1 and 1.1. Releases 2.2 and 1.2 change the APB port unit and the
+     - The figures of the README and of the implementation and mutant documents were measured
+       on releases 2.1 and 1.1. Releases 2.2 and 1.2 change the APB port unit and the
        new-menu mark of the global sums unit. For them ``make lint``, ``make elab``, the model
        tests, the APB and reset cases of the single-instance testbench, every global case, and
        the unit testbenches of the RAM access, the readout and the global sums were run.
-       Synthesis, layout, coverage, the mutant run and a whole ``make test`` were not run again.
+       ``make coverage`` was run again on them (``doc/coverage.rst``), and ``make mutants`` on
+       the six rows of the changed lines. Synthesis, layout, a whole ``make mutants`` and a whole
+       ``make test`` were not run again.
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
