@@ -1183,5 +1183,6 @@ and after the chain's changes alike. ``basic_n3``, ``basic_n3_chk``,
 passed on the changed instance harness. A run of the chain testbench against a wrong lag, a wrong
 expected frame and a wrong expected preprocessor word failed each time, as it must.
 ``ADC_DELAY`` 1 to 8, transport delay and resets or resyncs in a chain were not run.
-The model tests passed, except ``test_pre_isolation.py``. No coverage, mutant or netlist run was
-made for the preprocessor.
+The model tests passed, except ``test_pre_isolation.py``. No netlist run was made for the
+preprocessor. Its coverage is given in *Coverage*, section "Measured figures", and its
+mutants in *Mutation testing*, section "The tower preprocessor".
