@@ -1234,8 +1234,9 @@ and after the chain's changes alike. ``basic_n3``, ``basic_n3_chk``,
 passed on the changed instance harness. A run of the chain testbench against a wrong lag, a wrong
 expected frame and a wrong expected preprocessor word failed each time, as it must.
 ``ADC_DELAY`` 1 to 8, transport delay and resets or resyncs in a chain were not run.
-The model tests passed, except ``test_pre_isolation.py``. No coverage, mutant or netlist run was
-made for the preprocessor.
+The model tests passed, except ``test_pre_isolation.py``. The netlist tests of the preprocessor
+are given in *Implementation*, its coverage in *Coverage*, section "Measured figures", and its
+mutants in *Mutation testing*, section "The tower preprocessor".
 
 With the cases from ``pre_spy_rearm`` to ``pre_random`` added, every ``pre_`` case was generated
 again and the whole of ``dv/tb/tests_pre.txt`` (31 lines, the chain cases and the four
