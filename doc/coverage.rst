@@ -884,12 +884,6 @@ Uncovered items
        zero. No case uses these values.
      - A top-level case with ``instance_id`` 6 or 7 and energy in the region, with Ex and Ey
        of zero expected from the model
-   * - ``ery_pre_input.sv``, far entry of the frame queue (three lines, and the branches of
-       lines 253, 254 and 264)
-     - A frame is pushed while the near entry still waits only with an ``ADC_DELAY`` of 11
-       or more, and the register refuses values above 9. The mutant M97 on the same lines
-       survives for this reason (``doc/mutants.rst``).
-     - None with a compliant APB master
    * - ``ery_pre_frame.sv``, arm of ``BANKS > 1``
      - ``BANKS`` is 1 at the present depths, so the select of two alternating stores is
        constant

@@ -16,8 +16,8 @@ Failing tests
 -------------
 
 In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
-below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records one
-survivor, M97, given under *Mutants* below.
+below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
+survivor.
 
 Implementation
 --------------
@@ -97,18 +97,6 @@ Mutants
        (M03, M33, M57, M66, M80, M107, M115, M119) start every register at zero. No proof covers unreset
        registers that power up differently in the two designs, such as the frame entries of
        M66.
-   * - M97 survives
-     - M97 makes the near entry of the preprocessor's frame queue take every pushed frame. It
-       differs from the product only when a frame is pushed while the near entry still waits
-       for its beat 0. Expected frames are at least 10 cycles apart, so that needs an
-       ``ADC_DELAY`` of 11 or more, and the register refuses values above 9. No test with a compliant APB master
-       can therefore kill it. It is not equivalent at the input unit's ports, where eqy found the
-       frame start and tag differing with a delay above 9, and a proof under the assumption of a
-       delay of at most 9 was not made. It is listed in ``dv/known_failures.txt``, so ``make
-       mutants`` reports it as known.
-   * - Unused far entry of the frame queue
-     - For the same reason the far entry of the queue in ``ery_pre_input`` is never loaded in
-       any run. ``make coverage`` reports its three lines and three branches as not reached.
    * - Block settings written from the access phase
      - The register file of the preprocessor checks ``ADC_DELAY`` and ``ORBIT_LENGTH`` on the
        setup phase's ``pwdata`` and writes the access phase's. A master that changes ``pwdata``

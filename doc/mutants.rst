@@ -9,11 +9,11 @@ under ``build/mutants/<id>/``, never to the product sources.
 The table
 ---------
 
-The table ``dv/mutants/mutants.tsv`` holds 116 mutants, one a row, from nine draws of
+The table ``dv/mutants/mutants.tsv`` holds 117 mutants, one a row, from ten draws of
 ``scripts/draw_mutants.py`` and five rows that carry earlier faults again. The first seven
 draws cover the units of ``ery_l1calo``, the eighth covers the global stage ``ery_l1global``
-(see The global stage, below) and the ninth the tower preprocessor ``ery_l1pre`` (see The
-tower preprocessor, below). The first draw gave
+(see The global stage, below) and the ninth and tenth the tower preprocessor ``ery_l1pre``
+(see The tower preprocessor, below). The first draw gave
 M01 to M30 and was committed before any mutant was run. When the seed finder, the e/gamma
 finder and the pileup were rebuilt with fewer pipeline stages, the lines of M11 to M15 were
 gone, so those rows left the table. Their faults came back later as M57 to M61 (below). A
@@ -1038,8 +1038,8 @@ and M119.
    * - M97
      - The near entry of the frame queue takes every pushed frame, and keeps counting down
        only while a frame waits in it and none is pushed.
-     - No test with a compliant bus can kill it (below). Listed in ``dv/known_failures.txt`` and in
-       ``doc/known_issues.rst``.
+     - Survived every test that a compliant bus can run (below). The row left the table with the
+       far entry of the queue.
    * - M107
      - Reset value of ``good_q``, the good flag of the frame being sent
      - Proved equivalent (below)
@@ -1058,17 +1058,17 @@ and was killed only by ``pre_adc_delay0``. M107 survived ``pre_frame_reset``,
 ``pre_spy``, ``pre_regs_spy_2`` and ``pre_reset_traffic_random_init``. M97 survived all 41
 tests of ``dv/tb/tests_pre.txt`` and ``dv/unit/pre_*/tests.txt`` outside the chain testbench.
 
-M97 differs from the product only when a frame is pushed while the near entry still waits
-for its beat 0. A frame pushed at crossing start ``S`` waits ``ADC_DELAY`` cycles, and the
-next frame is expected only when its beat 0 is at least 10 cycles after this one, so a second
-push within the wait needs an ``ADC_DELAY`` of 11 or more. The register refuses values above 9,
-so with a compliant APB master no test can kill M97. It is not equivalent at the ports of the
-input unit: eqy at those ports found the frame start and its tag differing with an
-``ADC_DELAY`` above 9. The register checks the value in the setup phase and writes the data of
-the access phase, so a master that changes ``pwdata`` between the phases, against the
-protocol, can reach it too. No proof under the assumption of a delay of at most 9 was made, so
-M97 stays a known survivor. The same argument leaves the far entry of the queue unreached in
-``make coverage`` (``doc/coverage.rst``).
+M97 differed from the product only when a frame was pushed while the near entry of the input
+unit's two-entry queue still waited for its beat 0. A frame pushed at crossing start ``S``
+waits ``ADC_DELAY`` cycles, and the next frame is expected only when its beat 0 is at least 10
+cycles after this one, so a second push within the wait needs an ``ADC_DELAY`` of 11 or more,
+which the register refuses. The far entry was therefore never loaded, and ``make coverage``
+found its lines unreached. The queue now holds one frame, the input checker asserts that no
+frame is pushed while another waits (``a_one_queued``), and M97 left the table with its line.
+A further draw with seed ``erinys-jet-mutants-10`` and one row of each class added M122 (a lane
+result zeroed to all ones, killed by ``pre_lane_random``) and M123 (the halo link sent when
+either the frame is sent or the halo is enabled, killed by ``pre_frame_basic``), so the
+preprocessor keeps 30 rows drawn by the rule and one more.
 
 Proofs of the preprocessor draw
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1124,8 +1124,9 @@ input. No proof of this draw was run by hand on a design with a fault that the p
 
 With the three proofs recorded, ``scripts/run_mutants.py --only M92 ... M121 --jobs 2
 --record`` closed with 26 passed, 0 failed, M107, M115 and M119 proved equivalent and M97
-reported as a known survivor, in 20 s. No row of the draw is waived, and the two waivers of the
-table stay M17 and M25. A whole ``make mutants`` over all 116 rows was not run.
+reported as a known survivor, in 20 s. After M97 left, ``--only M122 M123 --record`` closed with
+2 passed. No row of the draw is waived, and the two waivers of the
+table stay M17 and M25. A whole ``make mutants`` over all rows was run by ``.ci/run`` (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -1137,13 +1138,13 @@ table stay M17 and M25. A whole ``make mutants`` over all 116 rows was not run.
    * - pre_input
      - M92, M93, M94, M95, M96
      -
-     - M97
+     -
    * - pre_lane
-     - M98, M99, M100, M101, M102, M103
+     - M98, M99, M100, M101, M102, M103, M122
      -
      -
    * - pre_frame
-     - M104, M105, M106, M108, M109
+     - M104, M105, M106, M108, M109, M123
      - M107
      -
    * - pre_regs

@@ -74,15 +74,12 @@ module ery_pre_input
   logic [            1:0] switch_starts_q;
   logic                   switch_due;
 
-  // Frames waiting for beat 0, nearest first
-  logic                   near_valid_q;
-  logic [ADC_DELAY_W-1:0] near_count_q;
-  tag_t                   near_tag_q;
-  logic                   far_valid_q;
-  logic [ADC_DELAY_W-1:0] far_count_q;
-  tag_t                   far_tag_q;
+  // Frame waiting for its beat 0
+  logic                   queued_valid_q;
+  logic [ADC_DELAY_W-1:0] queued_count_q;
+  tag_t                   queued_tag_q;
   logic                   push_now;
-  logic                   near_now;
+  logic                   due_now;
   logic                   begin_frame;
   tag_t                   begin_tag;
 
@@ -229,47 +226,30 @@ module ery_pre_input
     end
   end
 
-  // Queue the expected frames until their beat 0 reaches the input flops in E(n) + 1.
-  // A frame due now (ADC_DELAY 0) bypasses the queue, which is then empty.
+  // Hold the expected frame until its beat 0 reaches the input flops in E(n) + 1
+  // With ADC_DELAY at most 9 a frame is due before the next crossing starts, so one entry is
+  // enough. A frame due now (ADC_DELAY 0) bypasses it.
   assign push_now = expect_frame && delay != '0;
-  assign near_now = near_valid_q && near_count_q == ADC_DELAY_W'(1);
-  assign begin_frame = near_now || (expect_frame && delay == '0);
-  assign begin_tag = near_now ? near_tag_q : push_tag;
+  assign due_now = queued_valid_q && queued_count_q == ADC_DELAY_W'(1);
+  assign begin_frame = due_now || (expect_frame && delay == '0);
+  assign begin_tag = due_now ? queued_tag_q : push_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      near_valid_q <= 1'b0;
-      far_valid_q  <= 1'b0;
-    end else begin
-      if (near_now) begin
-        near_valid_q <= far_valid_q || push_now;
-        far_valid_q  <= far_valid_q && push_now;
-      end else if (push_now) begin
-        near_valid_q <= 1'b1;
-        far_valid_q  <= near_valid_q;
-      end
+      queued_valid_q <= 1'b0;
+    end else if (push_now) begin
+      queued_valid_q <= 1'b1;
+    end else if (due_now) begin
+      queued_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (near_now) begin
-      near_count_q <= far_valid_q ? far_count_q - 1'b1 : delay;
-      near_tag_q   <= far_valid_q ? far_tag_q : push_tag;
-      far_count_q  <= delay;
-      far_tag_q    <= push_tag;
+    if (push_now) begin
+      queued_count_q <= delay;
+      queued_tag_q   <= push_tag;
     end else begin
-      if (push_now && !near_valid_q) begin
-        near_count_q <= delay;
-        near_tag_q   <= push_tag;
-      end else begin
-        near_count_q <= near_count_q - 1'b1;
-      end
-      if (push_now && near_valid_q) begin
-        far_count_q <= delay;
-        far_tag_q   <= push_tag;
-      end else begin
-        far_count_q <= far_count_q - 1'b1;
-      end
+      queued_count_q <= queued_count_q - 1'b1;
     end
   end
 

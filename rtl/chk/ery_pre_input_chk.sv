@@ -37,7 +37,12 @@ module ery_pre_input_chk
     input logic                                         beat_first,
     input logic                                         beat_send,
     input logic [        BCID_W-1:0]                    beat_bcid,
-    input logic [        BCID_W-1:0]                    beat_decision_bcid
+    input logic [        BCID_W-1:0]                    beat_decision_bcid,
+
+    // Frame waiting for its beat 0
+    input logic queued_valid,
+    input logic push_now,
+    input logic due_now
 );
 
   localparam logic [PRE_BEAT_W-1:0] LAST_BEAT = PRE_BEAT_W'(PRE_BEATS - 1);
@@ -298,6 +303,11 @@ module ery_pre_input_chk
   c_load :
   cover property (@(posedge clk) disable iff (!rst_n) set_load);
 
+  // One waiting frame is enough, because a frame is due before the next crossing starts
+  a_one_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) push_now |-> !queued_valid || due_now)
+  else $error("expected frame pushed while another waits for its beat 0");
+
   c_first_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_send
       && beat_bcid < BCID_W'(PRE_LOOKAHEAD));
@@ -330,5 +340,8 @@ bind ery_pre_input ery_pre_input_chk u_pre_input_chk (
     .beat_first(beats.first),
     .beat_send(beats.send),
     .beat_bcid(beats.bcid),
-    .beat_decision_bcid(beats.decision_bcid)
+    .beat_decision_bcid(beats.decision_bcid),
+    .queued_valid(queued_valid_q),
+    .push_now(push_now),
+    .due_now(due_now)
 );
