@@ -1065,6 +1065,8 @@ cycles after this one, so a second push within the wait needs an ``ADC_DELAY`` o
 which the register refuses. The far entry was therefore never loaded, and ``make coverage``
 found its lines unreached. The queue now holds one frame, the input checker asserts that no
 frame is pushed while another waits (``a_one_queued``), and M97 left the table with its line.
+M96, the push of the queue's valid bit, followed its line up the file and was killed again by
+``pre_frame_basic``.
 A further draw with seed ``erinys-jet-mutants-10`` and one row of each class added M122 (a lane
 result zeroed to all ones, killed by ``pre_lane_random``) and M123 (the halo link sent when
 either the frame is sent or the halo is enabled, killed by ``pre_frame_basic``), so the
