@@ -121,8 +121,7 @@ def accuracy_report(pulses, samples, et, settings, decided, printer=print, label
                 if et[side][channel] != 0:
                     miss(f"ET beside it at {side}", pulse, side, et[side][channel],
                          float_et(samples, settings, side, channel))
-        elif samples[m, channel] == pre.SATURATED and \
-                SATURATION_AMPLITUDE <= pulse.amplitude <= 10 * SATURATION_AMPLITUDE:
+        elif samples[m, channel] == pre.SATURATED and pulse.amplitude <= 10 * SATURATION_AMPLITUDE:
             counts["saturated"] += 1
             if et[m][channel] != pre.ET_MAX:
                 miss("saturated pulse not 255", pulse, m, et[m][channel], 0.0)

@@ -39,3 +39,11 @@ def test_float_et_of_standard_pulse():
     pulse = pre_pulses.Pulse(10, 0, 500.0)
     samples = pre_pulses.samples_from(pre_pulses.analog(20, [pulse]))
     assert abs(pre_pulses.float_et(samples, settings, 10, 0) - 100.0) < 0.2
+
+
+def test_saturated_lower_edge():
+    misses, counts = run(8, 13, (973.0, 976.0))
+    print(f"lower edge: {counts['saturated']} pulses with their own sample saturated, "
+          f"{counts['in_time']} below 1023 judged as unsaturated")
+    assert counts["saturated"] > 1000 and counts["in_time"] > 100
+    assert not misses
