@@ -1003,7 +1003,9 @@ The model tests run in ``make test`` with the other model tests:
        strobe in each state, a strobe in the cycle of a resync, and a spy re-arm during a
        capture, against values worked out from the specification.
    * - ``test_pre_accuracy.py``
-     - The accuracy targets on generated standard pulses 8 or more crossings apart.
+     - The accuracy targets on generated standard pulses 8 or more crossings apart, and on
+       in-time pulses of 973 to 976 counts, of which the ones whose own sample stays below 1023
+       are judged as unsaturated pulses.
    * - ``test_pre_isolation.py``
      - The accuracy targets on pulses exactly 5 crossings apart, the closest that the targets
        call isolated. It fails today (see *Known issues*).
@@ -1192,6 +1194,27 @@ Each case is a ``pre_`` file of ``dv/tests/cases`` (fields in ``dv/model/README.
        sets of random settings per channel, four switches, random beat errors, cut, missing and
        malformed frames, a resync to a new phase and a reset, with counters, rates and a spy
        capture read. It is also run from a random start state.
+   * - ``pre_double_resync``
+     - Two resyncs after the last crossing ``a`` of a lock, the first locking 2 cycles later at
+       an off-phase strobe and the second 2 cycles after that with ``bc0``. Neither locking
+       crossing expects a frame or counts a missing one, and the next crossing sends the first
+       frame of the new lock. This is run with ``ADC_DELAY`` 0 throughout, with 4 before and 0
+       after (the next crossing exactly 10 cycles after ``a``), and with 9 before and 3 after
+       (the next crossing without a frame as well).
+   * - ``pre_switch_at_id_lock``
+     - A switch armed before a resync whose locking strobe carries ``bc0``, so that the locking
+       crossing is the boundary and the frame with header ID 0 is the first of the new
+       settings (``CORE_ID``, ``HALO_ID``, ``HALO_ENABLE`` and the gain). The new phase is the
+       old one, 3 cycles later, or 4 cycles earlier with a locking crossing that expects no
+       frame, and once the arm comes between the resync and the lock. ``STATUS`` is read around
+       ``S(k)`` and ``E(n1)``. The new gain shows from the seventh frame of the lock on,
+       because the first six decisions of a lock are bad.
+   * - ``pre_ctrl_refused``
+     - ``CTRL`` writes of ``SET_ARM`` with ``COUNTER_CLEAR`` (0x0C), ``RESYNC`` (0x05),
+       ``SPY_ARM`` (0x14) and all of them (0x1D), while a switch is armed and while it is in
+       flight. Each is refused and starts none of its commands: counters and rates keep
+       counting, ``PHASE_LOCKED`` stays set, the frames go on and the spy stays empty.
+       ``COUNTER_CLEAR`` alone is served while armed and after the switch.
    * - ``pre_chain_adc0``, ``pre_chain_adc9``
      - 24 preprocessors into one instance on the chain testbench, at ``ADC_DELAY`` 0 and 9.
 
@@ -1212,8 +1235,10 @@ Targets
      - 12 cycles in every frame of every case, smallest and largest
      - every ``pre_`` case
    * - Accuracy on isolated standard pulses
-     - No miss on 4,872 unsaturated pulses, 4,891 saturated pulses and 4,872 peaks
-     - ``pre_accuracy`` vectors, ``test_pre_accuracy.py``
+     - No miss on 3,459 unsaturated pulses, 3,402 saturated pulses and 4,872 peaks, and none
+       on 246 pulses of 973 to 976 counts that stay below 1023 and 3,579 that saturate
+     - ``make vectors`` (``pre_accuracy``), ``make test`` (``test_pre_accuracy.py``, the last
+       two figures from ``test_saturated_lower_edge``)
    * - Accuracy on pulses 5 crossings apart
      - Missed (see *Known issues*)
      - ``test_pre_isolation.py``
@@ -1247,3 +1272,16 @@ lookahead modulo the orbit length that the ID was counted with, and all 31 lines
 as before the model's changes. The preprocessor model tests (``test_pre_*.py``) ran with 39
 tests passed and ``test_pre_isolation.py`` failed, as before. A wrong expected ``BC0_ERRORS``
 read put into the vectors of ``pre_strobe_resync`` failed the run, as it must.
+
+With ``pre_double_resync``, ``pre_switch_at_id_lock`` and ``pre_ctrl_refused`` added, every
+``pre_`` case was generated again and the whole of ``dv/tb/tests_pre.txt`` (34 lines) was run
+with the simulator on 2 jobs against the whole preprocessor with its bound checkers: all 34
+passed. The accuracy report now applies the saturated target to every pulse up to 10 times the
+saturation amplitude whose own sample is saturated, and the vectors of ``pre_accuracy`` came out
+the same as before that change. The preprocessor model tests ran with 40 tests passed and
+``test_pre_isolation.py`` failed, as before. Each new case was also played on a model with the
+rule of its row broken on purpose, outside the repository. With the last expected frame taken
+from the lock before only, the generator refuses ``pre_double_resync`` because two link frames
+overlap. With the boundary moved to the next orbit, and with a refused ``CTRL`` write that still
+clears the counters, the simulator failed ``pre_switch_at_id_lock`` and ``pre_ctrl_refused``
+against the resulting vectors, as it must.
