@@ -58,7 +58,11 @@ module ery_gl_sums
   logic score_new_menu;
 
   always_ff @(posedge clk) begin
-    score_new_menu <= beats.new_menu && !menu.load;
+    if (!rst_n) begin
+      score_new_menu <= 1'b0;
+    end else begin
+      score_new_menu <= beats.new_menu && !menu.load;
+    end
   end
 
   // Add pairs of inputs
