@@ -1976,8 +1976,8 @@ A crossing of a new lock whose ``E`` is less than 10 cycles after the ``E`` of t
 expected frame of any earlier lock expects no frame. This happens after a resync whose new
 phase starts a crossing less than 10 cycles after the last crossing start, or whose new
 ``ADC_DELAY`` is smaller. The last expected frame is kept through locks that expect none, so
-two resyncs in quick succession never put two frames on a port at once. Such a crossing is not expected, its frame is not taken, it sends no
-link frame and it counts no missing frame.
+two resyncs in quick succession never put two frames on a port at once. Such a crossing is not
+expected, its frame is not taken, it sends no link frame and it counts no missing frame.
 
 Decisions
 ~~~~~~~~~
@@ -2094,12 +2094,13 @@ Settings switch
 
 A ``CTRL.SET_ARM`` write arms a switch. With its access phase in cycle ``t``, the **boundary
 crossing** ``k`` is the first crossing with crossing ID 0 that starts in cycle ``t + 1`` or
-later while the ID is locked, which includes the crossing whose strobe and ``bc0`` lock the ID. The first expected frame of a crossing that starts three or more
-crossing starts after ``S(k)`` (normally crossing ``k + 3``) is the **first frame of the new
-settings**, ``n1``. Its decision, crossing ``m = n1 - 3`` (normally ``k``, crossing ID 0), and
-every later decision use the new settings, and so does its link frame (link IDs, halo enable
-and the error flag of the reset settings). The preprocessor therefore switches at the same
-crossing as an instance whose menu is armed before the same orbit boundary.
+later while the ID is locked, which includes the crossing whose strobe and ``bc0`` lock the ID.
+The first expected frame of a crossing that starts three or more crossing starts after ``S(k)``
+(normally crossing ``k + 3``) is the **first frame of the new settings**, ``n1``. Its decision,
+crossing ``m = n1 - 3`` (normally ``k``, crossing ID 0), and every later decision use the new
+settings, and so does its link frame (link IDs, halo enable and the error flag of the reset
+settings). The preprocessor therefore switches at the same crossing as an instance whose menu
+is armed before the same orbit boundary.
 
 ``STATUS.SET_ARMED`` is set from cycle ``t + 1`` up to cycle ``S(k)``. ``STATUS.SET_IN_FLIGHT``
 is set from cycle ``S(k) + 1`` up to cycle ``E(n1) + 1``, and the active copy is loaded at the
@@ -2145,9 +2146,10 @@ Preprocessor registers
 
 The APB4 rules of section *Configuration port* apply: word accesses, ``pstrb`` all ones on a
 write, an error response to an unmapped address or a write to a read-only register, and the
-reset rules of section *Reset*. A refused ``CTRL`` write, such as one with ``SET_ARM`` set while
-a switch is armed or in flight, starts none of its commands. Every register transfer completes in the cycle after its setup
-phase, except a spy RAM read, which completes when the RAM has been read.
+reset rules of section *Reset*. A refused ``CTRL`` write, such as one with ``SET_ARM`` set
+while a switch is armed or in flight, starts none of its commands. Every register transfer
+completes in the cycle after its setup phase, except a spy RAM read, which completes when the
+RAM has been read.
 
 .. list-table:: Preprocessor register map
    :header-rows: 1
