@@ -177,11 +177,13 @@ the same sampling. ``ery_seed`` (140,388 routed cells) passed, with the same cel
 figures as the Layout table. Its folder peaked at 5,500 MB, and 676 MB were left after the
 cleanup, of which the GDS takes 270 MB and the parasitics 223 MB.
 
-The whole ``make pnr`` over the 24 tops was not run with the cleanup, so its peak disk use is
-not measured. In that run three layouts are in flight at a time, each with all its databases,
-and every finished top keeps only its final files. As an estimate from the runs above, at about
-5 KB kept per routed cell, the 1.8 million routed cells of the 24 tops keep about 9 GB, and the
-three layouts in flight add about 5 GB each.
+The whole ``make pnr`` over the 29 tops of the three blocks, with the cleanup, was then run as
+one command on commit f04323a (``PNR_JOBS=3`` on 8 cores, from an empty build folder), with
+``du -s`` of ``build/impl`` and the free space of the disk sampled every 30 s. Every top and
+the three netlist tests passed in 2,065 s. ``build/impl`` peaked at 18,081 MB, taken while
+three of the large block units were in flight, the least free space of the disk during the run
+was 39,185 MB, and the folder held 8,776 MB at the end. One machine's free disk of 20 GB is
+therefore enough for the whole run.
 
 Sorter instances
 ~~~~~~~~~~~~~~~~
@@ -844,8 +846,11 @@ block with large-radius jets, the fifth the block with out-of-time rejection, th
 block with jet merging and the seventh the block with the anomaly score, all measured by
 ``make synth`` (the third and the fifth to seventh by the synthesis step of ``make gate-sim``,
 which runs ``make synth``). The column of release 2.1 comes from the synthesis steps
-``synth-l1calo`` and ``synth-global`` of the one ``make pnr`` of the release (see Layout), on
-commit 9a2d7f6, which are the two targets of ``make synth``.
+``synth-l1calo`` and ``synth-global`` of the one ``make pnr`` of the release, on commit
+9a2d7f6, which are the two targets of ``make synth``. For release 2.2 the synthesis step of the
+one ``make pnr`` on commit f04323a (see Layout) gave 966,924 cells, 151,767 registers,
+163,931 um2 and a worst setup slack of +2 ps by the layout estimate, on a path from the tower ET
+of ``ery_tau`` into the seed compare of ``ery_seed``.
 
 .. list-table::
    :header-rows: 1
@@ -1216,17 +1221,15 @@ latest path is now the 39-bit add of the accumulation.
 Layout
 ~~~~~~
 
-The rows of both blocks were measured by one ``make pnr`` over all 24 layout tops, the 18 of
-the block and the 6 of the global stage (``IMPL_CORES=6 PNR_JOBS=3``), on commit 9a2d7f6, the
-RTL of releases 2.1 and 1.1. The run took 95 minutes of wall time beside ``.ci/run``, the
-mutant proofs and other tests on the same 8 cores. It also ran both syntheses of ``make synth``
-(``synth-l1calo`` and ``synth-global``) and the block's netlist tests, which passed. The disk
-of the machine filled while ``ery_gl_regs`` and ``ery_gl_input`` were being laid out, so
-those two layouts and the global netlist tests did not finish in that run. They were run
-again on the same commit by ``make pnr PNR_UNITS="ery_gl_regs ery_gl_input"``, which also
-repeats both netlist tests (see Global layout). Every top is routed with no unrouted net and
-no router DRC violation, meets setup and hold at both corners, and has its routed netlist
-proved equal to its RTL.
+The rows of the three blocks were measured by one ``make pnr`` over all 29 layout tops, the 18
+of the block, the 6 of the global stage and the 5 of the preprocessor (``PNR_JOBS=3`` on 8
+cores), on commit f04323a, the RTL of releases 2.2 and 1.2 and of release 1.0 of the
+preprocessor. The run took 2,065 s of wall time, with part of ``make coverage`` running beside
+it on the same cores. It also ran the three syntheses of ``make synth`` and the netlist tests
+of the three tops, which passed. Every top is routed with no unrouted net and no router DRC
+violation, meets setup and hold at both corners, and has its routed netlist proved equal to its
+RTL. The row of ``ery_gl_sums`` was measured again on the final RTL of release 1.2, whose sums
+unit resets its copy of the new-menu mark (see Global layout).
 
 WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast
 (BC) corners. The cells, area and registers are those of the synthesis of each top, and the
@@ -1261,7 +1264,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.2 / 0.0
      - 0
      - 0
-     - 1166
+     - 365
      - pass
      - equivalent
    * - ery_sort
@@ -1275,7 +1278,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.5 / 0.0
      - 0
      - 0
-     - 1664
+     - 460
      - pass
      - equivalent
    * - ery_egamma
@@ -1289,7 +1292,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.4 / 0.0
      - 0
      - 0
-     - 1000
+     - 254
      - pass
      - equivalent
    * - ery_tau
@@ -1303,7 +1306,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.4 / 0.0
      - 0
      - 0
-     - 909
+     - 190
      - pass
      - equivalent
    * - ery_tower_cal
@@ -1317,7 +1320,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.0 / 0.0
      - 0
      - 0
-     - 651
+     - 185
      - pass
      - equivalent
    * - ery_win_sum
@@ -1331,7 +1334,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.8 / 0.0
      - 0
      - 0
-     - 402
+     - 116
      - pass
      - equivalent
    * - ery_win_sum_cone
@@ -1345,21 +1348,21 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.0 / 0.0
      - 0
      - 0
-     - 373
+     - 119
      - pass
      - equivalent
    * - ery_readout
-     - 53637
-     - 22258
-     - 13093
-     - 69437
-     - 576.7 / 0.0
-     - 32.6 / 0.0
-     - 1125.1 / 0.0
-     - 12.7 / 0.0
+     - 53565
+     - 22248
+     - 13094
+     - 67138
+     - 444.0 / 0.0
+     - 25.8 / 0.0
+     - 1148.3 / 0.0
+     - 15.1 / 0.0
      - 0
      - 0
-     - 486
+     - 170
      - pass
      - equivalent
    * - ery_link_rx
@@ -1373,7 +1376,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 10.1 / 0.0
      - 0
      - 0
-     - 367
+     - 154
      - pass
      - equivalent
    * - ery_sort_eg
@@ -1387,7 +1390,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.2 / 0.0
      - 0
      - 0
-     - 603
+     - 232
      - pass
      - equivalent
    * - ery_sort_tau
@@ -1401,7 +1404,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.8 / 0.0
      - 0
      - 0
-     - 306
+     - 127
      - pass
      - equivalent
    * - ery_sums
@@ -1415,7 +1418,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.1 / 0.0
      - 0
      - 0
-     - 264
+     - 110
      - pass
      - equivalent
    * - ery_pileup
@@ -1429,7 +1432,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.6 / 0.0
      - 0
      - 0
-     - 165
+     - 99
      - pass
      - equivalent
    * - ery_olr
@@ -1443,7 +1446,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 10.4 / 0.0
      - 0
      - 0
-     - 146
+     - 83
      - pass
      - equivalent
    * - ery_lrjet
@@ -1457,7 +1460,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.6 / 0.0
      - 0
      - 0
-     - 218
+     - 118
      - pass
      - equivalent
    * - ery_lrmerge
@@ -1471,7 +1474,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.1 / 0.0
      - 0
      - 0
-     - 1442
+     - 372
      - pass
      - equivalent
    * - ery_line_buf
@@ -1485,7 +1488,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.4 / 0.0
      - 0
      - 0
-     - 184
+     - 79
      - pass
      - equivalent
    * - ery_anomaly
@@ -1499,7 +1502,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.4 / 0.0
      - 0
      - 0
-     - 192
+     - 87
      - pass
      - equivalent
 
@@ -1682,7 +1685,10 @@ mass of ``ery_gl_decide``. Neither runs through a menu multiplexer or the frame 
 the latest path has moved between the CORDIC, the dijet mass and the path from the beat
 registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` from one synthesis to the
 next. The routed ``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see
-Global layout).
+Global layout). For release 1.2 the synthesis step of the one ``make pnr`` on commit f04323a
+(see Layout) gave 288,943 cells, 46,074 registers, 41,603 um2 and +16 ps by the layout
+estimate, on the path from the beat registers of ``ery_gl_input`` into the pair sums of
+``ery_gl_sums``.
 
 .. list-table::
    :header-rows: 1
@@ -1752,14 +1758,8 @@ synth-l1calo`` does for the block.
 Global layout
 ~~~~~~~~~~~~~
 
-The rows of ``ery_gl_decide``, ``ery_gl_sort``, ``ery_gl_sums`` and ``ery_gl_frame`` come from
-the one ``make pnr`` over all 24 tops (see Layout). Those of ``ery_gl_regs`` and
-``ery_gl_input`` come from ``make pnr PNR_UNITS="ery_gl_regs ery_gl_input"`` (``IMPL_CORES=6
-PNR_JOBS=3``, 687 s), run on the same commit 9a2d7f6 after the disk of the machine had filled
-during their first layouts. That run also synthesized both tops again, with the same figures
-as the first, and passed both netlist tests. ``syn/pnr_summary.py`` over the folders of both
-runs gives 24 of 24 tops passing, with both netlist tests passed. The columns are those of the
-Layout table.
+The rows come from the one ``make pnr`` over all 29 tops (see Layout). The columns are those of
+the Layout table.
 
 .. list-table::
    :header-rows: 1
@@ -1789,7 +1789,7 @@ Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 1327
+     - 345
      - pass
      - equivalent
    * - ery_gl_sort
@@ -1803,21 +1803,21 @@ Layout table.
      - 12.1 / 0.0
      - 0
      - 0
-     - 1176
+     - 301
      - pass
      - equivalent
    * - ery_gl_sums
-     - 41957
-     - 6292
+     - 42673
+     - 6357
      - 6142
-     - 46146
-     - 272.6 / 0.0
-     - 37.6 / 0.0
-     - 1124.7 / 0.0
+     - 47122
+     - 250.2 / 0.0
+     - 33.4 / 0.0
+     - 1115.5 / 0.0
      - 14.5 / 0.0
      - 0
      - 0
-     - 196
+     - 162
      - pass
      - equivalent
    * - ery_gl_frame
@@ -1831,21 +1831,21 @@ Layout table.
      - 14.8 / 0.0
      - 0
      - 0
-     - 175
+     - 127
      - pass
      - equivalent
    * - ery_gl_regs
-     - 45548
-     - 6566
-     - 12326
-     - 68068
-     - 583.1 / 0.0
-     - 68.4 / 0.0
-     - 1156.4 / 0.0
-     - 15.9 / 0.0
+     - 45581
+     - 6568
+     - 12327
+     - 66298
+     - 395.0 / 0.0
+     - 59.2 / 0.0
+     - 989.4 / 0.0
+     - 10.9 / 0.0
      - 0
      - 0
-     - 368
+     - 171
      - pass
      - equivalent
    * - ery_gl_input
@@ -1859,7 +1859,7 @@ Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 234
+     - 88
      - pass
      - equivalent
 
@@ -1967,12 +1967,15 @@ release, 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256`` and 3 ``fakeram7_64x25
 Preprocessor synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-pre`` (``IMPL_CORES=3``, run by ``make gate-sim-pre``) on
-commit f9e884a. An earlier run on commit 8833e76, before a change of the spy's word layout that
-keeps its function, gave the same figures. The whole preprocessor meets the clock by 53 ps by the layout estimate. The
-latest path runs from the launch register of ``ery_pre_frame`` (``u_frame.launch_q[8]``, which
-drives 65 loads) into the CRC of the header word (``u_frame.core_crc_q[13]``). The routed
-``ery_pre_frame`` meets the clock by 823.0 ps at the slow corner (see Preprocessor layout).
+The figures come from ``make synth-pre``, run by the whole ``make pnr`` on commit f04323a
+(see Disk use). An earlier run on commit f9e884a, before the input unit kept one waiting frame
+and took the decision's crossing ID with the orbit length of its count, gave 103,188 cells,
+22,007 registers and 53 ps. The whole preprocessor meets the clock by 13 ps by the layout
+estimate. The latest path runs from the launch register of ``ery_pre_frame``
+(``u_frame.launch_q[8]``, which drives 65 loads) into the CRC of the header word
+(``u_frame.core_crc_q[13]``). The routed ``ery_pre_frame`` meets the clock by 823.0 ps at the
+slow corner (see Preprocessor layout), because its layout sees the other units only through
+the port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -1980,17 +1983,17 @@ drives 65 loads) into the CRC of the header word (``u_frame.core_crc_q[13]``). T
    * - Figure (``make synth-pre``)
      - Value
    * - Cells
-     - 103,188
+     - 102,842
    * - Registers
-     - 22,007
+     - 21,987
    * - Area
-     - 15,644 um2
+     - 15,626 um2
    * - Macros
      - 2 ``fakeram7_128x64``
    * - Worst setup slack, layout estimate
-     - 53 ps
+     - 13 ps
    * - Worst setup slack, ideal clock and unbuffered nets
-     - 184.4 ps
+     - 141.6 ps
 
 ``make synth-pre`` counts the registers of the flat netlist per instance, as ``make
 synth-l1calo`` does for the block. The lanes are counted under their generated names. Each
@@ -2011,21 +2014,17 @@ lanes.
    * - ``u_frame``
      - 948
    * - ``u_input``
-     - 380
+     - 360
    * - ``u_spy``
      - 20
    * - Total
-     - 22,007
+     - 21,987
 
 Preprocessor layout
 ~~~~~~~~~~~~~~~~~~~
 
-Each row comes from its own ``make pnr-<unit>`` with ``IMPL_CORES=3``, two at a time. The
-row of ``ery_pre_lane_zero`` was run on commit 2174962, that of ``ery_pre_regs`` on commit
-02af366, those of ``ery_pre_frame`` and ``ery_pre_input`` on commit 9253386 and that of
-``ery_pre_spy`` on commit f9e884a. The sources of each unit, the constraint file and the flow
-configuration are the same in its commit and in commit f9e884a. ``syn/pnr_summary.py`` over
-the five folders gives 5 of 5 tops passing. The columns are those of the Layout table. The
+Each row comes from the whole ``make pnr`` on commit f04323a (see Disk use), which laid out the
+29 tops of the three blocks and passed them all. The columns are those of the Layout table. The
 dies of the lane, the register file and the frame unit are sized for their pins, 4,648, 4,773
 and 4,937 port bits, most of them the settings interface. Their cores (17,898, 18,991 and
 20,416 um2) are therefore far larger than their cells need.
@@ -2058,7 +2057,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 12.0 / 0.0
      - 0
      - 0
-     - 102
+     - 121
      - pass
      - equivalent
    * - ery_pre_lane_zero
@@ -2072,7 +2071,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 13.7 / 0.0
      - 0
      - 0
-     - 115
+     - 59
      - pass
      - equivalent
    * - ery_pre_frame
@@ -2086,21 +2085,21 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 14.8 / 0.0
      - 0
      - 0
-     - 53
+     - 54
      - pass
      - equivalent
    * - ery_pre_input
-     - 1155
-     - 176
-     - 369
-     - 1495
-     - 1225.7 / 0.0
-     - 25.1 / 0.0
-     - 1361.5 / 0.0
-     - 14.5 / 0.0
+     - 1065
+     - 164
+     - 349
+     - 1408
+     - 1209.0 / 0.0
+     - 22.5 / 0.0
+     - 1350.9 / 0.0
+     - 13.1 / 0.0
      - 0
      - 0
-     - 41
+     - 40
      - pass
      - equivalent
    * - ery_pre_spy
@@ -2114,7 +2113,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 11.5 / 0.0
      - 0
      - 0
-     - 48
+     - 43
      - pass
      - equivalent
 

@@ -33,9 +33,10 @@ Implementation
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
    * - Margin of the block synthesis
-     - The block synthesis meets the clock by 5 ps by the layout estimate, on the one-stage
-       compare of ``ery_seed`` (``make synth``, target ``synth-l1calo``). The latest path has
-       moved between this compare and the isolation product of ``ery_tau`` as the block grew.
+     - The block synthesis meets the clock by 2 ps by the layout estimate, on a path from the
+       tower ET of ``ery_tau`` into the seed compare of ``ery_seed`` (``make synth``, target
+       ``synth-l1calo``, run by the ``make pnr`` of release 2.2). The latest path has moved
+       between this compare and the isolation product of ``ery_tau`` as the block grew.
        The routed units meet the clock by 230.9 ps (``ery_seed``) and 194.5 ps (``ery_tau``)
        at the slow corner (``make pnr``). Registering the side maxima of the seed finder would
        give more margin for about 5,400 registers.
@@ -44,12 +45,13 @@ Implementation
        (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
        the port budgets of the one constraint file.
    * - Margin of the global synthesis
-     - The synthesis of the global stage meets the clock by 6 ps by the layout estimate, on a
-       step of the MET CORDIC in ``ery_gl_sums`` (``make synth``, target ``synth-global``).
+     - The synthesis of the global stage meets the clock by 16 ps by the layout estimate, on a
+       path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
+       (``make synth``, target ``synth-global``, run by the ``make pnr`` of release 1.2).
        The latest path has moved between the CORDIC, the dijet mass of ``ery_gl_decide`` and a
        path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
-       clock by 272.6 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
+       clock by 250.2 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
    * - Run time of ``.ci/run``
      - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
@@ -58,24 +60,21 @@ Implementation
    * - Disk use of ``make pnr``
      - Each top keeps every stage database of the stock flow until its proof has passed, and a
        top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
-       a large one. The cleanup that removes them was measured on three small tops in one
-       ``make pnr PNR_UNITS="ery_line_buf ery_gl_input ery_sums"`` and on ``ery_seed`` alone
-       (*Implementation*, "Disk use"). A whole ``make pnr`` over the 24 tops was not run with
-       it, so its peak disk use is not measured, and each failing top adds its databases to it.
+       a large one. One ``make pnr`` over the 29 tops of the three blocks peaked at 18,081 MB
+       with every top passing (*Implementation*, "Disk use"). Each failing top adds its
+       databases to that figure.
    * - Margin of the preprocessor's frame unit
      - ``ery_pre_frame`` synthesized alone meets the clock by about 17 ps by the layout
        estimate (``make synth-pre-ery_pre_frame``). The latest path runs from the launch
        register through the header (the timing bits and error flag read from the result store)
        into the CRC of the header word. Building the header one cycle earlier would give more
        margin, but then the lane depth could be at most 7. The same path is the latest of the
-       whole preprocessor, met by 53 ps (``make synth``, target ``synth-pre``), and the routed
-       unit meets the clock by 823.0 ps at the slow corner (``make pnr-ery_pre_frame``).
+       whole preprocessor, met by 13 ps (``make synth``, target ``synth-pre``, run by ``make
+       pnr``), and the routed unit meets the clock by 823.0 ps at the slow corner (``make pnr-ery_pre_frame``).
    * - Layout of the whole preprocessor
      - ``ery_l1pre`` has about 103,000 cells, so it is laid out unit by unit, with lane 0
        standing for the eight lanes (*Implementation*, "Tower preprocessor"). Paths between its
-       units are covered only by the port budgets of the one constraint file. ``make pnr`` was
-       not run as one command with the preprocessor's tops. Each was run by its own ``make
-       pnr-<unit>``, and the netlist tests by ``make gate-sim-pre``.
+       units are covered only by the port budgets of the one constraint file.
 
 Mutants
 -------
