@@ -554,10 +554,11 @@ modules check the results against a reference.
 Measured figures
 ----------------
 
-These figures were measured with ``make coverage JOBS=4`` (``python3 scripts/coverage.py
---jobs 4``) on releases 2.2 and 1.2 with the preprocessor's part added, with
-212 instance tests, 67 global tests and 41 preprocessor tests, every one of them passing and
-counted. The two chain cases were left out as described above.
+These figures were measured with ``make coverage JOBS=3`` (``python3 scripts/coverage.py
+--jobs 3``) on the RTL of releases 2.2 and 1.2 and release 1.0 of the preprocessor (commit
+1fb8393), with 213 instance tests, 67 global tests and 52 preprocessor tests, every one of them
+passing and counted, in 1,741 s beside the layouts of ``make pnr`` on the same cores. The two
+chain cases were left out as described above.
 
 Instance
 ~~~~~~~~
@@ -790,12 +791,12 @@ Global stage
      - 12 / 12 (100.0%)
      - 0 / 0
    * - ``ery_gl_sums.sv``
-     - 160 / 160 (100.0%)
-     - 44 / 44 (100.0%)
+     - 163 / 163 (100.0%)
+     - 46 / 46 (100.0%)
      - 12 / 0
    * - Total
-     - 1210 / 1210 (100.0%)
-     - 330 / 330 (100.0%)
+     - 1213 / 1213 (100.0%)
+     - 332 / 332 (100.0%)
      - 23 / 6
 
 All 40 global cover points were hit, each index of ``g_type`` and ``g_input`` on its own, and
@@ -822,8 +823,8 @@ carry no point. No line of the preprocessor is excluded.
      - 49 / 50 (98.0%)
      - 0 / 0
    * - ``ery_pre_input.sv``
-     - 125 / 128 (97.7%)
-     - 55 / 58 (94.8%)
+     - 115 / 115 (100.0%)
+     - 48 / 48 (100.0%)
      - 0 / 0
    * - ``ery_pre_lane.sv``
      - 102 / 102 (100.0%)
@@ -850,21 +851,23 @@ carry no point. No line of the preprocessor is excluded.
      - 4 / 4 (100.0%)
      - 0 / 0
    * - Total
-     - 624 / 627 (99.5%)
-     - 190 / 194 (97.9%)
+     - 614 / 614 (100.0%)
+     - 183 / 184 (99.5%)
      - 0 / 0
 
 All 87 cover points of the preprocessor were hit, each of the 64 channels of
 ``g_channel`` and each of the 8 beats of ``g_cut`` on its own, and all 20 cover properties of
 the preprocessor checkers. The items not reached are given under Uncovered items. Run on its
 own with ``python3 scripts/coverage.py --part preprocessor --jobs 2``, the part gave the same
-figures and took 164 s from an empty build folder, beside other work on the machine.
+figures and took 164 s from an empty build folder, beside other work on the machine, before
+the input unit kept one waiting frame, whose far entry had been its only unreached lines.
 
 Run time
 ~~~~~~~~
 
-The run of the measured figures took 1,406 s, 488 s of them to compile the models, on a
-machine of 8 cores that other work kept at a load of about 15 to 21. In an earlier ``.ci/run``
+The run of the measured figures took 1,741 s at ``--jobs 3``, with the layouts of ``make pnr``
+on the same 8 cores. An earlier run at ``--jobs 4`` on the same parts took 1,406 s, 488 s of
+them to compile the models, on a machine that other work kept at a load of about 15 to 21. In an earlier ``.ci/run``
 on releases 2.1 and 1.1, without the preprocessor, ``make coverage`` took 2,571 s, 769 s of
 them to compile the models, beside ``make mutants`` and with the layouts of ``make pnr`` and
 the mutant proofs running on the same 8 cores. The global part alone (``--part global --jobs
