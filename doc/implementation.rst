@@ -1758,8 +1758,11 @@ synth-l1calo`` does for the block.
 Global layout
 ~~~~~~~~~~~~~
 
-The rows come from the one ``make pnr`` over all 29 tops (see Layout). The columns are those of
-the Layout table.
+The rows come from the one ``make pnr`` over all 29 tops (see Layout), except that of
+``ery_gl_sums``, which comes from ``make pnr PNR_UNITS=ery_gl_sums`` on commit 1fb8393, the final
+RTL of release 1.2, whose sums unit resets its copy of the new-menu mark. That run also
+synthesized the three tops again and passed their netlist tests. The columns are those of the
+Layout table.
 
 .. list-table::
    :header-rows: 1
@@ -1807,17 +1810,17 @@ the Layout table.
      - pass
      - equivalent
    * - ery_gl_sums
-     - 42673
-     - 6357
+     - 41995
+     - 6289
      - 6142
-     - 47122
-     - 250.2 / 0.0
-     - 33.4 / 0.0
-     - 1115.5 / 0.0
-     - 14.5 / 0.0
+     - 46268
+     - 264.1 / 0.0
+     - 23.7 / 0.0
+     - 1118.4 / 0.0
+     - 12.9 / 0.0
      - 0
      - 0
-     - 162
+     - 120
      - pass
      - equivalent
    * - ery_gl_frame

@@ -51,7 +51,7 @@ Implementation
        The latest path has moved between the CORDIC, the dijet mass of ``ery_gl_decide`` and a
        path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
-       clock by 250.2 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
+       clock by 264.1 ps and ``ery_gl_decide`` by 230.1 ps at the slow corner (``make pnr``).
    * - Run time of ``.ci/run``
      - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
