@@ -55,8 +55,11 @@ Implementation
    * - Run time of ``.ci/run``
      - The target is half an hour. For releases 2.1 and 1.1, ``.ci/run`` passed on an idle
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
-       formal`` at 315 s and ``make test`` at 321 s, so the target is met on an idle machine.
-       Layouts or proofs run on the same cores take it well past half an hour.
+       formal`` at 315 s and ``make test`` at 321 s. With the tower preprocessor it passed in
+       1,770 s on an idle machine (commit b756c64), 30 s within the target, with ``make
+       coverage`` at 994 s the longest step. Layouts or proofs run on the same cores take it
+       well past half an hour, and a further part of ``make test`` or ``make coverage`` would
+       take it past the target on 8 cores.
    * - Disk use of ``make pnr``
      - Each top keeps every stage database of the stock flow until its proof has passed, and a
        top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
