@@ -3,7 +3,8 @@ Known issues
 
 This list holds every failing test, missed target, feature not yet built and known weakness
 of the block, each with its reason. A test that fails today is also named in
-``dv/known_failures.txt``, so that the regression reports it without failing. The results of
+``dv/known_failures.txt``, so that the regression reports it without failing. A model test is
+named there by its pytest node id, so the other tests of its file still fail the run. The results of
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
@@ -15,7 +16,8 @@ the verification, or a margin, with its reason.
 Failing tests
 -------------
 
-In ``make test`` only ``test_pre_isolation.py`` fails, as given under *Tower preprocessor*
+In ``make test`` only ``test_pulses_five_crossings_apart`` of ``test_pre_isolation.py`` fails,
+as given under *Tower preprocessor*
 below. No test in ``make formal`` or ``make coverage`` fails, and the mutant table records no
 survivor.
 
@@ -407,7 +409,7 @@ Tower preprocessor
        on the result interface as undriven, since each lane drives only its own. The read of
        ``ery_l1pre`` stops at the undriven settings while the register unit is empty, so no
        clean design-rule read of the lane exists yet.
-   * - Accuracy at the isolation distance (``test_pre_isolation.py``)
+   * - Accuracy at the isolation distance (``test_pulses_five_crossings_apart``)
      - The accuracy targets call a pulse isolated when no other pulse lies within 4 crossings.
        A pulse 5 crossings earlier still reaches the filter window (its tail lasts to ``x = 4``,
        the window of the three outputs to ``m - 3``), and a saturated pulse of several times

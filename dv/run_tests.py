@@ -9,7 +9,8 @@ simulation (+case=DIR) must also pass the model's comparison, and a ring simulat
 simulation that asks for a simulator option (@name) whose variable ERY_SIM_OPT_NAME is not set
 is not run and fails on its own. A pytest line that names a folder runs each test_*.py file of
 it as a test of its own. Tests named in the known-failures file are reported but do not fail
-the run.
+the run. A known pytest failure is named by its node id (pytest:FILE::TEST): that test runs as
+an item of its own and its file runs without it, so any other failure of the file still fails.
 """
 
 import argparse
@@ -71,6 +72,24 @@ def read_known(path):
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def split_known_pytest(tests, known):
+    # Run each known pytest failure as an item of its own, and its file without it
+    items = {test["name"]: test for test in tests if test["kind"] == "pytest"}
+    for name in known:
+        if not name.startswith("pytest:"):
+            continue
+        node = name[len("pytest:"):]
+        if "::" not in node:
+            raise SystemExit(f"known failure {name} names a whole file, list its test as "
+                             f"pytest:FILE::TEST")
+        parent = items.get(f"pytest:{node.split('::', 1)[0]}")
+        if parent is None:
+            continue
+        parent["args"] += ["--deselect", node]
+        tests.append({"name": name, "kind": "pytest", "args": [node]})
+    return tests
 
 
 def option_variable(option):
@@ -176,10 +195,11 @@ def main():
         if not Path(ROOT / path).exists():
             raise SystemExit(f"test list {path} is missing")
         tests += read_list(ROOT / path)
+    known = read_known(ROOT / args.known)
+    tests = split_known_pytest(tests, known)
     tests = [test for test in tests if args.filter in test["name"]]
     if not tests:
         raise SystemExit("no test selected")
-    known = read_known(ROOT / args.known)
     log_dir = ROOT / args.logs
     log_dir.mkdir(parents=True, exist_ok=True)
 
