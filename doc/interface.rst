@@ -89,7 +89,8 @@ Every port is synchronous to the rising edge of ``clk``. Vectors are little-endi
    * - ``busy``
      - out
      - 1
-     - The derandomizer is nearly full. High during reset and in the first cycle after it.
+     - The derandomizer is nearly full. High from the second cycle of a reset to the first
+       cycle after it.
    * - ``m_axis_tvalid``
      - out
      - 1
@@ -156,10 +157,11 @@ included, and the ports behave as follows.
    * - ``busy``
      - High.
 
-The trigger output and both neighbour outputs come from flops, so in the first cycle in which
-``rst_n`` is low they still carry their values of before the reset. A beat or a neighbour word
-due in that cycle is sent, a frame in progress stops after that beat, and the table above holds
-for these ports from the next cycle.
+Every output but ``pready``, ``pslverr`` and ``prdata`` comes from flops, so in the first cycle
+in which ``rst_n`` is low it still carries its value of before the reset. A beat, neighbour
+word or stream word due in that cycle is sent, ``busy`` follows the free events as in any
+cycle, a frame or event in progress stops after that cycle, and the table above holds from the
+next cycle.
 
 In the first cycle with ``rst_n`` high every port works normally. An APB transfer whose
 setup phase is in that cycle completes as it would at any other time, and a strobe in that
@@ -194,8 +196,8 @@ ID and crossing sequence number.
 * **Errors after lock.** A strobe in a cycle that is not a crossing start is counted in
   ``STROBE_ERRORS`` and ignored. A ``bc0`` in any cycle that is not the start of a crossing
   whose ID is 0 is counted in ``BC0_ERRORS`` and ignored, once the ID is locked. Before the ID
-  is locked, a ``bc0`` without a strobe at a crossing start is counted in ``BC0_ERRORS`` and
-  ignored. A missing strobe is not an error.
+  is locked, a ``bc0`` that does not come with a strobe at a crossing start (alone, or with a
+  strobe off the phase) is counted in ``BC0_ERRORS`` and ignored. A missing strobe is not an error.
 * **Resync.** ``CTRL.RESYNC`` clears the phase lock, the ID lock and every link lock. It acts
   in its access cycle ``t``: no crossing starts in cycle ``t``, even one that the phase would
   start there, and a strobe in cycle ``t`` locks nothing. The first strobe in cycle ``t + 1``
@@ -288,7 +290,9 @@ once per frame, in the link's counter for that kind.
      - Condition, for a locked and enabled link
    * - CRC
      - 0
-     - The trailer does not match the CRC of the frame.
+     - The trailer does not match the CRC of the frame. The CRC is taken over ``link_data`` of
+       the header and the eight payload cycles whatever ``link_valid`` and ``link_start``, and is
+       checked when the trailer word has ``link_valid`` high.
    * - BCID
      - 1
      - The header's crossing ID is not the expected one.
@@ -729,7 +733,8 @@ For crossing ``n``, whose frame starts in cycle ``F(n)`` (section *Latency*), th
 both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Both are sent for
 every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
 Crossings that have frames start at least 10 cycles apart, because a lock that starts less
-than 10 cycles after the last crossing start loses its first crossing (section *Defined
+than 10 cycles after the start of the last crossing that was read (a lost crossing does not
+count) loses its first crossing (section *Defined
 outcomes where requests meet*), and a lost crossing sends no word. Should two crossings reach
 the merging stage 6 cycles apart or fewer, the piece word of the earlier crossing is sent and
 the jet word of the later one is not, so both neighbours treat the later crossing's side as
@@ -810,20 +815,23 @@ a resync.
 
 Each accept is numbered: the event number is the value of ``L1A_COUNT`` before the accept
 counted itself. It is written into the derandomizer of ``DERAND_EVENTS`` = 8 events when the
-derandomizer has a free event and no other accept was taken in the same crossing. Otherwise it
+derandomizer has a free event in cycle ``a + 1``, so an event whose last word the sink takes in
+cycle ``a`` makes room for it, and no other accept was taken in the same crossing. Otherwise it
 is dropped and counted in ``L1A_DROPPED``, and the next event written into the derandomizer
 carries the dropped flag. An event whose ``l1a`` is in cycle ``a`` occupies the derandomizer
 from cycle ``a + 1`` until the cycle in which the sink takes its last word, and is free again
 from the cycle after. ``busy`` is high in every cycle in which the number of free events is
 below ``BUSY_THRESHOLD`` as held in that cycle, so it rises in the cycle after the accept that
 leaves too few free events, or after the write that raises the threshold. It is also high
-during reset and in the first cycle after it. ``BUSY_CYCLES`` counts the cycles with ``busy``
-high after that first cycle.
+from the second cycle of a reset to the first cycle after it (section *Reset*).
+``BUSY_CYCLES`` counts the cycles with ``busy`` high after that first cycle.
 
 Events leave in accept order on the AXI4-Stream master, 21 words each, ``m_axis_tlast`` on the
 last. The master follows AXI4-Stream: once ``m_axis_tvalid`` is high, it and the word stay
 unchanged until ``m_axis_tready`` is high. Accepts that follow each other every crossing are
-all served while the derandomizer has room.
+all served while the derandomizer has room. With ``m_axis_tready`` high, the first word of an
+event is valid at most 20 cycles after its ``l1a``, or after the last word of the event before
+it, whichever is later.
 
 .. list-table:: Readout event
    :header-rows: 1
@@ -1260,8 +1268,10 @@ crossings only.
 3. The first crossing with crossing ID 0 whose read starts after the arming write has completed
    is the first crossing computed with the new menu, once the crossing ID is locked. From that
    read on, the switch is in flight (``STATUS.MENU_IN_FLIGHT``) and no longer armed.
-4. The switch stays in flight until the last beat of that crossing's frame has been sent. The
-   frame has header bit 57 set and carries the new menu ID. ``ACTIVE_MENU_ID`` then shows it.
+4. The switch stays in flight up to and including the cycle of the last beat of that crossing's
+   frame, so a shadow write or ``MENU_ARM`` whose setup phase is in that cycle is refused. The
+   frame has header bit 57 set and carries the new menu ID. From the next cycle ``STATUS`` shows
+   the switch ended and ``ACTIVE_MENU_ID`` the new menu ID.
 
 Shadow menu writes and a second ``MENU_ARM`` are refused while the switch is armed or in flight,
 so the shadow menu never changes under a switch. A switch changes no latency and loses no
@@ -1283,14 +1293,17 @@ Defined outcomes where requests meet
      - Refused with ``pslverr``.
    * - APB write to the delta-eta table against the matrix reads
      - A write to the active bank, or to the bank selected by the shadow ``OLR_CFG`` while a
-       switch is armed or in flight, is refused. Any other write, and every read, takes a cycle
-       that the matrix does not use. No crossing ever sees a partly written row.
+       switch is armed or in flight, is refused. A write to the bank that a switch leaves is
+       refused when its setup phase is before cycle ``R + 43`` of the first crossing of the new
+       menu (``R`` its read start), and served from that cycle. Any other write, and every read,
+       takes a cycle that the matrix does not use. No crossing ever sees a partly written row.
    * - APB write to the weight RAM against the network's reads
      - A write to the active weight bank, or to the bank selected by the shadow ``ANOMALY_CFG``
        while a switch is armed or in flight, is refused. Any other write, and every read, takes
        cycles in which the network does not read the RAM. The network reads a row for every row
        group of a crossing with ``ENABLE`` set that the read side delivers, also across a resync
-       that locks less than 10 cycles after the last crossing start, and no crossing ever sees a
+       that locks less than 10 cycles after the start of the last crossing that was read, and no
+       crossing ever sees a
        partly written row.
    * - A reset against a write to the delta-eta table or the weight RAM
      - The reset acts at the first rising edge at which ``rst_n`` is low, so in the cycle in
@@ -1339,9 +1352,10 @@ Defined outcomes where requests meet
      - Dropped, counted in ``L1A_DROPPED``, and flagged in the next event written.
    * - A write to ``ALIGN_DELAY``, ``ORBIT_LENGTH`` or ``L1_LATENCY`` under traffic
      - Takes effect at once. Crossings and events in progress may be lost or mixed. Use it while
-       idle.
+       idle. A link whose lock attempt is under way may lock at a wrong lag, so realign the
+       links after writing ``ORBIT_LENGTH`` under traffic.
    * - A resync whose new phase starts a crossing less than 10 cycles after the start of the
-       last one
+       last crossing that was read (a lost crossing does not count)
      - That crossing, the first of the new lock, is lost. Its towers are not read, although
        each link's slot for it is freed, and no frame is sent for it. It takes sequence number
        0, so the first frame of the new lock carries sequence number 1. The crossing before it
@@ -1479,8 +1493,11 @@ trigger output of the instance whose ``instance_id`` is ``i``.
      -
 
 Every input port goes straight into a flop, so the wires from the instances have the whole
-cycle. During reset every input is ignored, ``gl_valid``, ``gl_sof``, ``gl_request`` and
-``gl_data`` are low, and ``pready``, ``pslverr`` and ``prdata`` are low. A reset clears every
+cycle. Every output but ``pready``, ``pslverr`` and ``prdata`` comes from flops, so in the first
+cycle in which ``rst_n`` is low it still carries its value of before the reset. A beat due in
+that cycle is sent, a frame in progress stops after that cycle, and from the next cycle
+``gl_valid``, ``gl_sof``, ``gl_request`` and ``gl_data`` are low. During reset every input is
+ignored and ``pready``, ``pslverr`` and ``prdata`` are low. A reset clears every
 pipeline, store, counter and register, the menu included. In the first cycle with ``rst_n``
 high every port works normally, as for the instance (section *Reset*), and an access phase
 that has had no setup phase since the reset is refused in the next cycle as for the instance.
@@ -1807,9 +1824,10 @@ The shadow menu is ``0x0800`` to ``0x0DFF``. A menu switch follows section *Menu
 the crossing start in place of the read start: after a ``MENU_ARM`` write in cycle ``t``, the
 first crossing with crossing ID 0 that starts in cycle ``t + 1`` or later while the ID is locked
 is the first crossing computed with the new menu. If that crossing is skipped, the next crossing
-sent is the first of the new menu instead, and the switch stays armed until it starts. From the
-start of the first crossing of the new menu the switch is in flight, and it stays in flight
-until the last beat of its global frame has been sent. A shadow write or ``MENU_ARM`` whose
+sent is the first of the new menu instead, and the switch stays armed until it starts. A
+``STATUS`` read shows the switch armed up to cycle ``S(n) + 1`` of the first crossing of the new
+menu and in flight from cycle ``S(n) + 2``, and it stays in flight until the last beat of its
+global frame has been sent. A shadow write or ``MENU_ARM`` whose
 setup phase is in the cycle of that last beat is served, and a ``STATUS`` read whose setup
 phase is in that cycle still shows the switch in flight. That frame has bit 13 set and carries
 the new menu ID, and ``ACTIVE_MENU_ID`` shows it from the cycle after its last beat. A switch restarts every prescale counter, so the first
@@ -1836,7 +1854,8 @@ crossing of the new menu is the first passing crossing of each condition.
      - Crossings already started are sent as usual. A first crossing of the new lock whose
        ``E`` is less than 10 cycles after the last sent one is skipped.
    * - Reset of the global stage under traffic
-     - Frames in progress stop at once. After reset the phase locks again on the next strobe,
+     - A frame in progress stops after the first cycle of the reset, whose beat is still sent.
+       After reset the phase locks again on the next strobe,
        and the first crossing of the new lock is sent.
    * - Reset of the global stage against an APB transfer
      - As for the instance. A transfer whose ``pready`` is high in the first cycle of the reset
@@ -1931,10 +1950,12 @@ Every port is synchronous to the rising edge of ``clk``.
      - as the instance
      -
 
-Every input port goes straight into a flop. Link outputs come from flops, and ``core_data`` and
-``halo_data`` are zero when their valid is low. During reset every input is ignored, both
-links are idle (valid, start and data low), and the APB port behaves as for the instance
-(section *Reset*). A reset clears every pipeline, history, counter and register, the shadow and
+Every input port goes straight into a flop. Every output but ``pready``, ``pslverr`` and
+``prdata`` comes from flops, so in the first cycle in which ``rst_n`` is low it still carries
+its value of before the reset. A link word due in that cycle is sent, a frame in progress stops
+after that cycle, and from the next cycle both links are idle (valid, start and data low).
+``core_data`` and ``halo_data`` are zero when their valid is low. During reset every input is
+ignored and the APB port behaves as for the instance (section *Reset*). A reset clears every pipeline, history, counter and register, the shadow and
 active settings included. In the first cycle with ``rst_n`` high every port works normally.
 
 Crossings and ADC frames
@@ -1950,7 +1971,8 @@ in the instance, so a write whose access phase is in cycle ``S(n) - 1`` applies 
 ``n + 1``. The next ID is 0 whenever the current ID plus 1 reaches or passes ``ORBIT_LENGTH``,
 so an orbit shortened below the current ID wraps at the next crossing start.
 
-A ``bc0`` without a strobe never locks the ID. While the phase is locked it is counted in
+A ``bc0`` that does not come with a strobe at a crossing start (alone, or with a strobe off the
+phase) never locks the ID. While the phase is locked it is counted in
 ``BC0_ERRORS``, except at the start of a crossing whose locked ID is 0, where the strobe is
 only missing. While the phase is not locked, and in the access cycle of a resync, strobes and
 ``bc0`` are ignored and not counted.
@@ -2137,7 +2159,8 @@ is seen by a read whose setup phase is in the cycle given.
        new lock that expects no frame is given under *Crossings and ADC frames*. The first six
        decisions of the new lock are bad, and no frame is sent until the ID is locked again.
    * - Reset under traffic
-     - Frames in progress stop at once. The shadow and active settings return to their reset
+     - A frame in progress stops after the first cycle of the reset, whose link word is still
+       sent. The shadow and active settings return to their reset
        values, so frames after the next switch are the first without the reset settings' error
        flag.
 
