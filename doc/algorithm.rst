@@ -241,7 +241,8 @@ E/gamma
 A core centre is an e/gamma seed when ``EM > 0``, ``EM >= EG_SEED_THR``, and it passes the
 tie rule on EM ET against every other tower of its 3 x 3 window. Its best neighbour is the
 largest EM among its four direct neighbours; on a tie the first in the order row ``r - 1``,
-column ``c - 1``, column ``c + 1``, row ``r + 1`` is taken. Rows outside 0 to 31 give zero neighbours.
+column ``c - 1``, column ``c + 1``, row ``r + 1`` is taken. Rows outside 0 to 31 give zero
+neighbours.
 
 * Cluster ET ``E = EM(seed) + EM(best)``, 14 bits.
 * Hadronic ``H = HAD(seed) + HAD(best)``.

@@ -1955,8 +1955,9 @@ Every input port goes straight into a flop. Every output but ``pready``, ``pslve
 its value of before the reset. A link word due in that cycle is sent, a frame in progress stops
 after that cycle, and from the next cycle both links are idle (valid, start and data low).
 ``core_data`` and ``halo_data`` are zero when their valid is low. During reset every input is
-ignored and the APB port behaves as for the instance (section *Reset*). A reset clears every pipeline, history, counter and register, the shadow and
-active settings included. In the first cycle with ``rst_n`` high every port works normally.
+ignored and the APB port behaves as for the instance (section *Reset*). A reset clears every
+pipeline, history, counter and register, the shadow and active settings included. In the first
+cycle with ``rst_n`` high every port works normally.
 
 Crossings and ADC frames
 ~~~~~~~~~~~~~~~~~~~~~~~~
