@@ -437,8 +437,9 @@ module ery_lrmerge
     end
   end
 
+  // Clear the list in every reset cycle, since the stage before it is still valid in the first
   always_ff @(posedge clk) begin
-    if (sideband[STAGE_LIST-1].valid) begin
+    if (rst_n && sideband[STAGE_LIST-1].valid) begin
       lrjets.jets   <= list_next;
       lrjets.absent <= absent_at[STAGE_LIST-1];
     end else begin

@@ -127,6 +127,7 @@ module tb_lrmerge;
   int jets_withheld = 0;
   int reset_left[RING];
   int reset_cycle[RING];
+  int short_resets = 0;
 
   // CRC of the menu fields that the boundary rule reads
   function automatic logic [LRM_CHECK_W-1:0] menu_check(input menu_t m);
@@ -626,11 +627,47 @@ module tb_lrmerge;
     end
   endtask
 
+  // Reset one unit for exactly one cycle while its list stage holds a crossing with jets
+  task automatic reset_one_cycle(input int unit);
+    expected_t cut;
+    int tries = 0;
+    do begin
+      send_crossing(XING_CYCLES, '0, -1, 1);
+      cut = expected_queue[unit][$];
+      tries++;
+    end while (!cut.list[0].valid && tries < 100);
+    if (!cut.list[0].valid) begin
+      errors++;
+      $error("unit %0d: no crossing with a large-radius jet in %0d tries", unit, tries);
+      return;
+    end
+
+    // Drop the reset over the edge that loads the list, and the cut crossing with it
+    while (cycle < cut.cycle - 1) @(negedge clk);
+    void'(expected_queue[unit].pop_back());
+    rst_n[unit] = 1'b0;
+    reset_cycle[unit] = cycle;
+    shadow[unit] = MENU_RESET;
+    active[unit] = MENU_RESET;
+    marker_cycle[unit] = -100;
+    @(negedge clk);
+    if (list_sb[unit] !== '0 || list_jets[unit] !== '0 || list_absent[unit] !== '0) begin
+      errors++;
+      $error("unit %0d cycle %0d: list of seq %0d still loaded after a reset of one cycle", unit,
+             cycle, cut.sb.seq);
+    end
+    rst_n[unit] = 1'b1;
+    short_resets++;
+    resets++;
+  endtask
+
   int crossings_wanted;
+  int short_resets_wanted;
 
   initial begin
     bit [RING-1:0] marked;
     if (!$value$plusargs("crossings=%d", crossings_wanted)) crossings_wanted = 200;
+    if (!$value$plusargs("short_resets=%d", short_resets_wanted)) short_resets_wanted = 0;
     if (menu_check(MENU_RESET) !== RESET_CHECK) begin
       errors++;
       $error("check word of the reset menu is %h, expected %h", menu_check(MENU_RESET), RESET_CHECK);
@@ -675,6 +712,13 @@ module tb_lrmerge;
       send_crossing(XING_CYCLES, '0, -1, 1);
     end
 
+    // Resets of one cycle on every unit in turn
+    for (int count = 0; count < short_resets_wanted; count++) begin
+      reset_one_cycle(count % RING);
+      $display("tb_lrmerge: reset of one cycle %0d on unit %0d, %0d errors", count + 1,
+               count % RING, errors);
+    end
+
     while (crossings < crossings_wanted) begin
       // Now and then hold one unit in reset for a few crossings, once the ring is idle
       if ($urandom_range(0, 39) == 0) begin
@@ -705,9 +749,11 @@ module tb_lrmerge;
              merged_low, merged_high, seeds_dropped, subjets_across, ties_by_phi);
     $display("tb_lrmerge: counts clipped %0d, ETs clipped %0d, sides absent %0d, faults %0d, closing merges %0d, resets %0d",
              counts_clipped, ets_clipped, sides_absent, faults_laid, merges_closing, resets);
-    $display("tb_lrmerge: jet words withheld %0d", jets_withheld);
+    $display("tb_lrmerge: jet words withheld %0d, resets of one cycle %0d", jets_withheld,
+             short_resets);
     if (merged_low == 0 || merged_high == 0 || seeds_dropped == 0 || subjets_across == 0
         || sides_absent == 0 || merges_closing == 0 || resets == 0
+        || short_resets != short_resets_wanted
         || jets_withheld < RING * (NB_PIECES_STAGE - NB_JETS_STAGE)) begin
       errors++;
       $error("the crossings missed a case of the rule");
