@@ -210,6 +210,14 @@ Verification limits
        single cycle in the middle of a crossing they can be non-zero for one cycle while the
        sideband is idle. Tower calibration clears every idle beat, so nothing reaches a later
        unit, and no top-level test resets for a single cycle.
+   * - Bound checkers at a reset of one cycle
+     - An assertion attempt that starts at the only edge that samples a reset of one cycle is not
+       disabled, and it reads the values from before the reset. ``a_menu_hold`` of the window
+       sum and pileup checkers and the raw stream assertions of the link checker then fire,
+       although the design is cleared as specified. Under such resets the single-instance
+       testbench also reported a neighbour word outside the word cycles of its crossings and a
+       trigger frame shorter than 10 beats, whose cause is not known. No top-level case resets
+       for a single cycle. The merging unit testbench does (``lrmerge_short_reset``).
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.

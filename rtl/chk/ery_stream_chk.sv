@@ -19,9 +19,11 @@ module ery_stream_chk
   ) |-> sb.group == FIRST_GROUP)
   else $error("stream starts a crossing at group %0d", sb.group);
 
+  // Start no attempt at an edge that samples the reset. The tail of a crossing is cleared there,
+  // and with a reset of one cycle the disable has already ended when the next edge is checked.
   a_next_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group != LAST_GROUP |=> sb.valid && sb.group == $past(
+    rst_n && sb.valid && sb.group != LAST_GROUP |=> sb.valid && sb.group == $past(
       sb.group
   ) + 1'b1)
   else $error("stream group sequence broken");
@@ -29,13 +31,13 @@ module ery_stream_chk
   // Check the gap after the last group
   a_idle_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group == LAST_GROUP |=> !sb.valid [* MIN_IDLE])
+    rst_n && sb.valid && sb.group == LAST_GROUP |=> !sb.valid [* MIN_IDLE])
   else $error("stream gap after group %0d is shorter than %0d cycles", LAST_GROUP, MIN_IDLE);
 
   // Check the crossing fields
   a_crossing_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group != LAST_GROUP
+    rst_n && sb.valid && sb.group != LAST_GROUP
     |=> $stable(
       sb.bcid
   ) && $stable(
