@@ -271,6 +271,7 @@ class Player:
         self.resync_time = None
         self.current = None
         self.last_start = None
+        self.last_read_start = None
         self.bcid_locked = False
         self.epoch_first = None
         self.links = [LinkState() for _ in range(spec.NUM_LINKS)]
@@ -1259,7 +1260,6 @@ class Player:
                 if crossing.dont_care:
                     crossing.sampled = tuple(tuple(side) for side in self.inputs(crossing))
                     crossing.inputs = tuple(tuple(word or 0 for word in side) for side in crossing.sampled)
-        self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
         self.assign_sequence()
@@ -1285,16 +1285,6 @@ class Player:
     # Words on the neighbour outputs in cycle t, None when their content is not defined
     def outputs(self, t):
         return self.outputs_by_cycle.get(t, (0, 0))
-
-    # The testbench pairs the expected frames with its locks in order, so every lock that
-    # precedes another must send a frame
-    def check_short_locks(self):
-        locks = {}
-        for crossing in self.crossings:
-            locks.setdefault(crossing.epoch, []).append(crossing)
-        for group in list(locks.values())[:-1]:
-            if group[0].short and len(group) == 1:
-                raise CaseError(f"the short lock at cycle {group[0].start} ends before it sends a frame")
 
     def assign_sequence(self):
         starts = {crossing.start: crossing for crossing in self.crossings}
@@ -1353,22 +1343,26 @@ class Player:
         if self.phase_locked:
             if t == self.next_start:
                 self.start_crossing(t, bc0)
+                self.last_read_start = t
             else:
                 if strobe:
                     self.count_later(t + 1, "STROBE_ERRORS")
                 if bc0:
                     self.count_later(t + 1, "BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
-            gap = None if self.last_start is None else t - self.last_start
+            gap = None if self.last_read_start is None else t - self.last_read_start
             self.phase_locked = True
             self.locks_since_reset += 1
             self.epoch += 1
             self.start_crossing(t, bc0)
 
-            # A lock that starts less than a crossing after the last start loses its first crossing
+            # A lock that starts less than a crossing after the last crossing read loses its first
+            # crossing. A lost crossing is never read, so the next lock counts from the one before it.
             if gap is not None and gap < spec.XING_CYCLES:
                 self.current.short = True
                 self.notes.append(f"a lock {gap} cycles after the last crossing start loses its first crossing")
+            else:
+                self.last_read_start = t
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
             self.current = None if not self.phase_locked else self.current
 

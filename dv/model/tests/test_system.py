@@ -593,11 +593,33 @@ def test_accept_of_a_lost_crossing_is_refused():
     assert len(prediction.outputs.events) == 1
 
 
-def test_short_lock_without_a_frame_is_refused():
+def test_lock_after_a_lost_crossing_counts_from_the_last_crossing_read():
+    # The second resync opens a lock 10 cycles after the lost crossing and 13 after the last
+    # crossing read, so the lost lock sends nothing and the next one sends from sequence 0
     case = short_lock_case(3, 7)
     case["actions"].append({"at": 32, "write": ["0x0008", "0x1"], "phase": 5})
-    with pytest.raises(system.CaseError, match="ends before it sends a frame"):
-        play(case)
+    _, prediction = play(case)
+    old, lost, new = lock_groups(prediction)[-3:]
+    assert len(lost) == 1 and lost[0].short and lost[0].lost
+    assert new[0].start - lost[0].start == 10 and new[0].start - old[-1].start == 13
+    assert not new[0].short and new[0].seq == 0 and new[0].beats is not None
+    locks = {frame.lock for frame in prediction.outputs.frames}
+    assert prediction.outputs.figures["locks"] == len(lock_groups(prediction)) and len(locks) == 2
+
+
+def test_lock_nine_cycles_after_a_lost_crossing_is_sent():
+    # A resync and a strobe lose a crossing, then a second resync opens a lock with bc0 9 cycles
+    # after it and 14 after the last crossing read. Every link relocks on that lock's crossing 0.
+    resync = ["0x0008", "0x1"]
+    actions = [{"at": 19, "write": resync, "phase": 2}, {"at": 19, "strobe": 5},
+               {"at": 19, "write": resync, "phase": 7}, {"at": 20, "step": 4}]
+    skew = [link % 10 for link in range(spec.NUM_LINKS)]
+    _, prediction = play(make_case(crossings=40, align_delay=40, skew=skew, actions=actions))
+    old, lost, new = lock_groups(prediction)[-3:]
+    assert lost[0].start - old[-1].start == 5 and lost[0].lost and lost[0].seq == 0
+    assert new[0].start - lost[0].start == 9 and new[0].start - old[-1].start == 14
+    assert not new[0].short and new[0].bcid_locked and new[0].seq == 0
+    assert all(crossing.bad_links == 0 for crossing in new[:10])
 
 
 # Timing bits
