@@ -385,7 +385,7 @@ class Builder:
         if "step" in action:
             self.at(index).append(Command("S", [action["step"]]))
         if "strobe" in action:
-            self.at(index).append(Command("B", [None, action["strobe"]]))
+            self.at(index).append(Command("B", [None, action["strobe"], int(action.get("strobe_bc0", False))]))
         if action.get("resync"):
             self.spread(index, [Command("W", [system.REG_CTRL, 1, 0xF, None])])
         if "reset" in action:

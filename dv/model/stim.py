@@ -126,7 +126,8 @@ def format_command(cmd, memo=None):
     if cmd.kind in ("Z", "Q"):
         return f"{cmd.kind} {a[0]} {a[1]}"
     if cmd.kind == "B":
-        return f"B {NO_SEQUENCE if a[0] is None else a[0]} {a[1]}"
+        bc0 = " 1" if len(a) > 2 and a[2] else ""
+        return f"B {NO_SEQUENCE if a[0] is None else a[0]} {a[1]}{bc0}"
     raise ValueError(f"unknown command {cmd.kind}")
 
 
@@ -167,8 +168,11 @@ def parse_command(line, number=0):
             return Command(kind, [int(fields[1])])
         if kind in ("Z", "Q") and len(fields) == 3:
             return Command(kind, [int(fields[1]), int(fields[2])])
-        if kind == "B" and len(fields) == 3:
-            return Command("B", [None if fields[1] == NO_SEQUENCE else int(fields[1]), int(fields[2])])
+        if kind == "B" and len(fields) in (3, 4):
+            bc0 = int(fields[3]) if len(fields) == 4 else 0
+            if bc0 not in (0, 1):
+                raise ValueError(f"bad B bc0 {fields[3]}")
+            return Command("B", [None if fields[1] == NO_SEQUENCE else int(fields[1]), int(fields[2]), bc0])
     except (IndexError, ValueError) as error:
         raise ValueError(f"line {number}: {error}") from error
     raise ValueError(f"line {number}: cannot parse '{line[:60]}'")

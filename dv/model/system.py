@@ -394,7 +394,7 @@ class Player:
                             raise CaseError(f"the strobe at cycle {at} shares its crossing with a reset")
                         if self.bare and self.bare[-1][0] >= at:
                             raise CaseError(f"the strobes of the crossing at cycle {start} are out of order")
-                        self.strobes[at] = 0
+                        self.strobes[at] = op.args[2] if len(op.args) > 2 else 0
                         self.bare.append((at, op))
                 if pinned is not None:
                     raise CaseError("an A line with no transfer after it")

@@ -473,8 +473,8 @@ module tb_harness
           end
         end
         "B": begin
-          if (fields.size() != 3) begin
-            parse_error(n + 1, "B needs seq and phase");
+          if (fields.size() != 3 && fields.size() != 4) begin
+            parse_error(n + 1, "B needs seq, phase and an optional bc0");
           end else begin
             if (fields[1] == "-") number = NO_SEQUENCE;
             else if (!parse_dec(fields[1], number)) parse_error(n + 1, "bad sequence number");
@@ -482,6 +482,11 @@ module tb_harness
             if (!parse_dec(fields[2], number) || number < 1 || number >= XING)
               parse_error(n + 1, "bad B phase");
             command.arg[1] = number;
+            command.arg[2] = 0;
+            if (fields.size() == 4) begin
+              if (!parse_dec(fields[3], number) || number > 1) parse_error(n + 1, "bad B bc0");
+              command.arg[2] = number;
+            end
           end
         end
         "Z": begin
@@ -669,7 +674,7 @@ module tb_harness
     end
 
     u_timing.schedule_strobe(start, crossing.arg[2] != 0);
-    foreach (bare[b]) u_timing.schedule_strobe(start + bare[b].arg[1], 0);
+    foreach (bare[b]) u_timing.schedule_strobe(start + bare[b].arg[1], bare[b].arg[2][0]);
     links_start = start;
     links_bcid  = BCID_W'(crossing.arg[1]);
     for (int link = 0; link < NUM_LINKS; link++) begin
