@@ -284,10 +284,11 @@ module tb_neighbour
   endfunction
 
   // Judge a word outside the listed cycles once the last beat of its frame has passed. A reset
-  // that starts after the word and by that beat cuts the crossing, so the word is not listed.
+  // whose first cycle is that of the word or later, by that beat, cuts the crossing, so the word
+  // is not listed. A reset of one cycle leaves its only cycle as the last one seen.
   function automatic void settle_doubts(input bit all);
     while (doubts.size() != 0 && (all || doubts[0].frame_end < cycle)) begin
-      if (last_reset > doubts[0].at) begin
+      if (last_reset >= doubts[0].at) begin
         words_unchecked++;
       end else begin
         words_spurious++;

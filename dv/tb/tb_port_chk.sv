@@ -164,9 +164,10 @@ module tb_port_chk
   ))
   else report("m_axis_tvalid, tdata or tlast changed while waiting for tready");
 
-  // Trigger framing
+  // Trigger framing. A beat 0 in the first cycle of a reset is sent alone, and the sampled
+  // reset keeps it out, because a reset of one cycle has ended before the disable is seen.
   a_trig_sof_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_sof |-> trig_valid [* FRAME_BEATS])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && trig_sof |-> trig_valid [* FRAME_BEATS])
   else report("trigger frame shorter than 10 beats");
 
   a_trig_sof_once :
