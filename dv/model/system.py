@@ -97,6 +97,8 @@ FAULT_SILENT = 6
 CLEAN_FAULTS = (0, 1, 2, 3, 4, 5)
 # Crossings for which a link keeps its frames
 FRAME_MEMORY = 64
+EVENT_COPY_LEAD = 4
+EVENT_COPY_CYCLES = 5
 NO_TIMING = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
 
 # A slow design may leave up to two idle cycles between words while the pattern sink is ready
@@ -189,6 +191,9 @@ class Event:
     sent: int = 0
     done_time: int = None
     zero: bool = False
+    slot: int = None
+    floor: int = None
+    copy_start: int = None
 
 
 @dataclass
@@ -1157,18 +1162,12 @@ class Player:
         crossing = self.current
         if crossing is None or not self.phase_locked:
             return
-        target = self.by_index.get(crossing.index - self.regs["l1_latency"])
-        zero = False
-        if crossing.seq < self.regs["l1_latency"] and self.locks_since_reset == 1:
-            zero = True
-        elif target is None or target.epoch != crossing.epoch:
-            raise CaseError(f"accept at cycle {t} points before the phase locked")
-        elif target.short:
-            raise CaseError(f"accept at cycle {t} points to a crossing lost to a short lock")
+        slot = (crossing.seq - self.regs["l1_latency"]) % spec.LATBUF_XINGS
+        floor = self.release_time if self.release_time is not None else 0
         event = None
         if len(self.derand) < spec.DERAND_EVENTS and crossing.index not in self.taken:
             self.taken.add(crossing.index)
-            event = Event(number=None, target=target, dropped=self.pending_drop, accept_time=t, zero=zero)
+            event = Event(number=None, target=None, dropped=self.pending_drop, accept_time=t, slot=slot, floor=floor)
             self.pending_drop = False
             self.derand.append(event)
             self.events.append(event)
@@ -1405,7 +1404,42 @@ class Player:
             numbers.setdefault(crossing.epoch, len(numbers))
         return numbers
 
+    # The latency buffer is written in the cycles of beats 0, 2, 4, 6 and 8 of every frame and
+    # copied in the others, five cycles an event, in accept order from cycle a + 4 on
+    def decide_events(self):
+        frames = [c for c in self.shown() if c.frame_time is not None]
+        written = set()
+        for crossing in frames:
+            sent = spec.FRAME_BEATS if not crossing.lost else crossing.reset_beat + 1
+            written.update(crossing.frame_time + beat for beat in range(0, sent, 2))
+        by_slot = {}
+        for crossing in frames:
+            by_slot.setdefault(crossing.seq % spec.LATBUF_XINGS, []).append(crossing)
+        last_copy = None
+        for event in self.events:
+            start = event.accept_time + EVENT_COPY_LEAD
+            if last_copy is not None:
+                start = max(start, last_copy + 1)
+            while start in written:
+                start += 1
+            event.copy_start = start
+            cycle, copied = start, 1
+            while copied < EVENT_COPY_CYCLES:
+                cycle += 1
+                copied += cycle not in written
+            last_copy = cycle
+
+            # Take the slot's last frame that began before the copy, written since the last reset
+            held = [c for c in by_slot.get(event.slot, []) if event.floor <= c.frame_time < start]
+            if not held:
+                event.zero = True
+                continue
+            event.target = max(held, key=lambda c: c.frame_time)
+            if event.target.lost:
+                raise CaseError(f"event {event.number} copies slot {event.slot}, whose last frame a reset cut")
+
     def prediction(self):
+        self.decide_events()
         outputs = Outputs()
         locks = self.lock_numbers()
         for crossing in self.shown():

@@ -5,7 +5,7 @@ import random
 import numpy as np
 import pytest
 
-from model import cases, gen_chip, spec, stim, system
+from model import cases, fixed, gen_chip, spec, stim, system
 
 SIMPLE = {"menu_id": 0x5001, "jet_size": 1, "jet_seed_thr": 32, "jet_thr": 160, "eg_seed_thr": 48, "eg_thr": 96}
 LIGHT = {"pileup_em": 0.5, "pileup_had": 0.5, "jets": 4, "egs": 2}
@@ -290,11 +290,17 @@ def test_accept_of_a_crossing_never_written_sends_zero_words():
     assert (events[1][0] & 0xFFFFFFFF) == 1 and any(events[1][1:])
 
 
-def test_accept_after_a_resync_before_the_buffer_refills_is_refused():
-    case = make_case(crossings=80, registers={"l1_latency": 20},
-                     actions=[{"at": 30, "resync": True}, {"at": 40, "l1a": 3}])
-    with pytest.raises(system.CaseError):
-        play(case)
+def test_accept_after_a_resync_carries_the_frame_the_slot_holds():
+    # The new lock's crossing 9 accepts slot 117, which holds the old lock's crossing 117
+    case = make_case(crossings=160, registers={"l1_latency": 20}, final_reads=False,
+                     actions=[{"at": 140, "resync": True}, {"at": 150, "l1a": 3}])
+    _, prediction = play(case)
+    old, new = lock_groups(prediction)[-2:]
+    accepting = next(c for c in new if c.start <= prediction.crossings[150].start + 3 < c.start + 10)
+    held = next(c for c in old if c.seq == (accepting.seq - 20) % spec.LATBUF_XINGS)
+    assert held.frame_time < accepting.start
+    events = prediction.outputs.events
+    assert events == [fixed.event_words(0, held.bcid, 1, False, held.beats)]
 
 
 def test_status_in_the_first_cycle_after_reset_shows_busy():
@@ -583,14 +589,18 @@ def test_lock_a_crossing_or_more_after_the_last_start_is_not_short(step, resync_
     assert new[0].seq == 0 and not new[0].lost
 
 
-def test_accept_of_a_lost_crossing_is_refused():
-    case = short_lock_case(3, 7, registers={"l1_latency": 20}, final_reads=False)
-    case["actions"].append({"at": 52, "l1a": 4})
-    with pytest.raises(system.CaseError, match="lost to a short lock"):
-        play(case)
-    case["actions"][-1]["at"] = 53
+def test_accept_of_a_lost_crossing_carries_the_frame_the_slot_holds():
+    # The lost crossing has sequence number 0, so its slot still holds the old lock's crossing 128
+    actions = [{"at": 141, "step": 3}, {"at": 141, "write": ["0x0008", "0x1"], "phase": 7}, {"at": 162, "l1a": 4}]
+    case = make_case(orbit_length=16, crossings=180, actions=actions, registers={"l1_latency": 20},
+                     final_reads=False)
     _, prediction = play(case)
-    assert len(prediction.outputs.events) == 1
+    old, new = lock_groups(prediction)[-2:]
+    assert new[0].lost and new[0].seq == 0
+    held = next(c for c in old if c.seq == spec.LATBUF_XINGS)
+    events = prediction.outputs.events
+    assert len(events) == 1
+    assert events[0] == fixed.event_words(0, held.bcid, 1, False, held.beats)
 
 
 def test_lock_after_a_lost_crossing_counts_from_the_last_crossing_read():
