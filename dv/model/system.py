@@ -223,6 +223,7 @@ class Prediction:
     counters: dict
     notes: list
     occupancy_max: int = 0
+    events: list = None
 
 
 NO_WORDS = ((0, 0), (0, 0))
@@ -1485,7 +1486,7 @@ class Player:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,
                           link_errors=self.link_errors, counters=self.counters, notes=self.notes,
-                          occupancy_max=self.occupancy_max)
+                          occupancy_max=self.occupancy_max, events=self.events)
 
 
 def play(commands, slow=False, inputs=no_neighbours, words=None):
