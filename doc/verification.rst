@@ -288,6 +288,9 @@ side (``dv/run_tests.py`` with 2 jobs).
      - Heavy pileup with many jets of 20 to 30 GeV, N = 5, subtraction on
    * - ``plateau``
      - Flat plateaus of equal towers and full equal rows, instance 0, N = 5
+   * - ``accept_seq_wrap``
+     - Two accepts exactly 256 crossings apart at the same phase, each into an empty derandomizer,
+       so both carry the same 8-bit sequence number. Both are served
    * - ``readout_bursts``
      - Bursts of 3 to 6 accepts at the minimum spacing of 3 crossings, sink ready 50 % and then 25 %, every accept is read out, none dropped, busy checked every cycle
    * - ``readout_consecutive``
@@ -310,6 +313,13 @@ side (``dv/run_tests.py`` with 2 jobs).
      - Derandomizer overflow with the sink held not ready, BUSY_THRESHOLD changed while full, then drained, the next event carries the dropped flag, busy checked every cycle
    * - ``readout_random``
      - L1 accepts at random, 1 in 40 crossings with a spacing of at least 3, sink ready 50 %, busy checked every cycle
+   * - ``readout_resync_write``
+     - Accepts after two resyncs, one a new lock 13 cycles after the last crossing start and one 7
+       cycles after it, each 1 to 12 cycles before the beat 0 of the frame that its latency-buffer
+       slot is still to receive. Every slot was written since the phase lock. An accept up to 4
+       cycles before that beat carries the new frame and one 5 or more cycles before it the frame
+       held, whole, with its own crossing ID, and every word of every event is compared.
+       ``dv/model/tests/test_readout_resync_cases.py`` checks that rule on the model's events
    * - ``reset_first_cycle``
      - Two resets under traffic: an APB read held in reset never completes, an l1a in reset and one after release but before the phase locks are ignored, a whole STATUS read with its setup phase in the first cycle after release (BUSY set) and a BUSY_CYCLES read after it (zero), a strobe and a link header in that cycle, and an accept of a crossing never written since the reset, whose event carries zero frame words and crossing ID 0. Busy is checked every cycle
    * - ``reset_phases``
@@ -321,6 +331,30 @@ side (``dv/run_tests.py`` with 2 jobs).
        a strobe without link frames opens 2, 6 and 9 cycles after its start. The short lock
        loses its first crossing, so the frame of sequence number 0 is followed by one of
        sequence number 1 from another lock
+   * - ``relock_slots``
+     - Five resyncs with the new lock's strobe and ``bc0`` 12 cycles after the crossing start
+       before the resync's access phase, that crossing's sequence number at 3, 1, 2, 0 and 4 modulo
+       8, ``ALIGN_DELAY`` 63, every link at lag 0 and link ``i`` at phase ``i`` mod 10. The
+       crossings read after each resync share alignment slots with the new lock's first crossings,
+       and every link is good from crossing 0 of each new lock
+   * - ``relock_lost_crossing``
+     - Four times, a resync 3 cycles after a crossing start and a strobe 2 cycles later, whose
+       crossing is lost, then a second resync and a lock with ``bc0`` 14 cycles after that crossing
+       start. The lost crossing and the new lock's crossing 0 have the same sequence number, and
+       every link is good from that crossing 0
+   * - ``relock_read_short``
+     - A resync in the cycle of the read start of a crossing with sequence number 0 modulo 8, or in
+       the cycle after it, with ``ALIGN_DELAY`` 41 and the new lock's strobe and ``bc0`` 1 to 3 or
+       8 cycles later, seven times. Each new lock loses its crossing 0, and the links relock on its
+       headers while the old crossing is read
+   * - ``relock_read_late``
+     - As ``relock_read_short`` with the new lock's strobe and ``bc0`` 8 to 11 cycles after the
+       resync, so no crossing is lost
+   * - ``resync_monitor_counts``
+     - Twice, with timing bits on every link, a resync and a lock 14 cycles after a crossing start,
+       then a resync cutting that lock's crossing 1 and a lock with ``bc0`` 7 cycles after it. The
+       third lock's crossing 1 has its out-of-time counts ready before beat 9 of the second lock's
+       crossing 1 is sent
    * - ``saturated_inst0``
      - Every tower saturated for many crossings at instance 0, N = 9 then N = 3
    * - ``saturated_inst3``
@@ -459,6 +493,13 @@ side (``dv/run_tests.py`` with 2 jobs).
        until instance 3 switches to the merging menu. The words they take, their large-radius
        lists and absent flags, the seven cut frames of instance 3 and its first frames after each
        reset are compared with the model, and the absent counters are read back
+   * - ``lrm_reset_one_cycle``
+     - Instance 3 of a ring with merging on is reset for a single cycle ten times, at phases 0 to 9
+       of a crossing, and armed again after each reset, with large-radius jets across both of its
+       boundaries over a random background. Each reset lands while the read side streams towers,
+       and one while the large-radius stage holds a valid crossing. The cut frames, the first
+       frames after each reset and the neighbours' words and lists are compared, and the case also
+       runs on the ring testbench
    * - ``lrm_align_mismatch``
      - One instance on another ``ALIGN_DELAY``, whose words carry the crossing ID before. Both
        sides of its boundaries are absent, flagged and counted, and the counters are read back
