@@ -97,6 +97,8 @@ FAULT_SILENT = 6
 CLEAN_FAULTS = (0, 1, 2, 3, 4, 5)
 # Crossings for which a link keeps its frames
 FRAME_MEMORY = 64
+EVENT_COPY_LEAD = 4
+EVENT_COPY_CYCLES = 5
 NO_TIMING = np.zeros((spec.NUM_ROWS, spec.NUM_LINKS), dtype=np.int64)
 
 # A slow design may leave up to two idle cycles between words while the pattern sink is ready
@@ -189,6 +191,9 @@ class Event:
     sent: int = 0
     done_time: int = None
     zero: bool = False
+    slot: int = None
+    floor: int = None
+    copy_start: int = None
 
 
 @dataclass
@@ -218,6 +223,7 @@ class Prediction:
     counters: dict
     notes: list
     occupancy_max: int = 0
+    events: list = None
 
 
 NO_WORDS = ((0, 0), (0, 0))
@@ -271,6 +277,7 @@ class Player:
         self.resync_time = None
         self.current = None
         self.last_start = None
+        self.last_read_start = None
         self.bcid_locked = False
         self.epoch_first = None
         self.links = [LinkState() for _ in range(spec.NUM_LINKS)]
@@ -393,7 +400,7 @@ class Player:
                             raise CaseError(f"the strobe at cycle {at} shares its crossing with a reset")
                         if self.bare and self.bare[-1][0] >= at:
                             raise CaseError(f"the strobes of the crossing at cycle {start} are out of order")
-                        self.strobes[at] = 0
+                        self.strobes[at] = op.args[2] if len(op.args) > 2 else 0
                         self.bare.append((at, op))
                 if pinned is not None:
                     raise CaseError("an A line with no transfer after it")
@@ -1156,18 +1163,12 @@ class Player:
         crossing = self.current
         if crossing is None or not self.phase_locked:
             return
-        target = self.by_index.get(crossing.index - self.regs["l1_latency"])
-        zero = False
-        if crossing.seq < self.regs["l1_latency"] and self.locks_since_reset == 1:
-            zero = True
-        elif target is None or target.epoch != crossing.epoch:
-            raise CaseError(f"accept at cycle {t} points before the phase locked")
-        elif target.short:
-            raise CaseError(f"accept at cycle {t} points to a crossing lost to a short lock")
+        slot = (crossing.seq - self.regs["l1_latency"]) % spec.LATBUF_XINGS
+        floor = self.release_time if self.release_time is not None else 0
         event = None
         if len(self.derand) < spec.DERAND_EVENTS and crossing.index not in self.taken:
             self.taken.add(crossing.index)
-            event = Event(number=None, target=target, dropped=self.pending_drop, accept_time=t, zero=zero)
+            event = Event(number=None, target=None, dropped=self.pending_drop, accept_time=t, slot=slot, floor=floor)
             self.pending_drop = False
             self.derand.append(event)
             self.events.append(event)
@@ -1259,7 +1260,6 @@ class Player:
                 if crossing.dont_care:
                     crossing.sampled = tuple(tuple(side) for side in self.inputs(crossing))
                     crossing.inputs = tuple(tuple(word or 0 for word in side) for side in crossing.sampled)
-        self.check_short_locks()
         if self.regs["align_delay"] != self.params["align_delay"]:
             raise CaseError("P align_delay differs from the programmed ALIGN_DELAY")
         self.assign_sequence()
@@ -1285,16 +1285,6 @@ class Player:
     # Words on the neighbour outputs in cycle t, None when their content is not defined
     def outputs(self, t):
         return self.outputs_by_cycle.get(t, (0, 0))
-
-    # The testbench pairs the expected frames with its locks in order, so every lock that
-    # precedes another must send a frame
-    def check_short_locks(self):
-        locks = {}
-        for crossing in self.crossings:
-            locks.setdefault(crossing.epoch, []).append(crossing)
-        for group in list(locks.values())[:-1]:
-            if group[0].short and len(group) == 1:
-                raise CaseError(f"the short lock at cycle {group[0].start} ends before it sends a frame")
 
     def assign_sequence(self):
         starts = {crossing.start: crossing for crossing in self.crossings}
@@ -1353,22 +1343,26 @@ class Player:
         if self.phase_locked:
             if t == self.next_start:
                 self.start_crossing(t, bc0)
+                self.last_read_start = t
             else:
                 if strobe:
                     self.count_later(t + 1, "STROBE_ERRORS")
                 if bc0:
                     self.count_later(t + 1, "BC0_ERRORS")
         elif strobe and (self.resync_time is None or t > self.resync_time):
-            gap = None if self.last_start is None else t - self.last_start
+            gap = None if self.last_read_start is None else t - self.last_read_start
             self.phase_locked = True
             self.locks_since_reset += 1
             self.epoch += 1
             self.start_crossing(t, bc0)
 
-            # A lock that starts less than a crossing after the last start loses its first crossing
+            # A lock that starts less than a crossing after the last crossing read loses its first
+            # crossing. A lost crossing is never read, so the next lock counts from the one before it.
             if gap is not None and gap < spec.XING_CYCLES:
                 self.current.short = True
                 self.notes.append(f"a lock {gap} cycles after the last crossing start loses its first crossing")
+            else:
+                self.last_read_start = t
         if self.current is not None and t >= self.current.start + spec.XING_CYCLES:
             self.current = None if not self.phase_locked else self.current
 
@@ -1411,7 +1405,42 @@ class Player:
             numbers.setdefault(crossing.epoch, len(numbers))
         return numbers
 
+    # The latency buffer is written in the cycles of beats 0, 2, 4, 6 and 8 of every frame and
+    # copied in the others, five cycles an event, in accept order from cycle a + 4 on
+    def decide_events(self):
+        frames = [c for c in self.shown() if c.frame_time is not None]
+        written = set()
+        for crossing in frames:
+            sent = spec.FRAME_BEATS if not crossing.lost else crossing.reset_beat + 1
+            written.update(crossing.frame_time + beat for beat in range(0, sent, 2))
+        by_slot = {}
+        for crossing in frames:
+            by_slot.setdefault(crossing.seq % spec.LATBUF_XINGS, []).append(crossing)
+        last_copy = None
+        for event in self.events:
+            start = event.accept_time + EVENT_COPY_LEAD
+            if last_copy is not None:
+                start = max(start, last_copy + 1)
+            while start in written:
+                start += 1
+            event.copy_start = start
+            cycle, copied = start, 1
+            while copied < EVENT_COPY_CYCLES:
+                cycle += 1
+                copied += cycle not in written
+            last_copy = cycle
+
+            # Take the slot's last frame that began before the copy, written since the last reset
+            held = [c for c in by_slot.get(event.slot, []) if event.floor <= c.frame_time < start]
+            if not held:
+                event.zero = True
+                continue
+            event.target = max(held, key=lambda c: c.frame_time)
+            if event.target.lost:
+                raise CaseError(f"event {event.number} copies slot {event.slot}, whose last frame a reset cut")
+
     def prediction(self):
+        self.decide_events()
         outputs = Outputs()
         locks = self.lock_numbers()
         for crossing in self.shown():
@@ -1457,7 +1486,7 @@ class Player:
             outputs.figures["dropped"] = self.dropped_total
         return Prediction(outputs=outputs, crossings=self.crossings, commands=self.commands,
                           link_errors=self.link_errors, counters=self.counters, notes=self.notes,
-                          occupancy_max=self.occupancy_max)
+                          occupancy_max=self.occupancy_max, events=self.events)
 
 
 def play(commands, slow=False, inputs=no_neighbours, words=None):
