@@ -15,6 +15,7 @@ module ery_link_read
     input logic [BCID_W-1:0] tm_bcid,
     input logic [ SEQ_W-1:0] tm_seq,
     input logic              tm_bcid_locked,
+    input logic              resync,
 
     // Settings and menu handshake
     input  logic [ALIGN_DELAY_W-1:0] align_delay,
@@ -51,6 +52,7 @@ module ery_link_read
   logic [        SEQ_W-1:0]                                     entry_seq_q         [QUEUE];
   logic [       BCID_W-1:0]                                     entry_bcid_q        [QUEUE];
   logic [        QUEUE-1:0]                                     entry_bcid_locked_q;
+  logic [        QUEUE-1:0]                                     entry_stale_q;
   logic [      QUEUE_W-1:0]                                     alloc_q;
   logic [ALIGN_DELAY_W-1:0]                                     match_age_q;
   logic [        QUEUE-1:0]                                     match;
@@ -60,6 +62,8 @@ module ery_link_read
   logic [        SEQ_W-1:0]                                     go_seq_q;
   logic [       BCID_W-1:0]                                     go_bcid_q;
   logic                                                         go_bcid_locked_q;
+  logic                                                         go_stale_q;
+  logic [    NUM_LINKS-1:0]                                     go_good;
 
   // Read sequence state
   logic [      PHASE_W-1:0]                                     busy_q;
@@ -118,8 +122,10 @@ module ery_link_read
         entry_seq_q[entry] <= tm_seq;
         entry_bcid_q[entry] <= tm_bcid;
         entry_bcid_locked_q[entry] <= tm_bcid_locked;
+        entry_stale_q[entry] <= resync;
       end else if (entry_valid_q[entry]) begin
         entry_age_q[entry] <= entry_age_q[entry] + 1'b1;
+        entry_stale_q[entry] <= entry_stale_q[entry] || resync;
       end
     end
   end
@@ -131,16 +137,19 @@ module ery_link_read
       go_seq_q <= '0;
       go_bcid_q <= '0;
       go_bcid_locked_q <= 1'b0;
+      go_stale_q <= 1'b0;
     end else begin
       go_q <= |match;
       go_seq_q <= '0;
       go_bcid_q <= '0;
       go_bcid_locked_q <= 1'b0;
+      go_stale_q <= resync;
       for (int entry = 0; entry < QUEUE; entry++) begin
         if (match[entry]) begin
           go_seq_q <= entry_seq_q[entry];
           go_bcid_q <= entry_bcid_q[entry];
           go_bcid_locked_q <= entry_bcid_locked_q[entry];
+          go_stale_q <= entry_stale_q[entry] || resync;
         end
       end
     end
@@ -159,10 +168,13 @@ module ery_link_read
     end
   end
 
-  // Release the slot in every lane
-  assign rd_start = go_q;
+  // Release the slot in every lane. A crossing that started before the last resync belongs
+  // to an old lock, and its slot number may already hold a frame of the new lock, so its read
+  // releases nothing and takes no link as good.
+  assign rd_start = go_q && !go_stale_q;
   assign rd_slot = go_seq_q[SLOT_W-1:0];
   assign rd_tag = go_seq_q[SEQ_W-1:SLOT_W];
+  assign go_good = go_stale_q ? '0 : rd_good;
 
   assign menu_marker_sent = accept && menu_armed && go_bcid_locked_q && go_bcid_q == '0;
 
@@ -181,7 +193,7 @@ module ery_link_read
       reading_q <= 1'b1;
       word_q <= WORD_W'(1);
       slot_q <= rd_slot;
-      good_q <= rd_good;
+      good_q <= go_good;
       xing_seq_q <= go_seq_q;
       xing_bcid_q <= go_bcid_q;
       marker_q <= menu_marker_sent;
@@ -201,7 +213,7 @@ module ery_link_read
     end
   end
 
-  assign ram_re = accept ? rd_good : reading_q ? good_q : '0;
+  assign ram_re = accept ? go_good : reading_q ? good_q : '0;
   assign ram_raddr = accept ? {rd_slot, WORD_W'(0)} : {slot_q, word_q};
 
   // Track the word whose data the buffers return

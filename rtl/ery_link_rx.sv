@@ -119,6 +119,7 @@ module ery_link_rx
       .tm_bcid(tm_bcid),
       .tm_seq(tm_seq),
       .tm_bcid_locked(tm_bcid_locked),
+      .resync(ctrl.resync),
       .align_delay(ctrl.align_delay),
       .menu_armed(ctrl.menu_armed),
       .menu_marker_sent(ctrl.menu_marker_sent),

@@ -25,7 +25,6 @@ module ery_link_rx_chk
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
   localparam logic [WORD_W-1:0] FIRST_WORD = '0;
-  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(PAYLOAD_WORDS - 1);
   localparam int MIN_IDLE = XING_CYCLES - NUM_GROUPS;
 
   // Count cycles since reset
@@ -92,36 +91,61 @@ module ery_link_rx_chk
   else $error("raw group %0d is not %0d cycles after its read", sb.group, LINK_RX_READ_DEPTH);
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    logic writing_q;
-    logic [SLOT_W-1:0] write_slot_q;
     logic [WORD_W-1:0] write_word;
     logic [SLOT_W-1:0] write_slot;
     logic frame_write;
+    logic [WORD_W-1:0] read_word_index;
+    logic [SLOT_W-1:0] read_slot;
+    logic read_first;
+    logic slot_whole;
 
     assign write_word  = wr_addr[link][WORD_W-1:0];
     assign write_slot  = wr_addr[link][ADDR_W-1:WORD_W];
     assign frame_write = wr_en[link] && write_word == FIRST_WORD;
+    assign read_word_index = ram_raddr[WORD_W-1:0];
+    assign read_slot = ram_raddr[ADDR_W-1:WORD_W];
+    assign read_first = ram_re[link] && read_word_index == FIRST_WORD;
 
-    // Track the slot whose frame is being written
+    // Number every frame write of the link, and keep which frame wrote each word. The number
+    // never repeats, unlike a sequence number, which restarts at every lock and wraps. These
+    // are two-state and not reset, because the buffer keeps its words across a reset.
+    int unsigned frames_written_q;
+    int unsigned slot_frame_q[SLOTS];
+    int unsigned word_frame_q[SLOTS][PAYLOAD_WORDS];
+    int unsigned read_frame_q;
+
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        writing_q <= 1'b0;
-        write_slot_q <= '0;
-      end else if (frame_write) begin
-        writing_q <= 1'b1;
-        write_slot_q <= write_slot;
-      end else if (!wr_en[link] || write_word == LAST_WORD) begin
-        writing_q <= 1'b0;
+      if (frame_write) begin
+        frames_written_q <= frames_written_q + 1;
+        slot_frame_q[write_slot] <= frames_written_q + 1;
+        word_frame_q[write_slot][write_word] <= frames_written_q + 1;
+      end else if (wr_en[link]) begin
+        word_frame_q[write_slot][write_word] <= slot_frame_q[write_slot];
+      end
+      if (read_first) begin
+        read_frame_q <= slot_frame_q[read_slot];
       end
     end
 
+    always_comb begin
+      slot_whole = 1'b1;
+      for (int word = 0; word < PAYLOAD_WORDS; word++) begin
+        slot_whole &= word_frame_q[read_slot][word] == slot_frame_q[read_slot];
+      end
+    end
+
+    // A used read starts on a whole frame, and every later word it reads is still that frame's.
+    // A frame of a new lock can be written into a slot that an old crossing is still reading,
+    // behind its read.
     a_read_while_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ram_re[link] |-> !(writing_q && ram_raddr[ADDR_W-1:WORD_W] == write_slot_q)
-                       && !(wr_en[link] && ram_raddr[ADDR_W-1:WORD_W] == write_slot))
+      ram_re[link] |-> !(wr_en[link] && wr_addr[link] == ram_raddr)
+                       && (read_first ? slot_whole
+                                      : word_frame_q[read_slot][read_word_index] == read_frame_q))
     else
       $error(
-          "link %0d reads slot %0d while its frame is written", link, ram_raddr[ADDR_W-1:WORD_W]
+          "link %0d reads slot %0d word %0d while its frame is written", link, read_slot,
+          read_word_index
       );
 
     // Track the last frame write and how long the link has been locked

@@ -99,6 +99,7 @@ module tb_link_rx;
   int source_t0 = 0;
   int source_bunch0 = 0;
   int strobe_drop_xing = -1;
+  int extra_strobe_cycle = -1;
 
   // Link sources
   int offset[NUM_LINKS];
@@ -123,6 +124,7 @@ module tb_link_rx;
   int intent_beats = 0;
   int good_beats = 0;
   int markers_seen = 0;
+  int first_checked = -1;
 
   function automatic int key(input int xing, input int link);
     return xing * NUM_LINKS + link;
@@ -291,7 +293,10 @@ module tb_link_rx;
     // Strobe and bc0
     relative = cycle + 1 - source_t0;
     xing = relative / XING_CYCLES;
-    if (source_on && relative >= 0 && relative % XING_CYCLES == 0 && xing != strobe_drop_xing) begin
+    if (cycle + 1 == extra_strobe_cycle) begin
+      bx_strobe <= 1'b1;
+      bc0 <= 1'b0;
+    end else if (source_on && relative >= 0 && relative % XING_CYCLES == 0 && xing != strobe_drop_xing) begin
       bx_strobe <= 1'b1;
       bc0 <= bunch_of(xing) == 0;
     end else begin
@@ -354,6 +359,7 @@ module tb_link_rx;
       xing = relative / XING_CYCLES;
       if (xing >= intent_from && xing <= intent_to) begin
         intent_beats++;
+        if (first_checked < 0) first_checked = xing;
         if (raw.sb.bcid != BCID_W'(bunch_of(xing))) begin
           errors++;
           $error("crossing %0d carries ID %0d, expected %0d", xing, raw.sb.bcid, bunch_of(xing));
@@ -680,6 +686,80 @@ module tb_link_rx;
     end
   endtask
 
+  // Resync after the start of crossing x0 and lock again on a new strobe phase with bc0, so
+  // that the reads of the old crossings come after the new lock's first frames. A strobe
+  // without bc0 and a second resync can come in between, for a short lock whose crossing is
+  // lost.
+  task automatic run_relock();
+    int seq_mod;
+    int resync_at;
+    int extra_at;
+    int resync2_at;
+    int lock_at;
+    int x0;
+    int start0;
+    int last_read;
+    int new_first;
+
+    if (!$value$plusargs("seqmod=%d", seq_mod)) seq_mod = $urandom_range(SLOTS - 1);
+    if (!$value$plusargs("resync_at=%d", resync_at)) resync_at = 1 + $urandom_range(19);
+    if (!$value$plusargs("lock_at=%d", lock_at)) lock_at = resync_at + 1 + $urandom_range(14);
+    if (!$value$plusargs("extra_at=%d", extra_at)) extra_at = -1;
+    if (!$value$plusargs("resync2_at=%d", resync2_at)) resync2_at = -1;
+    if (spread < 0) begin
+      for (int link = 0; link < NUM_LINKS; link++) offset[link] = link % XING_CYCLES;
+    end else begin
+      random_offsets(spread);
+    end
+
+    // Run the old lock with checks up to a crossing whose sequence number is seq_mod mod 8
+    start_run($urandom_range(9));
+    x0 = first_bc0_xing() + orbit + SLOTS;
+    while (x0 % SLOTS != seq_mod) x0++;
+    start0 = xing_cycle(x0);
+    intent_on = 1'b1;
+    intent_from = first_bc0_xing();
+    intent_to = x0 - SLOTS;
+    check_intent_errors = 1'b1;
+    $display("crossing %0d starts at cycle %0d: resync at +%0d, strobe at +%0d, new lock at +%0d",
+             x0, start0, resync_at, extra_at, lock_at);
+    if (resync2_at >= 0) $display("second resync at +%0d", resync2_at);
+
+    // Move the source to the new phase, crossing 0 with bc0
+    wait_until(start0 + resync_at - 1);
+    resync_request = 1'b1;
+    intent_on = 1'b0;
+    source_t0 = start0 + lock_at;
+    source_bunch0 = 0;
+    if (extra_at >= 0) extra_strobe_cycle = start0 + extra_at;
+    if (resync2_at >= 0) begin
+      wait_until(start0 + resync2_at - 1);
+      resync_request = 1'b1;
+    end
+
+    // A crossing that starts less than 10 cycles after the last one read is lost
+    last_read = XING_CYCLES * ((resync_at - 1) / XING_CYCLES);
+    if (extra_at >= 0 && extra_at - last_read >= XING_CYCLES) last_read = extra_at;
+    new_first = lock_at - last_read >= XING_CYCLES ? 0 : 1;
+
+    // Check the new lock from its first crossing sent, once the old reads have left
+    wait_until(xing_cycle(new_first) + delay + LINK_RX_READ_DEPTH - 1);
+    first_checked = -1;
+    intent_on = 1'b1;
+    intent_from = new_first;
+    intent_to = xings - 10;
+    wait_until(xing_cycle(xings));
+    if (first_checked != new_first) begin
+      errors++;
+      $error("first crossing of the new lock on the raw stream is %0d, expected %0d",
+             first_checked, new_first);
+    end
+    if (ctrl.link_locked != '1) begin
+      errors++;
+      $error("links locked %h after the relock", ctrl.link_locked);
+    end
+  endtask
+
   task automatic run_reset_mid();
     int good_before;
     random_offsets(delay - ALIGN_DELAY_MIN);
@@ -813,6 +893,7 @@ module tb_link_rx;
       "reset_phases": run_reset_phases();
       "phase_step": run_phase_step();
       "reset_mid": run_reset_mid();
+      "relock": run_relock();
       "menu": run_menu();
       "enable": run_enable();
       "random": run_random();

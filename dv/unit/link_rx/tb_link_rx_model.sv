@@ -108,7 +108,7 @@ module tb_link_rx_model
   // Alignment slots
   bit slot_unread[NUM_LINKS][SLOTS];
   bit slot_good[NUM_LINKS][SLOTS];
-  int slot_seq[NUM_LINKS][SLOTS];
+  int slot_xing[NUM_LINKS][SLOTS];
   int slot_trailer[NUM_LINKS][SLOTS];
   logic [LINK_W-1:0] slot_data[NUM_LINKS][SLOTS][PAYLOAD_WORDS];
   logic [NUM_ROWS-1:0] slot_timing[NUM_LINKS][SLOTS];
@@ -148,6 +148,7 @@ module tb_link_rx_model
       slot_unread[link][slot] = 1'b0;
       slot_good[link][slot] = 1'b0;
       slot_trailer[link][slot] = NEVER;
+      slot_xing[link][slot] = NEVER;
     end
   endtask
 
@@ -179,12 +180,13 @@ module tb_link_rx_model
     clear_all();
   end
 
-  task automatic store_frame(input int link, input int target, input int now);
+  // Keep a frame by the crossing it belongs to, which no resync or wrap gives to another
+  task automatic store_frame(input int link, input int target_xing, input int now);
     int slot;
-    slot = slot_of(target);
+    slot = slot_of(table_seq[target_xing]);
     slot_good[link][slot] = 1'b1;
     slot_unread[link][slot] = 1'b1;
-    slot_seq[link][slot] = target;
+    slot_xing[link][slot] = target_xing;
     slot_trailer[link][slot] = now;
     slot_timing[link][slot] = frame_words[link][0][HDR_TIMING_LSB+:NUM_ROWS];
     for (int word = 0; word < PAYLOAD_WORDS; word++) begin
@@ -206,7 +208,7 @@ module tb_link_rx_model
     accept = now >= last_accept + XING_CYCLES;
     for (int link = 0; link < NUM_LINKS; link++) begin
       good[link] = link_enable[link] && state[link] == LOCKED && slot_good[link][slot]
-                 && slot_seq[link][slot] == seq_number && slot_trailer[link][slot] <= now - 2;
+                 && slot_xing[link][slot] == xing && slot_trailer[link][slot] <= now - 2;
     end
     marker = accept && menu_armed && table_bcid_locked[xing] && table_bcid[xing] == 0;
     if (marker) begin
@@ -240,9 +242,10 @@ module tb_link_rx_model
       end
     end
 
-    // Release the slot, keeping a frame whose trailer came too late for this read
+    // Release the slot, keeping a frame whose trailer came too late for this read and a frame
+    // of a later crossing
     for (int link = 0; link < NUM_LINKS; link++) begin
-      if (slot_trailer[link][slot] <= now - 2) begin
+      if (slot_trailer[link][slot] <= now - 2 && slot_xing[link][slot] <= xing) begin
         slot_good[link][slot]   = 1'b0;
         slot_unread[link][slot] = 1'b0;
       end
@@ -274,7 +277,7 @@ module tb_link_rx_model
       pending_err[link][kind] += int'(errors[kind]);
     end
     if (frame_header[link] && errors == '0 && target >= 0) begin
-      store_frame(link, target, now);
+      store_frame(link, frame_xing[link] - lock_lag[link], now);
     end
   endtask
 
@@ -298,7 +301,7 @@ module tb_link_rx_model
       lock_lag[link] = lag;
       target = table_seq[frame_xing[link]] - lag;
       if (target >= 0) begin
-        store_frame(link, target, now);
+        store_frame(link, frame_xing[link] - lag, now);
       end
     end else begin
       state[link] = UNLOCKED;
