@@ -245,14 +245,19 @@ module ery_link_read
   end
 
   always_ff @(posedge clk) begin
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-        raw.rows[row][link] <= data_valid_q && good_q[link]
-                             ? ram_rdata[link][row*RAW_W+:RAW_W]
-                             : '0;
-        raw.timing[row][link] <= data_valid_q && good_q[link]
-                               ? timing_q[link][data_group_q][row]
-                               : 1'b0;
+    if (!rst_n) begin
+      raw.rows   <= '0;
+      raw.timing <= '0;
+    end else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+          raw.rows[row][link] <= data_valid_q && good_q[link]
+                               ? ram_rdata[link][row*RAW_W+:RAW_W]
+                               : '0;
+          raw.timing[row][link] <= data_valid_q && good_q[link]
+                                 ? timing_q[link][data_group_q][row]
+                                 : 1'b0;
+        end
       end
     end
   end

@@ -29,14 +29,19 @@ module ery_link_rx_chk
 
   // Count cycles since reset
   int unsigned settled;
+  bit reset_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= 0;
+      reset_seen <= 1'b1;
     end else if (settled <= XING_CYCLES) begin
       settled <= settled + 1;
     end
   end
+
+  // The disable condition reads rst_n as it is after the edge, so a reset of one cycle does not
+  // stop an attempt that starts at its edge. The antecedents below therefore sample rst_n too.
 
   // Sideband order and idle gap
   a_first_group :
@@ -47,19 +52,19 @@ module ery_link_rx_chk
 
   a_next_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group != LAST_GROUP |=> sb.valid && sb.group == $past(
+    rst_n && sb.valid && sb.group != LAST_GROUP |=> sb.valid && sb.group == $past(
       sb.group
   ) + 1'b1)
   else $error("raw stream group sequence broken");
 
   a_idle_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group == LAST_GROUP |=> !sb.valid [* MIN_IDLE])
+    rst_n && sb.valid && sb.group == LAST_GROUP |=> !sb.valid [* MIN_IDLE])
   else $error("raw stream gap after the last group is too short");
 
   a_crossing_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sb.valid && sb.group != LAST_GROUP
+    rst_n && sb.valid && sb.group != LAST_GROUP
     |=> $stable(
       sb.bcid
   ) && $stable(
@@ -76,7 +81,7 @@ module ery_link_rx_chk
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    settled > 0 && !sb.valid |-> sb == '0 && rows == '0 && timing == '0)
+    reset_seen && !sb.valid |-> sb == '0 && rows == '0 && timing == '0)
   else $error("raw stream not zero between crossings");
 
   // Read depth

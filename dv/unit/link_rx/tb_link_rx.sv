@@ -686,6 +686,26 @@ module tb_link_rx;
     end
   endtask
 
+  // Reset for a single cycle at every phase of a crossing, so that some resets meet towers on
+  // the raw stream
+  task automatic run_reset_short();
+    int good_before;
+    random_offsets(delay - ALIGN_DELAY_MIN);
+    start_run($urandom_range(9));
+    wait_cycles(XING_CYCLES * 2 * orbit);
+    for (int phase = 0; phase < XING_CYCLES; phase++) begin
+      while ((cycle + 1 - source_t0) % XING_CYCLES != phase) @(negedge clk);
+      reset_request = 1;
+      good_before   = good_beats;
+      $display("one-cycle reset at phase %0d, cycle %0d", phase, cycle + 1);
+      wait_cycles(XING_CYCLES * (2 * orbit + 10));
+      if (good_beats == good_before || ctrl.link_locked != '1) begin
+        errors++;
+        $error("links did not recover after the reset at phase %0d", phase);
+      end
+    end
+  endtask
+
   // Resync after the start of crossing x0 and lock again on a new strobe phase with bc0, so
   // that the reads of the old crossings come after the new lock's first frames. A strobe
   // without bc0 and a second resync can come in between, for a short lock whose crossing is
@@ -893,6 +913,7 @@ module tb_link_rx;
       "reset_phases": run_reset_phases();
       "phase_step": run_phase_step();
       "reset_mid": run_reset_mid();
+      "reset_short": run_reset_short();
       "relock": run_relock();
       "menu": run_menu();
       "enable": run_enable();

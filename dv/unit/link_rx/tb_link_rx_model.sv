@@ -72,7 +72,6 @@ module tb_link_rx_model
   // Timer
   int unsigned cycle = 0;
   bit reset_seen = 1'b0;
-  bit data_settled = 1'b0;
   bit m_phase_locked;
   bit m_bcid_locked;
   int m_last_start;
@@ -406,9 +405,9 @@ module tb_link_rx_model
     end else if (sb.valid !== 1'b0) begin
       mismatches++;
       $error("model: cycle %0d unexpected raw group %0d", now, sb.group);
-    end else if (rst_n && data_settled && timing !== '0) begin
+    end else if (timing !== '0 || rows !== '0) begin
       mismatches++;
-      $error("model: cycle %0d timing bits %h between crossings", now, timing);
+      $error("model: cycle %0d towers or timing bits between crossings", now);
     end
 
     if (xing_start !== expect_start) begin
@@ -462,12 +461,10 @@ module tb_link_rx_model
     int phase;
     bit id_locked;
 
-    // Outputs are defined from the cycle after the first reset, and the data flops without a
-    // reset one cycle later
+    // Outputs are defined from the cycle after the first reset
     if (reset_seen) begin
       compare_outputs(now);
       count_pulses();
-      data_settled = 1'b1;
     end
     commit_errors();
     expect_start = 1'b0;
