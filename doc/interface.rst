@@ -439,8 +439,13 @@ for crossing ``n`` when it is enabled and locked, and its good frame for crossin
 trailer at the input no later than cycle ``S(n) + ALIGN_DELAY - 2``. Otherwise its 32 towers are
 replaced by zeros for crossing ``n`` only, and bit ``i`` is set in the crossing's bad-link mask.
 The read releases the slot. A frame whose crossing started before the phase locked is
-checked but never stored. A link that arrives too late for ``ALIGN_DELAY`` is bad in every
-crossing and can count ``OVERFLOW`` errors, because its slots are written after their reads.
+checked but never stored. A crossing whose read starts after a resync that came after its own
+start belongs to the old lock. It is bad on every link, and its read releases no slot. A frame
+that the new lock has already stored in that slot is kept for its own crossing, and a relocked
+link whose frame meets the trailer rule above is good from crossing 0 of the new lock, also
+when crossings of earlier locks still wait for their reads. A link that arrives too late for
+``ALIGN_DELAY`` is bad in every crossing and can count ``OVERFLOW`` errors, because its slots
+are written after their reads.
 Between crossings the towers on the internal stream are zero.
 The timing bits of a good link's header travel with its towers to the crossing they belong to,
 and those of a bad link are zero for that crossing, like its towers.
@@ -1343,10 +1348,10 @@ Defined outcomes where requests meet
    * - A resync whose new phase starts a crossing less than 10 cycles after the start of the
        last one
      - That crossing, the first of the new lock, is lost. Its towers are not read, although
-       each link's slot for it is freed, and no frame is sent for it. It takes sequence number
-       0, so the first frame of the new lock carries sequence number 1. The crossing before it
-       and its frame finish normally, and the later crossings of the new lock are sent as
-       usual.
+       each link's slot for it is freed unless another resync comes before its read start,
+       and no frame is sent for it. It takes sequence number 0, so the first frame of the new
+       lock carries sequence number 1. The crossing before it and its frame finish normally,
+       and the later crossings of the new lock are sent as usual.
    * - A link header at an overflowing slot
      - The slot's frame is bad for its crossing, and an ``OVERFLOW`` error is counted.
 

@@ -205,11 +205,6 @@ Verification limits
        after a frame of undefined content (the ``ALIGN_DELAY`` write of a case's setup) the
        model holds the counter undefined until a clear. Every other case checks the counter
        through the readout checker's own copy, which follows beat 9.
-   * - Raw stream after a reset of one cycle
-     - The tower and timing registers of the raw stream have no reset. After a reset of a
-       single cycle in the middle of a crossing they can be non-zero for one cycle while the
-       sideband is idle. Tower calibration clears every idle beat, so nothing reaches a later
-       unit, and no top-level test resets for a single cycle.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
