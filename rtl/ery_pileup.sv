@@ -13,9 +13,9 @@ module ery_pileup
 );
 
   localparam int TAPS = WIN_MAX;
-  localparam int PARTS = 2 * CORE_COLS;
+  localparam int PARTS = 3 * CORE_COLS + 1;
   localparam int RECIP_ENTRIES = 1 << COUNT_W;
-  localparam int RHO_SHIFT = RECIP_FRAC - RHO_FRAC;
+  localparam int RHO_SHIFT = RECIP_FRAC + CAL_EXACT_FRAC - RHO_FRAC;
   localparam int PRODUCT_W = RHO_W + RHO_SHIFT;
   localparam int RHO_SUM_W = RHO_W + 4;
   localparam int WIN_SIZE_W = 4;
@@ -78,30 +78,42 @@ module ery_pileup
     end
   end
 
-  // Count and sum the core towers below threshold
-  logic [ROWS_PER_GROUP-1:0][ROW_BELOW_SUM_W-1:0] below_sum_next;
+  // Count and sum the exact ET of the core towers below threshold
+  // The residual's sign is not extended, to keep the tree short. Each tower adds 32 unless it is
+  // below with a negative residual, and one constant takes 16 x 32 back. The tree wraps modulo
+  // 2^23 and ends on the exact sum, which is below 16 x 524,224 < 2^23.
+  logic [ROWS_PER_GROUP-1:0][ROW_EXACT_SUM_W-1:0] below_sum_next;
   logic [ROWS_PER_GROUP-1:0][RECIP_W-1:0] recip_next;
 
   for (genvar row = 0; row < ROWS_PER_GROUP; row++) begin : g_count
-    logic [PARTS-1:0][ROW_BELOW_SUM_W-1:0] parts;
-    logic [ROW_BELOW_SUM_W-1:0] partial_sum;
-    logic [ROW_BELOW_SUM_W-1:0] partial_carry;
+    logic [PARTS-1:0][ROW_EXACT_SUM_W-1:0] parts;
+    logic [ROW_EXACT_SUM_W-1:0] partial_sum;
+    logic [ROW_EXACT_SUM_W-1:0] partial_carry;
     logic [COUNT_W-1:0] count;
 
     always_comb begin
       count = '0;
       for (int core = 0; core < CORE_COLS; core++) begin
+        logic [CAL_ET_W-1:0] em;
+        logic [CAL_ET_W-1:0] had;
+        logic [CAL_RESIDUAL_W-1:0] residual;
         logic below;
+        em = cal.rows[row][CORE_COL_FIRST+core].em;
+        had = cal.rows[row][CORE_COL_FIRST+core].had;
+        residual = cal.residual[row][CORE_COL_FIRST+core];
         below = cal.rows[row][CORE_COL_FIRST+core].pu_below;
-        parts[2*core] = below ? ROW_BELOW_SUM_W'(cal.rows[row][CORE_COL_FIRST+core].em) : '0;
-        parts[2*core+1] = below ? ROW_BELOW_SUM_W'(cal.rows[row][CORE_COL_FIRST+core].had) : '0;
+        parts[core] = below ? ROW_EXACT_SUM_W'({em, residual[CAL_EXACT_FRAC-1:0]}) : '0;
+        parts[CORE_COLS+core] = below ? ROW_EXACT_SUM_W'(had) << CAL_EXACT_FRAC : '0;
+        parts[2*CORE_COLS+core] =
+            ROW_EXACT_SUM_W'(!(below && residual[CAL_RESIDUAL_W-1])) << CAL_EXACT_FRAC;
         count = count + COUNT_W'(below);
       end
+      parts[PARTS-1] = -(ROW_EXACT_SUM_W'(CORE_COLS) << CAL_EXACT_FRAC);
     end
 
     ery_wsum_csa #(
         .OPERANDS(PARTS),
-        .WIDTH(ROW_BELOW_SUM_W)
+        .WIDTH(ROW_EXACT_SUM_W)
     ) u_csa (
         .operands(parts),
         .sum(partial_sum),
@@ -115,7 +127,7 @@ module ery_pileup
   sideband_t sb_count;
   logic [SIZE_CODE_W-1:0] size_count;
   logic enable_count;
-  logic [ROWS_PER_GROUP-1:0][ROW_BELOW_SUM_W-1:0] below_sum;
+  logic [ROWS_PER_GROUP-1:0][ROW_EXACT_SUM_W-1:0] below_sum;
   logic [ROWS_PER_GROUP-1:0][RECIP_W-1:0] recip;
 
   always_ff @(posedge clk) begin
@@ -153,11 +165,13 @@ module ery_pileup
     end
   end
 
-  // A sum of k towers is at most k x 16382 and RECIP[k] is about 2^20 / k, so the product stays
-  // below 2^34 and its upper bits are dropped.
+  // Add the half LSB of the density in the multiplier's own tree, to keep the rounding add out
+  // of the window stage. A sum of k towers is at most k x 524,224 and RECIP[k] is about 2^20 / k,
+  // so the rounded product stays below 2^39 and its upper bits are dropped.
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      product[row] <= PRODUCT_W'(below_sum[row]) * PRODUCT_W'(recip[row]);
+      product[row] <= PRODUCT_W'(below_sum[row]) * PRODUCT_W'(recip[row])
+                    + (PRODUCT_W'(1) << (RHO_SHIFT - 1));
     end
   end
 
@@ -166,7 +180,7 @@ module ery_pileup
 
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      newest_rho[row] = RHO_W'((product[row] + (PRODUCT_W'(1) << (RHO_SHIFT - 1))) >> RHO_SHIFT);
+      newest_rho[row] = RHO_W'(product[row] >> RHO_SHIFT);
     end
   end
 

@@ -93,6 +93,12 @@ package ery_pkg;
     logic [CAL_ET_W-1:0] em;
   } cal_tower_t;
 
+  // Exact tower ET x = e_EM + e_HAD, 1/1024 GeV, and its residual x - 32 (EM + HAD)
+  localparam int TOWER_EXACT_W = TOWER_ET_W + CAL_EXACT_FRAC;
+  localparam int CAL_RESIDUAL_W = CAL_EXACT_FRAC + 1;
+
+  typedef logic signed [CAL_RESIDUAL_W-1:0] cal_residual_t;
+
   // Window sums and pileup
   localparam int WIN_MAX = 9;
   localparam int WIN_HALF_MAX = (WIN_MAX - 1) / 2;
@@ -102,6 +108,8 @@ package ery_pkg;
   localparam int RECIP_W = RECIP_FRAC + 1;
   localparam int RHO_FRAC = 8;
   localparam int ROW_BELOW_SUM_W = TOWER_ET_W + 4;
+  localparam int ROW_EXACT_SUM_W = ROW_BELOW_SUM_W + CAL_EXACT_FRAC;
+  localparam int WSUM_EXACT_W = WSUM_W + CAL_EXACT_FRAC;
   localparam int RHO_W = TOWER_ET_W + RHO_FRAC;
   localparam int COUNT_W = 5;
 

@@ -25,6 +25,7 @@ module ery_tower_cal
   typedef logic [ROWS_PER_GROUP-1:0][OFFSET_W-1:0] row_offset_t;
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0] core_flags_t;
   typedef logic [ROWS_PER_GROUP-1:0][CORE_COLS-1:0][TOWER_ET_W-1:0] core_et_t;
+  typedef cal_residual_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_residual_t;
 
   // Keep the active menu
   cal_row_t [NUM_ROWS-1:0] active_cal;
@@ -232,8 +233,16 @@ module ery_tower_cal
     return difference[PAIR_W-1];
   endfunction
 
+  // Take the part left over by the rounding
+  // Rounding adds one exactly when bit 4 of the exact part is set, so the low five bits read as
+  // signed are e - 32 x round(e / 32), and a full-scale part leaves zero.
+  function automatic cal_residual_t part_residual(input logic [CAL_EXACT_FRAC-1:0] fraction);
+    return CAL_RESIDUAL_W'($signed(fraction));
+  endfunction
+
   // Round, set the pileup flag and reject out-of-time towers
   cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows_next;
+  group_residual_t residual_next;
   group_flags_t rejected_next;
 
   always_comb begin
@@ -253,6 +262,7 @@ module ery_tower_cal
 
         // A rejected tower takes the pileup flag of a zero tower, not that of its own ET.
         rows_next[row][col] = '0;
+        residual_next[row][col] = '0;
         if (rejected_next[row][col]) begin
           rows_next[row][col].pu_below = pu_thr_exact != '0;
         end else if (!kill_exact[row][col]) begin
@@ -261,6 +271,9 @@ module ery_tower_cal
           rows_next[row][col].sat = sat_exact[row][col];
           rows_next[row][col].pu_below =
               below_threshold(em_exact[row][col], had_exact[row][col], pu_thr_exact);
+          residual_next[row][col] =
+              part_residual(em_exact[row][col][CAL_EXACT_FRAC-1:0])
+            + part_residual(had_exact[row][col][CAL_EXACT_FRAC-1:0]);
         end
       end
     end
@@ -276,6 +289,7 @@ module ery_tower_cal
 
   always_ff @(posedge clk) begin
     cal.rows <= rows_next;
+    cal.residual <= residual_next;
   end
 
   // Keep the core towers for the counts

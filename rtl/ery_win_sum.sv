@@ -13,7 +13,11 @@ module ery_win_sum
 );
 
   localparam int TAPS = WIN_MAX;
-  localparam int ROW_SUM_W = ROW_BELOW_SUM_W;
+  localparam int FRAC = CONE ? 0 : CAL_EXACT_FRAC;
+  localparam int TOWER_W = TOWER_ET_W + FRAC;
+  localparam int ROW_SUM_W = ROW_BELOW_SUM_W + FRAC;
+  localparam int COLUMN_SUM_W = WSUM_W + FRAC;
+  localparam int COLUMN_OPERANDS = CONE ? TAPS : TAPS + 1;
   localparam int HISTORY_ROWS = HOOD_ROWS;
   localparam int SUM_STAGES = 4;
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
@@ -60,9 +64,10 @@ module ery_win_sum
   end
 
   // Add EM and hadronic ET
+  // The jet windows add the residual too, which gives the exact tower ET at 1/1024 GeV.
   sideband_t sb_tower;
   logic [TAPS-1:0] taps_tower;
-  logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0][TOWER_ET_W-1:0] tower_et;
+  logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0][TOWER_W-1:0] tower_et;
   logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] tower_sat;
 
   always_ff @(posedge clk) begin
@@ -78,7 +83,13 @@ module ery_win_sum
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
       for (int col = 0; col < NUM_COLS; col++) begin
-        tower_et[row][col] <= TOWER_ET_W'(cal.rows[row][col].em) + TOWER_ET_W'(cal.rows[row][col].had);
+        if (CONE) begin
+          tower_et[row][col] <= TOWER_W'(cal.rows[row][col].em) + TOWER_W'(cal.rows[row][col].had);
+        end else begin
+          tower_et[row][col] <= (TOWER_W'(cal.rows[row][col].em) << FRAC)
+                              + (TOWER_W'(cal.rows[row][col].had) << FRAC)
+                              + TOWER_W'($signed(cal.residual[row][col]));
+        end
         tower_sat[row][col] <= cal.rows[row][col].sat;
       end
     end
@@ -171,6 +182,7 @@ module ery_win_sum
   assign history_sat   = {after_inside ? row_sat : '0, centre_sat, before_inside ? before_sat : '0};
 
   // Sum the row sums along eta
+  // The jet windows round the exact sum once, with the half LSB as one more operand of the tree.
   sideband_t sb_window;
   logic [POSITIONS-1:0][WSUM_W-1:0] window_sum_next;
   logic [POSITIONS-1:0] window_sat_next;
@@ -180,27 +192,33 @@ module ery_win_sum
   for (genvar row = 0; row < ROWS_PER_GROUP; row++) begin : g_centre_row
     for (genvar core = 0; core < CORE_COLS; core++) begin : g_core
       localparam int POSITION = row * CORE_COLS + core;
-      logic [TAPS-1:0][WSUM_W-1:0] operands;
+      logic [COLUMN_OPERANDS-1:0][COLUMN_SUM_W-1:0] operands;
       logic [TAPS-1:0] tap_sat;
-      logic [WSUM_W-1:0] partial_sum;
-      logic [WSUM_W-1:0] partial_carry;
+      logic [COLUMN_SUM_W-1:0] partial_sum;
+      logic [COLUMN_SUM_W-1:0] partial_carry;
+      logic [COLUMN_SUM_W-1:0] column_sum;
 
       // History row row + tap is centred on history row row + ROWS_PER_GROUP
       for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
-        assign operands[tap] = taps_centre[tap] ? WSUM_W'(history_sum[row+tap][core]) : '0;
+        assign operands[tap] = taps_centre[tap] ? COLUMN_SUM_W'(history_sum[row+tap][core]) : '0;
         assign tap_sat[tap]  = taps_centre[tap] & history_sat[row+tap][core];
       end
 
+      if (!CONE) begin : g_round
+        assign operands[TAPS] = COLUMN_SUM_W'(1) << (FRAC - 1);
+      end
+
       ery_wsum_csa #(
-          .OPERANDS(TAPS),
-          .WIDTH(WSUM_W)
+          .OPERANDS(COLUMN_OPERANDS),
+          .WIDTH(COLUMN_SUM_W)
       ) u_csa (
           .operands(operands),
           .sum(partial_sum),
           .carry(partial_carry)
       );
 
-      assign window_sum_next[POSITION] = partial_sum + partial_carry;
+      assign column_sum = partial_sum + partial_carry;
+      assign window_sum_next[POSITION] = WSUM_W'(column_sum >> FRAC);
       assign window_sat_next[POSITION] = |tap_sat;
     end
   end

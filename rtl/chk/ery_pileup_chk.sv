@@ -15,10 +15,15 @@ module ery_pileup_chk
     input logic menu_load,
     input logic [SIZE_CODE_W-1:0] active_size,
     input logic active_enable,
-    input logic enable_pileup
+    input logic enable_pileup,
+    input sideband_t sb_count,
+    input logic [ROWS_PER_GROUP-1:0][ROW_EXACT_SUM_W-1:0] below_sum,
+    input logic [ROWS_PER_GROUP-1:0][RECIP_W-1:0] recip
 );
 
   localparam int CAL_TO_WSUM = WIN_SUM_DEPTH;
+  localparam int RHO_SHIFT = RECIP_FRAC + CAL_EXACT_FRAC - RHO_FRAC;
+  localparam longint PRODUCT_LIMIT = longint'(1) << (RHO_W + RHO_SHIFT);
 
   // Count cycles since reset
   int unsigned settled;
@@ -35,6 +40,18 @@ module ery_pileup_chk
                                        input logic [POSITIONS-1:0][WSUM_W-1:0] window);
     for (int position = 0; position < POSITIONS; position++) begin
       if (jet[position] > window[position]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The rounded density product fits the bits that the multiplier keeps
+  function automatic logic product_fits(
+      input logic [ROWS_PER_GROUP-1:0][ROW_EXACT_SUM_W-1:0] sum,
+      input logic [ROWS_PER_GROUP-1:0][RECIP_W-1:0] reciprocal);
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      longint product;
+      product = longint'(sum[row]) * longint'(reciprocal[row]) + (longint'(1) << (RHO_SHIFT - 1));
+      if (product >= PRODUCT_LIMIT) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -80,6 +97,13 @@ module ery_pileup_chk
   ))
   else $error("jet ET differs from the window sum with subtraction disabled");
 
+  // Check the density product's range
+  a_product_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_count.valid |-> product_fits(
+      below_sum, recip
+  ))
+  else $error("density product of group %0d overflows its register", $sampled(sb_count.group));
+
   // Hold the active menu between markers
   a_menu_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !menu_load |=> $stable(
@@ -104,5 +128,8 @@ bind ery_pileup ery_pileup_chk u_pileup_chk (
     .menu_load(menu_load),
     .active_size(active_size),
     .active_enable(active_enable),
-    .enable_pileup(enable_pileup)
+    .enable_pileup(enable_pileup),
+    .sb_count(sb_count),
+    .below_sum(below_sum),
+    .recip(recip)
 );

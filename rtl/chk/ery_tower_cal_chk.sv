@@ -8,6 +8,7 @@ module ery_tower_cal_chk
     input sideband_t raw_sb,
     input sideband_t cal_sb,
     input cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_rows,
+    input cal_residual_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_residual,
     input logic menu_load,
     input cal_row_t [NUM_ROWS-1:0] cal_now,
     input logic [ROWS_PER_GROUP-1:0][2*GAIN_W-1:0] gain_now,
@@ -32,6 +33,7 @@ module ery_tower_cal_chk
   localparam int COUNT_LAG = 1 + OOT_COUNT_DEPTH;
 
   typedef logic [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_flags_t;
+  typedef cal_residual_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] group_residual_t;
 
   // Count cycles since reset
   int unsigned settled;
@@ -61,6 +63,16 @@ module ery_tower_cal_chk
         if (rows[row][col].sat && rows[row][col].em != CAL_FULL_SCALE
             && rows[row][col].had != CAL_FULL_SCALE)
           return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A residual lies in [-32, 30], two parts of at most 15 and at least -16
+  function automatic logic residual_in_range(input group_residual_t residual);
+    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+      for (int col = 0; col < NUM_COLS; col++) begin
+        if (int'($signed(residual[row][col])) > 30) return 1'b0;
       end
     end
     return 1'b1;
@@ -114,6 +126,15 @@ module ery_tower_cal_chk
   a_saturation :
   assert property (@(posedge clk) disable iff (!rst_n) cal_sb.valid |-> saturation_full(cal_rows))
   else $error("saturated tower without a full-scale part");
+
+  a_residual_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled >= TOWER_CAL_DEPTH && !cal_sb.valid |-> cal_residual == '0)
+  else $error("tower residuals not zero between groups");
+
+  a_residual_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_sb.valid |-> residual_in_range(cal_residual))
+  else $error("tower residual above 30");
 
   a_gain_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) settled >= 1 && raw_sb.valid |-> gains_match(
@@ -181,6 +202,7 @@ module ery_tower_cal_chk
 
   group_flags_t rejected_expected;
   cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows_expected;
+  group_residual_t residual_expected;
   oot_group_t counts_expected;
 
   always_comb begin
@@ -203,6 +225,7 @@ module ery_tower_cal_chk
         rejected_expected[row][col] = flagged_exact[row][col] && !sat_exact[row][col] && selected;
 
         rows_expected[row][col] = '0;
+        residual_expected[row][col] = '0;
         if (rejected_expected[row][col]) begin
           rows_expected[row][col].pu_below = pu_thr_delay[1] != '0;
         end else if (!kill_exact[row][col]) begin
@@ -210,6 +233,8 @@ module ery_tower_cal_chk
           rows_expected[row][col].had = rounded(had_exact[row][col]);
           rows_expected[row][col].sat = sat_exact[row][col];
           rows_expected[row][col].pu_below = sum < 32 * int'(pu_thr_delay[1]);
+          residual_expected[row][col] = CAL_RESIDUAL_W'(sum - 32 * (int'(rows_expected[row][col].em)
+                                                        + int'(rows_expected[row][col].had)));
         end
 
         if (col >= CORE_COL_FIRST && col < CORE_COL_FIRST + CORE_COLS) begin
@@ -227,10 +252,12 @@ module ery_tower_cal_chk
   end
 
   cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows_expected_cal;
+  group_residual_t residual_expected_cal;
   oot_group_t [COUNT_LAG-1:0] counts_delay;
 
   always_ff @(posedge clk) begin
     rows_expected_cal <= rows_expected;
+    residual_expected_cal <= residual_expected;
     counts_delay <= {counts_delay[COUNT_LAG-2:0], counts_expected};
   end
 
@@ -249,6 +276,11 @@ module ery_tower_cal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     flagged_delay_valid[1] |=> cal_rows == rows_expected_cal)
   else $error("calibrated tower differs from its rejection decision");
+
+  a_residual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flagged_delay_valid[1] |=> cal_residual == residual_expected_cal)
+  else $error("tower residual differs from the exact ET less 32 times the rounded ET");
 
   // Check the counts of each group
   a_counts :
@@ -296,6 +328,7 @@ bind ery_tower_cal ery_tower_cal_chk u_tower_cal_chk (
     .raw_sb(raw.sb),
     .cal_sb(cal.sb),
     .cal_rows(cal.rows),
+    .cal_residual(cal.residual),
     .menu_load(menu_load),
     .cal_now(cal_now),
     .gain_now(gain_now),
