@@ -10,6 +10,9 @@ from . import spec
 ROWS = spec.NUM_ROWS
 COLS = spec.NUM_COLS
 CORE = slice(spec.CORE_FIRST, spec.CORE_FIRST + spec.CORE_COLS)
+RECIP_FRAC = 20
+RHO_FRAC = 8
+RHO_SHIFT = RECIP_FRAC - RHO_FRAC + spec.CAL_EXACT_FRAC
 
 
 def round_shift(value, shift):
@@ -129,6 +132,7 @@ class Result:
     sat: np.ndarray = None
     below: np.ndarray = None
     et: np.ndarray = None
+    exact: np.ndarray = None
     flagged: np.ndarray = None
     rejected: np.ndarray = None
     oot: OotCounts = field(default_factory=OotCounts)
@@ -184,7 +188,7 @@ def tower_mask(menu, bad_links):
 
 
 def calibrate_towers(raw_em, raw_had, menu, bad_links=0):
-    """Return the masked towers before rejection and their exact ET in 1/1024 GeV."""
+    """Return the masked towers before rejection and their exact ET x in 1/1024 GeV."""
     em, em_exact, em_sat = calibrate_part(raw_em, menu.em_gain, menu.em_offset)
     had, had_exact, had_sat = calibrate_part(raw_had, menu.had_gain, menu.had_offset)
     exact = em_exact + had_exact
@@ -193,9 +197,15 @@ def calibrate_towers(raw_em, raw_had, menu, bad_links=0):
     masked = tower_mask(menu, bad_links)
     em = np.where(masked, 0, em)
     had = np.where(masked, 0, had)
+    exact = np.where(masked, 0, exact)
     sat = sat & ~masked
     below = below & ~masked
     return em, had, sat, below, exact
+
+
+def residual(em, had, exact):
+    """Tower residual t = x - 32 (EM + HAD), which the calibrated stream carries in 6 signed bits."""
+    return np.asarray(exact, dtype=np.int64) - ((np.asarray(em, dtype=np.int64) + had) << spec.CAL_EXACT_FRAC)
 
 
 # Out-of-time rejection
@@ -255,6 +265,11 @@ def window_sum(values, size):
     return total
 
 
+def jet_window_sum(exact, size):
+    """Jet window sums in LSB from the exact tower ET, summed exactly and rounded once."""
+    return round_shift(window_sum(exact, size), spec.CAL_EXACT_FRAC)
+
+
 def window_any(flags, size):
     return window_sum(flags.astype(np.int64), size) > 0
 
@@ -265,13 +280,15 @@ def row_sums(values, half):
     return np.convolve(values, np.ones(2 * half + 1, dtype=np.int64), mode="same")
 
 
-def pileup(et, below, size):
-    core_et = et[:, CORE].astype(np.int64)
+def pileup(exact, below, size):
+    """Density rho with 8 fraction bits below the LSB and the window pileup PU, from the exact
+    tower ET x in 1/1024 GeV."""
+    core_exact = exact[:, CORE].astype(np.int64)
     core_below = below[:, CORE]
     count = core_below.sum(axis=1)
-    total = np.where(core_below, core_et, 0).sum(axis=1)
+    total = np.where(core_below, core_exact, 0).sum(axis=1)
     recip = np.asarray(spec.RECIP, dtype=np.int64)[count]
-    rho = np.where(count == 0, 0, round_shift(total * recip, 12))
+    rho = np.where(count == 0, 0, round_shift(total * recip, RHO_SHIFT))
     pu = round_shift(size * row_sums(rho, (size - 1) // 2), 8)
     return rho, pu
 
@@ -767,8 +784,10 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None, we
     result.flagged, result.rejected = out_of_time(exact, sat, menu, bad_links, timing)
     result.oot = oot_counts(em + had, result.flagged, result.rejected)
     em, had, sat, below = reject(em, had, sat, below, result.rejected, menu)
+    exact = np.where(result.rejected, 0, exact)
     et = em + had
     result.em, result.had, result.sat, result.below, result.et = em, had, sat, below, et
+    result.exact = exact
 
     sums = {}
 
@@ -779,9 +798,9 @@ def run(raw_em, raw_had, menu, instance, bad_links=0, deta=None, timing=None, we
 
     # Jets
     size = menu.window
-    result.wsum = windows(size)
+    result.wsum = jet_window_sum(exact, size)
     result.wsat = window_any(sat, size)
-    result.rho, result.pileup = pileup(et, below, size)
+    result.rho, result.pileup = pileup(exact, below, size)
     if menu.pu_enable:
         result.jet_et = np.maximum(0, result.wsum - result.pileup[:, None])
     else:

@@ -87,14 +87,14 @@ def test_reciprocal_table():
 
 
 def test_pileup_density_by_hand():
-    et = np.zeros((32, 24), dtype=np.int64)
+    exact = np.zeros((32, 24), dtype=np.int64)
     below = np.zeros((32, 24), dtype=bool)
-    et[3, 4:7] = [10, 20, 31]
+    exact[3, 4:7] = [10 * 32 + 16, 20 * 32 - 5, 31 * 32 + 1]
     below[3, 4:7] = True
-    et[3, 2] = 500
+    exact[3, 2] = 500 * 32
     below[3, 2] = True
-    rho, pu = fixed.pileup(et, below, 3)
-    assert rho[3] == (61 * spec.RECIP[3] + 2048) >> 12
+    rho, pu = fixed.pileup(exact, below, 3)
+    assert rho[3] == (1964 * spec.RECIP[3] + (1 << 16)) >> 17
     assert rho[2] == 0
     assert pu[2] == (3 * rho[3] + 128) >> 8
     assert pu[0] == 0

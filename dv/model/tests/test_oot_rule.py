@@ -32,11 +32,12 @@ def reference(raw_em, raw_had, timing, menu, bad_links=0):
             had, had_exact, had_sat = part(int(raw_had[row][col]), menu.had_gain[row], menu.had_offset[row])
             saturated = em_sat or had_sat
             below = em_exact + had_exact < 32 * menu.pu_thr
+            exact = em_exact + had_exact
             hot = (menu.hot_mask[col] >> row) & 1
             bad = (bad_links >> col) & 1
             bit = 0 if bad else int(timing[row][col])
             if hot or bad:
-                em = had = 0
+                em = had = exact = 0
                 saturated = below = False
             is_flagged = bit == 1 and not hot
             if menu.oot_mode == 1:
@@ -50,10 +51,10 @@ def reference(raw_em, raw_had, timing, menu, bad_links=0):
                 if is_rejected:
                     rejected_et += em + had
             if is_rejected:
-                em = had = 0
+                em = had = exact = 0
                 saturated = False
                 below = 0 < 32 * menu.pu_thr
-            towers[row, col] = (em, had, saturated, below)
+            towers[row, col] = (em, had, saturated, below, exact)
     return towers, flagged, rejected, rejected_et
 
 
@@ -70,7 +71,7 @@ def model(raw_em, raw_had, timing, menu, instance, bad_links=0):
 
 def model_towers(result):
     return {(row, col): (int(result.em[row, col]), int(result.had[row, col]), bool(result.sat[row, col]),
-                         bool(result.below[row, col]))
+                         bool(result.below[row, col]), int(result.exact[row, col]))
             for row in range(ROWS) for col in range(COLS)}
 
 
@@ -172,12 +173,12 @@ def test_rejected_tower_is_a_zero_tower_downstream():
         towers = reference(em, had, timing, menu, bad_links)[0]
         _, beats = model(em, had, timing, menu, instance, bad_links)
         shaped = [np.array([[towers[row, col][k] for col in range(COLS)] for row in range(ROWS)])
-                  for k in range(4)]
+                  for k in range(5)]
         # Feed the reference towers in place of the model's calibration, with no timing bit
         original = fixed.calibrate_towers
         try:
             fixed.calibrate_towers = lambda *args, **kwargs: (shaped[0], shaped[1], shaped[2].astype(bool),
-                                                               shaped[3].astype(bool), np.zeros((ROWS, COLS)))
+                                                               shaped[3].astype(bool), shaped[4])
             plain = fixed.run(em, had, menu, instance, bad_links)
         finally:
             fixed.calibrate_towers = original
@@ -198,7 +199,7 @@ def single(em_count, had_count, menu, row=10, col=8, bit=1, bad_links=0, instanc
     result, beats = model(em, had, timing, menu, instance, bad_links)
     assert fields(beats[9]) == tuple(counts)
     assert model_towers(result)[row, col] == towers[row, col]
-    return towers[row, col], tuple(counts)
+    return towers[row, col][:4], tuple(counts)
 
 
 def test_on_the_threshold_kept_and_one_below_rejected():

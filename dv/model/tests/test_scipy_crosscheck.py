@@ -47,6 +47,43 @@ def test_window_sums_match_correlate(size):
     print(f"N = {size}: 25 random crossings match scipy.ndimage.correlate")
 
 
+def exact_part(raw, gain, offset):
+    value = raw * np.asarray(gain)[:, None] + np.asarray(offset)[:, None]
+    full = spec.CAL_FULL_SCALE * 32
+    return np.where(raw == spec.RAW_SATURATED, full, np.clip(value, 0, full))
+
+
+@pytest.mark.parametrize("size", [3, 5, 7, 9])
+def test_jet_window_sums_are_exact_sums_rounded_once(size):
+    rng = np.random.default_rng(20 + size)
+    kernel = np.ones((size, size), dtype=np.int64)
+    half_lsb = 0
+    for trial in range(25):
+        exact = rng.integers(0, 2 * spec.CAL_FULL_SCALE * 32 + 1, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        total = ndimage.correlate(exact, kernel, mode="constant", cval=0)[:, CORE]
+        assert np.array_equal(fixed.jet_window_sum(exact, size), (total + 16) // 32), trial
+        half_lsb += int((total % 32 == 16).sum())
+
+    # Run the whole path on raw towers, with offsets that leave fractions of an LSB
+    for trial in range(25):
+        em = rng.integers(0, 256, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        had = rng.integers(0, 256, size=(spec.NUM_ROWS, spec.NUM_COLS))
+        menu = Menu(jet_size=(size - 3) // 2,
+                    em_gain=[int(g) for g in rng.integers(400, 700, 32)],
+                    had_gain=[int(g) for g in rng.integers(400, 700, 32)],
+                    em_offset=[int(o) for o in rng.integers(-64, 64, 32)],
+                    had_offset=[int(o) for o in rng.integers(-64, 64, 32)])
+        exact = exact_part(em, menu.em_gain, menu.em_offset) + exact_part(had, menu.had_gain, menu.had_offset)
+        result = fixed.run(em, had, menu, 1)
+        assert np.array_equal(result.exact, exact), trial
+        total = ndimage.correlate(exact, kernel, mode="constant", cval=0)[:, CORE]
+        assert np.array_equal(result.wsum, (total + 16) // 32), trial
+        assert np.array_equal(result.jet_et, result.wsum), trial
+    print(f"N = {size}: 50 crossings match scipy.ndimage.correlate of the exact tower ET rounded once, "
+          f"{half_lsb} sums exactly half an LSB over")
+    assert half_lsb > 0
+
+
 @pytest.mark.parametrize("size", [3, 5, 7, 9])
 @pytest.mark.parametrize("instance", [0, 3])
 def test_seeds_match_maximum_filter(size, instance):
