@@ -102,6 +102,10 @@ def main(argv=None):
         return 1
 
     if sets is None:
+        if "accuracy" in description:
+            from model import accuracy
+            if not accuracy.case_accuracy(f"gen_vectors: {name}", description["accuracy"], prediction):
+                return 1
         write_set(args.out, commands, prediction)
         summary(name, commands, prediction, builder, began)
         return 0
