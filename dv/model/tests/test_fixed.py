@@ -79,6 +79,40 @@ def test_hot_mask_and_bad_links_zero_everything():
     assert below[0, 0] and not below[7, 5] and not below[3, 9]
 
 
+def test_tower_residual_fits_six_signed_bits():
+    rng = np.random.default_rng(44)
+    low = high = 0
+    for trial in range(40):
+        menu = Menu(em_gain=[int(g) for g in rng.integers(0, 2048, 32)],
+                    had_gain=[int(g) for g in rng.integers(0, 2048, 32)],
+                    em_offset=[int(o) for o in rng.integers(-8192, 8192, 32)],
+                    had_offset=[int(o) for o in rng.integers(-8192, 8192, 32)])
+        # Leave -16 on both parts of every nonzero count, the low end of the range
+        if trial % 4 == 0:
+            menu.em_gain, menu.had_gain = [spec.GAIN_ONE] * 32, [spec.GAIN_ONE] * 32
+            menu.em_offset, menu.had_offset = [-16] * 32, [-16] * 32
+        em, had = towers(rng)
+        result = fixed.run(em, had, menu, trial % spec.NUM_INSTANCES)
+        residual = fixed.residual(result.em, result.had, result.exact)
+        assert residual.min() >= -32 and residual.max() <= 30, trial
+        low, high = min(low, int(residual.min())), max(high, int(residual.max()))
+    print(f"tower residuals from {low} to {high}")
+    assert low == -32 and high == 30
+
+
+def test_zero_towers_have_no_exact_et():
+    hot = [0] * 24
+    hot[6] = 1 << 3
+    menu = Menu(hot_mask=hot, oot_mode=2, em_offset=[500] * 32, had_offset=[500] * 32)
+    em, had = np.full((32, 24), 30), np.full((32, 24), 30)
+    timing = np.zeros((32, 24), dtype=bool)
+    timing[20, 10] = True
+    result = fixed.run(em, had, menu, 0, bad_links=1 << 14, timing=timing)
+    assert result.exact[3, 6] == 0 and not result.exact[:, 14].any() and result.exact[20, 10] == 0
+    assert result.exact[4, 6] == 2 * (30 * 512 + 500)
+    assert (fixed.residual(result.em, result.had, result.exact)[[3, 20], [6, 10]] == 0).all()
+
+
 # Pileup
 def test_reciprocal_table():
     for k in range(1, 17):
