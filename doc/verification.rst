@@ -23,7 +23,10 @@ top-level case and compares the design's output with them, and its own tests
 * the accuracy target: fixed-point jet ET within 2 % of the float model for jets above
   20 GeV, in at least 99.5 % of jets, at each window size (N = 3, 5, 7 and 9) under heavy
   pileup. Each size has its own generated events, with jet energies set for that size, and
-  every miss is printed;
+  every miss is printed. The target is measured with random gains and offsets and with set
+  calibrations that leave the same fraction of an LSB on every part (unit gain with offsets
+  of +16, +8, +24, +1, +31 and -16 at 1/1024 GeV, gain 0x210), with pileup subtraction on and
+  off (``test_cal_accuracy.py``);
 * the tau cone sums against ``scipy.ndimage.correlate`` and the tau seeds against
   ``scipy.ndimage.maximum_filter`` over 3 x 3, for every cone size;
 * worked examples of the ring pileup at eta 0, eta 31 and inner rows, and of an isolation
@@ -208,6 +211,10 @@ side (``dv/run_tests.py`` with 2 jobs).
      - Purpose
    * - ``basic_n3``
      - Random events at N = 3 with light pileup, overlap removal off, identification registers read at start
+   * - ``cal_half_lsb_n7``
+     - Unit gain and offset +16 on every calibration row, N = 7, subtraction off, light pileup
+       with jets of 20 to 40 GeV. The generator checks the accuracy target on the jets of the
+       frames
    * - ``chip_basic``
      - Random jets and e/gamma over a running ring, with the instances and the global stage switching together to a global menu of every condition type, prescales of 0 to 3 and an eta window
    * - ``chip_cut_beats``
