@@ -9,6 +9,7 @@ module ery_pileup_seed_ports
     input  menu_t                                         shadow,
     input  sideband_t                                     cal_sb,
     input  cal_tower_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_rows,
+    input  cal_residual_t [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] cal_residual,
     input  sideband_t                                     wsum_sb,
     input  logic       [     POSITIONS-1:0][  WSUM_W-1:0] wsum_et,
     input  logic       [     POSITIONS-1:0]               wsum_sat,
@@ -34,6 +35,7 @@ module ery_pileup_seed_ports
   assign menu.shadow = shadow;
   assign cal.sb = cal_sb;
   assign cal.rows = cal_rows;
+  assign cal.residual = cal_residual;
   assign wsum.sb = wsum_sb;
   assign wsum.et = wsum_et;
   assign wsum.sat = wsum_sat;
