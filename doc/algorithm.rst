@@ -30,7 +30,7 @@ Boundary table
      - Halo columns sent by the source, no padding
    * - Calibration
      - per tower, gain and offset per eta row
-     - 13-bit EM and hadronic, 1/32 GeV, saturation flag
+     - 13-bit EM and hadronic, 1/32 GeV, saturation flag, 6-bit signed residual at 1/1024 GeV
      - 19-bit product plus 14-bit signed offset
      - none
    * - Out-of-time rejection
@@ -41,12 +41,13 @@ Boundary table
    * - Window sums
      - 64 centres per cycle, N x N
      - 21-bit unsigned
-     - exact, 81 x 16382 < 2^21
+     - jets: 19-bit exact tower ET at 1/1024 GeV, exact in 26 bits (81 x 524,224 < 2^26),
+       rounded once; tau cones: exact, 81 x 16382 < 2^21
      - Rows outside 0 to 31 are zero, stride 1
    * - Pileup density
      - per eta row, 16 core towers
      - 22 bits, 8 fraction bits below the LSB
-     - 18-bit sum times 21-bit reciprocal
+     - 23-bit exact sum at 1/1024 GeV times 21-bit reciprocal, rounded once
      - Rows outside 0 to 31 contribute nothing
    * - Seeds
      - 64 centres per cycle, N x N for jets, 3 x 3 for e/gamma and taus
@@ -137,11 +138,18 @@ fraction bits) and signed offset ``O`` (14 bits, 1/1024 GeV) of that row and kin
   value is ``e = min(max(v, 0), 8191 * 32)``.
 
 The tower's saturation flag is set when either part is saturated. Its ET is ``EM + HAD`` (14
-bits). Its pileup flag ``below`` is set when ``e_EM + e_HAD < 32 * PU_THR``, which compares the
-unrounded values, so the float and fixed-point models agree on every tower.
+bits) and its exact ET is ``x = e_EM + e_HAD`` (19 bits, 1/1024 GeV, at most 524,224). Its
+pileup flag ``below`` is set when ``x < 32 * PU_THR``, which compares the unrounded values, so
+the float and fixed-point models agree on every tower.
 
-A tower whose ``HOT_MASK`` bit is set, or whose link is bad in the crossing, has EM, HAD,
-saturation and ``below`` all zero, whatever the offsets.
+Beside EM and HAD, the calibrated stream carries the tower's residual ``t = x - 32 * (EM +
+HAD)``, a 6-bit signed value from -32 to 30. Each part gives ``e - 32 * round(e / 32)``, from
+-16 to 15, which is the low five bits of ``e`` read as a signed number. The jet windows and the
+pileup density take ``x`` as ``32 * (EM + HAD) + t``. Every other step (seeds, e/gamma, taus,
+energy sums, anomaly regions and out-of-time counts) uses EM and HAD.
+
+A tower whose ``HOT_MASK`` bit is set, or whose link is bad in the crossing, has EM, HAD, ``t``,
+``x``, saturation and ``below`` all zero, whatever the offsets.
 
 Out-of-time rejection
 ---------------------
@@ -157,9 +165,9 @@ selects it:
 * mode 2: always.
 
 A saturated tower is never rejected, because a saturated pulse has no reliable time. A
-rejected tower is a zero tower for every later step: EM, HAD and saturation are zero and its
-``below`` flag is ``0 < 32 * PU_THR``, set exactly when ``PU_THR`` is above zero. Windows,
-seeds, e/gamma, taus, densities and sums all see it so.
+rejected tower is a zero tower for every later step: EM, HAD, ``t``, ``x`` and saturation are
+zero and its ``below`` flag is ``0 < 32 * PU_THR``, set exactly when ``PU_THR`` is above zero.
+Windows, seeds, e/gamma, taus, densities and sums all see it so.
 
 For beat 9, over the 512 core towers of the crossing (columns 4 to 19):
 
@@ -175,21 +183,26 @@ Window sums
 -----------
 
 The window size is ``N = 2 * JET_CFG.size + 3`` and ``h = (N - 1) / 2``. For each core centre
-(row ``r``, column ``c``):
+(row ``r``, column ``c``), the jet window sum is
 
-``W(r, c) = sum of ET(r', c')`` for ``|r' - r| <= h`` and ``|c' - c| <= h``,
+``X(r, c) = sum of x(r', c')`` for ``|r' - r| <= h`` and ``|c' - c| <= h``,
 
-with ``ET = 0`` for rows outside 0 to 31. The window's saturation flag is set when any tower
-in it is saturated. The sum is exact.
+``W(r, c) = round(X(r, c) / 2^5)``,
+
+with ``x = 0`` for rows outside 0 to 31. ``X`` is exact in 26 bits and ``W`` has 21 bits. The
+window's saturation flag is set when any tower in it is saturated.
+
+The cone sum of a tau, ``C(r, c)``, is the exact sum of the tower ET ``EM + HAD`` over the
+``N_c x N_c`` window of *Taus*, 21 bits, with ``ET = 0`` for rows outside 0 to 31.
 
 Pileup
 ------
 
 For each row ``r``, over its 16 core towers with ``below`` set: ``count(r)`` towers with sum
-``S(r)`` of their ET. With the constant table ``RECIP[k] = floor((2^21 + k) / (2 k))`` for
-``k`` = 1 to 16 (``round(2^20 / k)``):
+``S(r)`` of their exact ET ``x``, 23 bits at 1/1024 GeV. With the constant table ``RECIP[k] =
+floor((2^21 + k) / (2 k))`` for ``k`` = 1 to 16 (``round(2^20 / k)``):
 
-``rho(r) = 0`` if ``count(r) = 0``, else ``round(S(r) * RECIP[count(r)] / 2^12)``.
+``rho(r) = 0`` if ``count(r) = 0``, else ``round(S(r) * RECIP[count(r)] / 2^17)``.
 
 ``rho`` carries 8 fraction bits below the LSB. The window pileup and the jet ET of a centre
 are
@@ -262,7 +275,7 @@ instance 0 as given under "Seed order and tie rule". For a tau seed at row ``r``
 
 * Tau ET ``T`` is the sum of the tower ET of the 3 x 3 window around the seed, 18 bits, with
   rows outside 0 to 31 zero. It is exact and has no pileup subtracted.
-* Cone sum ``C`` is ``W(r, c)`` of *Window sums* with ``N_c`` in place of ``N``, 21 bits.
+* Cone sum ``C`` is ``C(r, c)`` of *Window sums*, 21 bits.
 * Ring pileup ``P(r)`` is 0 when ``TAU_CFG`` bit 8 is clear. When it is set,
 
   ``P(r) = round((N_c * A(r, h_c) - 3 * A(r, 1)) / 2^8)``,
@@ -470,10 +483,12 @@ and no accuracy target. The model's tests cross-check ``a_j`` with a matrix prod
 Float model
 -----------
 
-The float model takes the menu's constants as exact reals and keeps every datapath value
-exact: calibrated parts are ``min(8191, max(0, v / 32))``, the density is ``S / count`` and the
-window pileup is ``N`` times the sum of densities, with no rounding. It rejects the same towers
-as the fixed-point model, because the rejection compares the unrounded parts. Seeds are taken from the
+The float model takes the menu's constants as exact reals and keeps every datapath value exact:
+calibrated parts are ``min(8191, max(0, v / 32))``, the window sum and ``S`` are sums of these
+parts, the density is ``S / count`` and the window pileup is ``N`` times the sum of densities,
+with no rounding. The fixed-point jet ET therefore departs from the float one only by the
+roundings of ``W`` (half an LSB), ``rho`` and ``PU``. It rejects the same towers as the
+fixed-point model, because the rejection compares the unrounded parts. Seeds are taken from the
 fixed-point model, so both models report the same jets. The accuracy target compares their
 ``JET_ET`` at every jet candidate whose float ET is above 20 GeV (640 LSB): at least 99.5 % of
 them must be within 2 %.
