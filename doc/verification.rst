@@ -794,6 +794,16 @@ the testbench from the specification.
        phase, phase steps, the menu marker and random faults. Every header carries random
        timing bits, which are checked in every row group, and flipped timing bits make a
        frame bad, also with every link at the smallest offset and the largest delay.
+   * - ``ery_win_sum``, ``ery_pileup``
+     - ``dv/unit/win_pileup``
+     - The jet windows and the pileup on one calibrated stream that the testbench drives, against
+       a loop model of the exact-ET rule. A 7 x 7 window over one 20 GeV tower among parts at
+       unit gain and +16 offset, which must read 689, every core tower saturated and below
+       threshold (the largest density), every part rounded up, and zero towers. Then random
+       crossings of four shapes (pileup-like parts, half-LSB offsets, parts up to full scale with
+       saturated ones, parts that round up), with random window size, pileup enable, thresholds
+       of 0, 16383 or 1 to 80 and masked towers, 2 to 6 idle cycles apart. Windows, saturation
+       flags, densities and jet ET are checked in every group.
    * - ``ery_sort``
      - ``dv/unit/sort``
      - Random keys, equal ET, ties, fewer candidates than K, none, exactly K, every slot full,
