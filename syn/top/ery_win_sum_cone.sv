@@ -28,6 +28,9 @@ module ery_win_sum_cone
   assign cal.sb      = cal_sb;
   assign cal.rows    = cal_rows;
 
+  // Tie off the residual, which only the jet windows read
+  assign cal.residual = '0;
+
   ery_win_sum #(
       .CONE(1'b1)
   ) u_win_sum (
