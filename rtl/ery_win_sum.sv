@@ -14,9 +14,9 @@ module ery_win_sum
 
   localparam int TAPS = WIN_MAX;
   localparam int FRAC = CONE ? 0 : CAL_EXACT_FRAC;
-  localparam int TOWER_W = TOWER_ET_W + FRAC;
-  localparam int ROW_SUM_W = ROW_BELOW_SUM_W + FRAC;
-  localparam int COLUMN_SUM_W = WSUM_W + FRAC;
+  localparam int TOWER_W = CONE ? TOWER_ET_W : TOWER_EXACT_W;
+  localparam int ROW_SUM_W = CONE ? ROW_BELOW_SUM_W : ROW_EXACT_SUM_W;
+  localparam int COLUMN_SUM_W = CONE ? WSUM_W : WSUM_EXACT_W;
   localparam int COLUMN_OPERANDS = CONE ? TAPS : TAPS + 1;
   localparam int HISTORY_ROWS = HOOD_ROWS;
   localparam int SUM_STAGES = 4;
