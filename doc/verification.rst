@@ -23,7 +23,10 @@ top-level case and compares the design's output with them, and its own tests
 * the accuracy target: fixed-point jet ET within 2 % of the float model for jets above
   20 GeV, in at least 99.5 % of jets, at each window size (N = 3, 5, 7 and 9) under heavy
   pileup. Each size has its own generated events, with jet energies set for that size, and
-  every miss is printed;
+  every miss is printed. The target is measured with random gains and offsets and with set
+  calibrations that leave the same fraction of an LSB on every part (unit gain with offsets
+  of +16, +8, +24, +1, +31 and -16 at 1/1024 GeV, gain 0x210), with pileup subtraction on and
+  off (``test_cal_accuracy.py``);
 * the tau cone sums against ``scipy.ndimage.correlate`` and the tau seeds against
   ``scipy.ndimage.maximum_filter`` over 3 x 3, for every cone size;
 * worked examples of the ring pileup at eta 0, eta 31 and inner rows, and of an isolation
@@ -208,6 +211,10 @@ side (``dv/run_tests.py`` with 2 jobs).
      - Purpose
    * - ``basic_n3``
      - Random events at N = 3 with light pileup, overlap removal off, identification registers read at start
+   * - ``cal_half_lsb_n7``
+     - Unit gain and offset +16 on every calibration row, N = 7, subtraction off, light pileup
+       with jets of 20 to 40 GeV. The generator checks the accuracy target on the jets of the
+       frames
    * - ``chip_basic``
      - Random jets and e/gamma over a running ring, with the instances and the global stage switching together to a global menu of every condition type, prescales of 0 to 3 and an eta window
    * - ``chip_cut_beats``
@@ -828,6 +835,16 @@ the testbench from the specification.
        phase, phase steps, the menu marker and random faults. Every header carries random
        timing bits, which are checked in every row group, and flipped timing bits make a
        frame bad, also with every link at the smallest offset and the largest delay.
+   * - ``ery_win_sum``, ``ery_pileup``
+     - ``dv/unit/win_pileup``
+     - The jet windows and the pileup on one calibrated stream that the testbench drives, against
+       a loop model of the exact-ET rule. A 7 x 7 window over one 20 GeV tower among parts at
+       unit gain and +16 offset, which must read 689, every core tower saturated and below
+       threshold (the largest density), every part rounded up, and zero towers. Then random
+       crossings of four shapes (pileup-like parts, half-LSB offsets, parts up to full scale with
+       saturated ones, parts that round up), with random window size, pileup enable, thresholds
+       of 0, 16383 or 1 to 80 and masked towers, 2 to 6 idle cycles apart. Windows, saturation
+       flags, densities and jet ET are checked in every group.
    * - ``ery_sort``
      - ``dv/unit/sort``
      - Random keys, equal ET, ties, fewer candidates than K, none, exactly K, every slot full,
