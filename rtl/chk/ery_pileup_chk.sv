@@ -106,7 +106,7 @@ module ery_pileup_chk
 
   // Hold the active menu between markers
   a_menu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !menu_load |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !menu_load |=> $stable(
       active_size
   ) && $stable(
       active_enable

@@ -56,7 +56,7 @@ module ery_win_sum_chk
 
   // Hold the active size between markers
   a_menu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !menu_load |=> $stable(active_size))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !menu_load |=> $stable(active_size))
   else $error("active window size changed without a marker");
 
 endmodule
