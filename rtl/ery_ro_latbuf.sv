@@ -39,22 +39,25 @@ module ery_ro_latbuf
   localparam logic [LINE_INDEX_W-1:0] LAST_LINE = LINE_INDEX_W'(LINES - 1);
 
   logic [XINGS-1:0] slot_written;
+  logic frame_open;
   logic copying;
   logic [ADDR_W-1:0] copy_addr;
   logic [LINE_INDEX_W-1:0] copy_line;
   logic [EVENT_W-1:0] copy_current;
-  logic copy_keep;
+  logic [LAT_SLOT_W-1:0] copy_from;
   logic issue;
   logic read_pending;
   logic read_keep;
   logic [LINE_W-1:0] ram_rdata;
 
-  // Mark the slots that hold a whole frame
+  // Mark the slots that hold a whole frame, and the frame being written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_written <= '0;
-    end else if (wr_en && wr_last) begin
-      slot_written[wr_slot] <= 1'b1;
+      frame_open   <= 1'b0;
+    end else if (wr_en) begin
+      slot_written[wr_slot] <= slot_written[wr_slot] || wr_last;
+      frame_open <= !wr_last;
     end
   end
 
@@ -68,21 +71,18 @@ module ery_ro_latbuf
       copy_addr    <= '0;
       copy_line    <= '0;
       copy_current <= '0;
-      copy_keep    <= 1'b0;
     end else begin
       if (issue) begin
         copy_addr <= copy_addr + 1'b1;
         copy_line <= copy_line + 1'b1;
-        if (copy_line == LAST_LINE) begin
-          copying <= 1'b0;
-        end
+        copying   <= copy_line != LAST_LINE;
       end
       if (copy_take) begin
         copying      <= 1'b1;
         copy_addr    <= copy_base;
         copy_line    <= '0;
         copy_current <= copy_event;
-        copy_keep    <= slot_written[copy_slot];
+        copy_from    <= copy_slot;
       end
     end
   end
@@ -108,7 +108,13 @@ module ery_ro_latbuf
       line_index   <= '0;
     end else begin
       read_pending <= issue;
-      read_keep    <= copy_keep;
+
+      // Decide on the first line for the whole event. A copy that reads it after the writer
+      // has begun on the slot trails the writer to the end, so it takes that frame even when
+      // it is the slot's first.
+      if (issue && copy_line == '0) begin
+        read_keep <= slot_written[copy_from] || frame_open && wr_slot == copy_from;
+      end
       line_event   <= copy_current;
       line_index   <= copy_line;
     end
