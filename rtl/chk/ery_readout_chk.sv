@@ -40,6 +40,7 @@ module ery_readout_chk
     input logic [       OCC_W-1:0] busy_threshold,
     input logic                    lat_we,
     input logic [  LAT_ADDR_W-1:0] lat_addr,
+    input logic                    copy_take,
     input logic                    copying,
     input logic [  LAT_ADDR_W-1:0] copy_addr,
     input logic [LINE_INDEX_W-1:0] copy_line,
@@ -49,6 +50,7 @@ module ery_readout_chk
     // Accepts
     input logic [  INSTANCE_W-1:0] instance_id,
     input logic                    phase_locked,
+    input logic                    xing_start,
     input logic [       SEQ_W-1:0] xing_seq,
     input logic [L1_LATENCY_W-1:0] l1_latency,
     input logic                    l1a_received,
@@ -126,6 +128,11 @@ module ery_readout_chk
   localparam int LAT_SLOT_W = $clog2(LATBUF_XINGS);
   localparam int EVENT_W = $clog2(DERAND_EVENTS);
   localparam int STALL_LIMIT = 2 * XING_CYCLES;
+  localparam int COPY_START = 3;
+  localparam int FRAMES_KEPT = 4;
+  localparam int FRAME_INDEX_W = $clog2(FRAMES_KEPT);
+  localparam int SUMS_KEPT = 8;
+  localparam int SUMS_INDEX_W = $clog2(SUMS_KEPT);
   localparam int FRAME_SEQ_LSB = 72;
   localparam int FRAME_HEADER_USED = 84;
   localparam int FRAME_OOT_FLAGGED_LSB = 0;
@@ -163,9 +170,10 @@ module ery_readout_chk
   logic last_clear;
   logic counts_valid;
 
-  // Frames kept as the latency buffer keeps them
+  // Frames kept as the latency buffer keeps them, with the slots whose frame is still leaving
   logic [TRIG_W-1:0] frame_store[LATBUF_XINGS][FRAME_BEATS];
   logic [LATBUF_XINGS-1:0] frame_written;
+  logic [LATBUF_XINGS-1:0] frame_open;
   logic [LAT_SLOT_W-1:0] frame_slot;
   logic [TRIG_W-1:0] even_beat;
   int beat_index;
@@ -175,13 +183,28 @@ module ery_readout_chk
   logic full;
   logic take;
   logic seen;
-  logic [SEQ_W-1:0] seen_seq;
+  logic [COUNTER_W-1:0] xing_number;
+  logic [COUNTER_W-1:0] accept_xing;
+  logic [COUNTER_W-1:0] seen_xing;
   logic second;
   logic drop_pending;
   logic [COUNTER_W-1:0] events_taken;
   logic [COUNTER_W-1:0] events_sent;
   logic [COUNTER_W-1:0] events_copied;
   logic [TRIG_W-1:0] event_beats[DERAND_EVENTS][FRAME_BEATS];
+  logic [LAT_SLOT_W-1:0] event_slot[DERAND_EVENTS];
+  longint event_ready[DERAND_EVENTS];
+  longint event_due[DERAND_EVENTS];
+  logic [DERAND_EVENTS-1:0] event_follow;
+  logic copy_cycle;
+  logic [COUNTER_W-1:0] model_event;
+  int model_lines;
+  logic [EVENT_W-1:0] model_index;
+  logic model_copy;
+  logic copy_write;
+  logic copy_write_read;
+  logic copy_written;
+  logic copy_written_read;
   logic [COUNTER_W-1:0] event_number[DERAND_EVENTS];
   logic event_dropped[DERAND_EVENTS];
   logic [BCID_W-1:0] event_bcid[DERAND_EVENTS];
@@ -202,8 +225,21 @@ module ery_readout_chk
   logic [OBJ_COUNT_W-1:0] last_tau_count;
   logic last_marker;
 
-  // Large-radius lists owed to crossings and the list of the frame in progress
-  logic [2**SEQ_W-1:0] list_owed;
+  // Frames in the order their objects reach the frame builder, and the frame on the output
+  logic [COUNTER_W-1:0] frames_in;
+  logic [COUNTER_W-1:0] frames_out;
+  logic [FRAME_INDEX_W-1:0] frame_in_index;
+  logic [FRAME_INDEX_W-1:0] frame_out_index;
+  logic [FRAME_INDEX_W-1:0] monitor_index;
+
+  // Large-radius lists owed to recent frames and the list of the frame in progress
+  logic [FRAMES_KEPT-1:0] list_owed;
+  logic [FRAMES_KEPT-1:0][SEQ_W-1:0] owed_tag;
+  logic [FRAMES_KEPT-1:0][COUNTER_W-1:0] owed_number;
+  logic list_match;
+  logic [COUNTER_W-1:0] list_frame;
+  logic [FRAMES_KEPT-1:0] owed_done;
+  logic own_list;
   logic [OWED_W-1:0] lists_for_frame;
   logic [OWED_W-1:0] strays_for_frame;
   logic [SEQ_W-1:0] lrj_frame_seq;
@@ -215,18 +251,26 @@ module ery_readout_chk
   lrjet_t [OUT_LRJETS-1:0] lrj_shown_list;
   logic lrj_beat_selected;
 
-  // Out-of-time counts by crossing, and the checker's own rejected-tower counter
-  oot_counts_t oot_delivered[2**SEQ_W];
-  logic [2**SEQ_W-1:0] oot_waiting;
+  // Out-of-time counts as delivered, those each frame took, and the checker's own
+  // rejected-tower counter
+  logic [SUMS_KEPT-1:0] sums_waiting;
+  logic [SUMS_KEPT-1:0][SEQ_W-1:0] sums_tag;
+  logic [SUMS_KEPT-1:0][COUNTER_W-1:0] sums_number;
+  oot_counts_t sums_kept[SUMS_KEPT];
+  logic [COUNTER_W-1:0] sums_count;
+  logic sums_match;
+  oot_counts_t sums_found;
+  logic [SUMS_KEPT-1:0] sums_done;
+  oot_counts_t frame_oot[FRAMES_KEPT];
+  logic [FRAMES_KEPT-1:0] frame_oot_valid;
   logic [SEQ_W-1:0] monitor_seq;
   logic monitor_beat;
   oot_counts_t monitor_expected;
   logic [COUNTER_W:0] oot_total;
   logic [COUNTER_W-1:0] oot_model;
 
-  // Absent sides by crossing, and the checker's own merge counters
-  logic [LRM_SIDES-1:0] absent_delivered[2**SEQ_W];
-  logic [2**SEQ_W-1:0] absent_waiting;
+  // Absent sides of each frame's own list, and the checker's own merge counters
+  logic [LRM_SIDES-1:0] frame_absent[FRAMES_KEPT];
   logic [LRM_SIDES-1:0] monitor_absent;
   logic [LRM_SIDES-1:0] monitor_absent_expected;
   logic [LRM_SIDES-1:0][COUNTER_W-1:0] absent_model;
@@ -242,9 +286,8 @@ module ery_readout_chk
   logic [ANOMALY_HOLD_DEPTH-1:0] score_match;
   logic expect_found;
   anomaly_t expect_score;
-  anomaly_t frame_score[2**SEQ_W];
-  logic frame_found[2**SEQ_W];
-  logic [2**SEQ_W-1:0] frame_taken;
+  anomaly_t frame_score[FRAMES_KEPT];
+  logic frame_found[FRAMES_KEPT];
   logic [SEQ_W-1:0] header_seq;
   logic [COUNTER_W-1:0] anomaly_model;
   longint cycle;
@@ -330,16 +373,34 @@ module ery_readout_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_written <= '0;
-    end else if (trig_valid && beat_index == FRAME_BEATS - 1) begin
-      frame_written[frame_slot] <= 1'b1;
+      frame_open    <= '0;
+    end else begin
+      if (trig_valid && beat_index == FRAME_BEATS - 1) begin
+        frame_written[frame_slot] <= 1'b1;
+        frame_open[frame_slot]    <= 1'b0;
+      end
+      if (trig_sof) begin
+        frame_open[trig_data[FRAME_SEQ_LSB+:LAT_SLOT_W]] <= 1'b1;
+      end
     end
   end
 
   // Decide each accept from its crossing and the free events
   assign target_slot = LAT_SLOT_W'(xing_seq - SEQ_W'(l1_latency));
   assign full = events_taken - events_sent == COUNTER_W'(DERAND_EVENTS);
-  assign second = seen && seen_seq == xing_seq;
+  assign accept_xing = xing_number + COUNTER_W'(xing_start);
+  assign second = seen && seen_xing == accept_xing;
   assign take = l1a_received && !l1a_dropped;
+
+  // Number the crossings in the order they start, since the sequence number repeats after a
+  // resync and every 256 crossings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xing_number <= '0;
+    end else begin
+      xing_number <= accept_xing;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !phase_locked) begin
@@ -348,7 +409,7 @@ module ery_readout_chk
       seen <= 1'b1;
     end
     if (l1a_received) begin
-      seen_seq <= xing_seq;
+      seen_xing <= accept_xing;
     end
   end
 
@@ -362,15 +423,73 @@ module ery_readout_chk
     end
   end
 
-  // Queue the frame, number and flag of each taken accept
+  // Queue the slot, number and flag of each taken accept
   always_ff @(posedge clk) begin
     if (take) begin
-      for (int index = 0; index < FRAME_BEATS; index++) begin
-        event_beats[events_taken[EVENT_W-1:0]][index] <=
-            frame_written[target_slot] ? frame_store[target_slot][index] : '0;
-      end
+      event_slot[events_taken[EVENT_W-1:0]]    <= target_slot;
+      event_ready[events_taken[EVENT_W-1:0]]   <= cycle + longint'(COPY_START);
       event_number[events_taken[EVENT_W-1:0]]  <= l1a_count;
       event_dropped[events_taken[EVENT_W-1:0]] <= drop_pending;
+    end
+  end
+
+  // Copy the events in order, five copy cycles each, from COPY_START cycles after the take
+  assign copy_cycle = !(trig_valid && !beat_index[0]);
+  assign model_index = model_event[EVENT_W-1:0];
+  assign model_copy = model_lines != 0
+      || model_event != events_taken && cycle >= event_ready[model_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_event <= '0;
+      model_lines <= 0;
+    end else if (model_copy && copy_cycle) begin
+      if (model_lines == LAST_LINE) begin
+        model_event <= model_event + 1'b1;
+        model_lines <= 0;
+      end else begin
+        model_lines <= model_lines + 1;
+      end
+    end
+  end
+
+  // Take the frame at the first copy cycle: one still leaving is taken once whole, any other
+  // at once, and a slot never written gives zeros
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_follow <= '0;
+    end else begin
+      if (model_copy && copy_cycle && model_lines == 0) begin
+        event_follow[model_index] <= frame_open[event_slot[model_index]];
+        event_due[model_index] <= cycle + longint'(XING_CYCLES);
+        for (int index = 0; index < FRAME_BEATS; index++) begin
+          event_beats[model_index][index] <= frame_written[event_slot[model_index]]
+              ? frame_store[event_slot[model_index]][index] : '0;
+        end
+      end
+      for (int entry = 0; entry < DERAND_EVENTS; entry++) begin
+        if (event_follow[entry] && cycle == event_due[entry]) begin
+          event_follow[entry] <= 1'b0;
+          for (int index = 0; index < FRAME_BEATS; index++) begin
+            event_beats[entry][index] <= frame_store[event_slot[entry]][index];
+          end
+        end
+      end
+    end
+  end
+
+  // Note each write into the slot being copied, and whether it lands on a line already read
+  assign copy_write = lat_we && copying && lat_addr >= copy_addr - LAT_ADDR_W'(copy_line)
+      && lat_addr <= copy_addr - LAT_ADDR_W'(copy_line) + LAT_ADDR_W'(LAST_LINE);
+  assign copy_write_read = lat_addr < copy_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || copy_take) begin
+      copy_written      <= 1'b0;
+      copy_written_read <= 1'b0;
+    end else if (copy_write) begin
+      copy_written      <= 1'b1;
+      copy_written_read <= copy_write_read;
     end
   end
 
@@ -547,20 +666,28 @@ module ery_readout_chk
 
   always_ff @(posedge clk) begin
     if (objects_valid) begin
-      frame_score[objects_seq] <= expect_found ? expect_score : '0;
-      frame_found[objects_seq] <= expect_found;
+      frame_score[frame_in_index] <= expect_found ? expect_score : '0;
+      frame_found[frame_in_index] <= expect_found;
     end
   end
 
+  // Number the frames as their objects come and as their beat 0 leaves. Every objects strobe
+  // starts a frame two cycles later, so both counts follow the same frames.
+  assign frame_in_index  = frames_in[FRAME_INDEX_W-1:0];
+  assign frame_out_index = frames_out[FRAME_INDEX_W-1:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_taken <= '0;
+      frames_in     <= '0;
+      frames_out    <= '0;
+      monitor_index <= '0;
     end else begin
-      if (monitor_beat) begin
-        frame_taken[monitor_seq] <= 1'b0;
-      end
       if (objects_valid) begin
-        frame_taken[objects_seq] <= 1'b1;
+        frames_in <= frames_in + 1'b1;
+      end
+      if (trig_sof) begin
+        frames_out    <= frames_out + 1'b1;
+        monitor_index <= frame_out_index;
       end
     end
   end
@@ -574,19 +701,48 @@ module ery_readout_chk
     end
   end
 
-  // Mark each crossing whose objects came and whose list has not
-  // A crossing whose list never comes keeps its mark until its sequence number comes round
-  // again, so a list is matched by its tag and not by its place in the stream.
+  // Match each list to the oldest recent frame with its tag whose list has not come
+  // Lists come in frame order, so a list also settles every older frame, whose own list can
+  // no longer come. A tag seen again after a resync or a wrap then finds only its own frame.
+  always_comb begin
+    logic [COUNTER_W-1:0] oldest_age;
+    list_match = 1'b0;
+    list_frame = '0;
+    oldest_age = '0;
+    for (int entry = 0; entry < FRAMES_KEPT; entry++) begin
+      logic [COUNTER_W-1:0] age;
+      age = frames_in - owed_number[entry];
+      if (list_owed[entry] && owed_tag[entry] == lrj_seq && (!list_match || age > oldest_age)) begin
+        list_match = 1'b1;
+        list_frame = owed_number[entry];
+        oldest_age = age;
+      end
+    end
+    owed_done = '0;
+    for (int entry = 0; entry < FRAMES_KEPT; entry++) begin
+      owed_done[entry] = list_match && frames_in - owed_number[entry] >= oldest_age;
+    end
+  end
+
+  assign own_list = lrj_valid && list_match && list_frame == frames_in - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_owed <= '0;
     end else begin
       if (lrj_valid) begin
-        list_owed[lrj_seq] <= 1'b0;
+        list_owed <= list_owed & ~owed_done;
       end
       if (objects_valid) begin
-        list_owed[objects_seq] <= 1'b1;
+        list_owed[frame_in_index] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (objects_valid) begin
+      owed_tag[frame_in_index]    <= objects_seq;
+      owed_number[frame_in_index] <= frames_in;
     end
   end
 
@@ -612,7 +768,7 @@ module ery_readout_chk
       end else begin
         lrj_frame_count <= lrj_active_count;
       end
-    end else if (lrj_valid && lrj_seq == lrj_frame_seq) begin
+    end else if (own_list) begin
       lists_for_frame <= lists_for_frame + 1'b1;
       lrj_frame_list  <= lrj_items;
     end else if (lrj_valid) begin
@@ -633,27 +789,61 @@ module ery_readout_chk
 
   // Keep the counts of each crossing until beat 9 of its frame
   assign monitor_beat = trig_valid && !trig_sof && beat_index == BEAT_MONITOR;
-  assign monitor_expected = oot_delivered[monitor_seq];
+  assign monitor_expected = frame_oot[monitor_index];
 
   always_ff @(posedge clk) begin
-    if (sums_valid) begin
-      oot_delivered[sums_seq] <= sums_oot;
-    end
     if (trig_sof) begin
       monitor_seq <= trig_data[FRAME_SEQ_LSB+:SEQ_W];
     end
   end
 
+  // Give each frame the oldest waiting counts delivered with its tag, as for the lists
+  always_comb begin
+    logic [COUNTER_W-1:0] oldest_age;
+    sums_match = 1'b0;
+    sums_found = '0;
+    oldest_age = '0;
+    for (int entry = 0; entry < SUMS_KEPT; entry++) begin
+      logic [COUNTER_W-1:0] age;
+      age = sums_count - sums_number[entry];
+      if (sums_waiting[entry] && sums_tag[entry] == objects_seq
+          && (!sums_match || age > oldest_age)) begin
+        sums_match = 1'b1;
+        sums_found = sums_kept[entry];
+        oldest_age = age;
+      end
+    end
+    sums_done = '0;
+    for (int entry = 0; entry < SUMS_KEPT; entry++) begin
+      sums_done[entry] = sums_match && sums_count - sums_number[entry] >= oldest_age;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      oot_waiting <= '0;
+      sums_waiting    <= '0;
+      sums_count      <= '0;
+      frame_oot_valid <= '0;
     end else begin
-      if (monitor_beat) begin
-        oot_waiting[monitor_seq] <= 1'b0;
+      if (objects_valid) begin
+        sums_waiting <= sums_waiting & ~sums_done;
+        frame_oot_valid[frame_in_index] <= sums_match;
       end
       if (sums_valid) begin
-        oot_waiting[sums_seq] <= 1'b1;
+        sums_waiting[sums_count[SUMS_INDEX_W-1:0]] <= 1'b1;
+        sums_count <= sums_count + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sums_valid) begin
+      sums_tag[sums_count[SUMS_INDEX_W-1:0]]    <= sums_seq;
+      sums_number[sums_count[SUMS_INDEX_W-1:0]] <= sums_count;
+      sums_kept[sums_count[SUMS_INDEX_W-1:0]]   <= sums_oot;
+    end
+    if (objects_valid) begin
+      frame_oot[frame_in_index] <= sums_found;
     end
   end
 
@@ -672,25 +862,17 @@ module ery_readout_chk
   // Keep the absent sides of each crossing's list until beat 9 of its frame
   // A frame whose list never came has no absent side.
   assign monitor_absent = trig_data[FRAME_ABSENT_LSB+:LRM_SIDES];
-  assign monitor_absent_expected = absent_waiting[monitor_seq] ? absent_delivered[monitor_seq]
-                                                               : '0;
-
-  always_ff @(posedge clk) begin
-    if (lrj_valid) begin
-      absent_delivered[lrj_seq] <= lrj_absent;
-    end
-  end
+  assign monitor_absent_expected = frame_absent[monitor_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      absent_waiting <= '0;
-    end else begin
-      if (monitor_beat) begin
-        absent_waiting[monitor_seq] <= 1'b0;
+      for (int entry = 0; entry < FRAMES_KEPT; entry++) begin
+        frame_absent[entry] <= '0;
       end
-      if (lrj_valid) begin
-        absent_waiting[lrj_seq] <= 1'b1;
-      end
+    end else if (objects_valid) begin
+      frame_absent[frame_in_index] <= '0;
+    end else if (own_list) begin
+      frame_absent[frame_in_index-1'b1] <= lrj_absent;
     end
   end
 
@@ -851,11 +1033,10 @@ module ery_readout_chk
   else $error("no stream word for %0d cycles with an event waiting", stall);
 
   // Latency buffer
-  a_no_overwrite :
+  a_copy_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lat_we && copying |-> lat_addr < copy_addr
-                   || lat_addr > copy_addr + LAT_ADDR_W'(LAST_LINE) - LAT_ADDR_W'(copy_line))
-  else $error("latency buffer write into the slot being copied");
+                   copy_write && copy_written |-> copy_write_read == copy_written_read)
+  else $error("latency buffer writes on both sides of the copy of their slot");
 
   // Tau list hold
   a_tau_list_crossing :
@@ -939,30 +1120,30 @@ module ery_readout_chk
 
   a_score_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   trig_sof && frame_taken[header_seq]
-                   |-> trig_data[FRAME_NO_SCORE] == !frame_found[header_seq]
-                   && trig_data[FRAME_ANOMALY_FLAG] == frame_score[header_seq].flag)
+                   trig_sof
+                   |-> trig_data[FRAME_NO_SCORE] == !frame_found[frame_out_index]
+                   && trig_data[FRAME_ANOMALY_FLAG] == frame_score[frame_out_index].flag)
   else
     $error(
         "beat 0 of crossing %0d has flag %b and no-score %b, its score %h found %b",
         header_seq,
         trig_data[FRAME_ANOMALY_FLAG],
         trig_data[FRAME_NO_SCORE],
-        frame_score[header_seq],
-        frame_found[header_seq]
+        frame_score[frame_out_index],
+        frame_found[frame_out_index]
     );
 
   a_score_monitor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   monitor_beat && frame_taken[monitor_seq]
-                   |-> trig_data[FRAME_SCORE_LSB+:ANOMALY_T_W] == frame_score[monitor_seq])
+                   monitor_beat
+                   |-> trig_data[FRAME_SCORE_LSB+:ANOMALY_T_W] == frame_score[monitor_index])
   else
     $error(
         "beat %0d of crossing %0d has score %h, expected %h",
         BEAT_MONITOR,
         $sampled(monitor_seq),
         $sampled(trig_data[FRAME_SCORE_LSB+:ANOMALY_T_W]),
-        $sampled(frame_score[monitor_seq])
+        $sampled(frame_score[monitor_index])
     );
 
   a_anomaly_count :
@@ -973,7 +1154,7 @@ module ery_readout_chk
 
   // Large-radius lists and beat 8
   a_lrj_list_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> list_owed[lrj_seq])
+  assert property (@(posedge clk) disable iff (!rst_n) lrj_valid |-> list_match)
   else
     $error("large-radius list of crossing %0d with no objects before it, or a second one",
            lrj_seq);
@@ -1020,7 +1201,7 @@ module ery_readout_chk
 
   a_monitor_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   monitor_beat && oot_waiting[monitor_seq]
+                   monitor_beat && frame_oot_valid[monitor_index]
                    |-> trig_data[FRAME_OOT_FLAGGED_LSB+:OOT_COUNT_W] == monitor_expected.flagged
                    && trig_data[FRAME_OOT_REJECTED_LSB+:OOT_COUNT_W] == monitor_expected.rejected
                    && trig_data[FRAME_OOT_ET_LSB+:OOT_ET_W] == monitor_expected.rejected_et)
@@ -1164,6 +1345,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .busy_threshold(busy_threshold),
     .lat_we(lat_we),
     .lat_addr(lat_addr),
+    .copy_take(copy_take),
     .copying(u_latbuf.copying),
     .copy_addr(u_latbuf.copy_addr),
     .copy_line(u_latbuf.copy_line),
@@ -1171,6 +1353,7 @@ bind ery_readout ery_readout_chk u_readout_chk (
     .line_index(line_index),
     .instance_id(instance_id),
     .phase_locked(ctrl.phase_locked),
+    .xing_start(ctrl.xing_start),
     .xing_seq(ctrl.xing_seq),
     .l1_latency(l1_latency),
     .l1a_received(l1a_received),
