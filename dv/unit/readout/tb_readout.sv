@@ -128,13 +128,15 @@ module tb_readout;
   int xing = 0;
   logic running = 1'b0;
   logic [SEQ_W-1:0] seq_reg = '1;
+  logic [SEQ_W-1:0] seq_shift = '0;
 
   assign ctrl.phase_locked = running;
   assign ctrl.bcid_locked = running;
   assign ctrl.link_locked = '1;
-  // Mark the start one cycle late with the new sequence number, as the link receiver does
+  // Mark the start one cycle late with the new sequence number, as the link receiver does. A
+  // shift of the sequence number stands for the restart of a resync, with frames still to come.
   assign ctrl.xing_start = running && phase == 1;
-  assign ctrl.xing_seq = seq_reg;
+  assign ctrl.xing_seq = seq_reg + seq_shift;
   assign ctrl.xing_bcid = BCID_W'(xing < 0 ? 0 : xing % ORBIT_LENGTH_RESET);
 
   always @(posedge clk) begin
@@ -152,6 +154,13 @@ module tb_readout;
   // Expected frames, by crossing
   typedef logic [FRAME_BEATS-1:0][TRIG_W-1:0] frame_t;
   frame_t expected_frame[int];
+
+  // Frames written into each latency buffer slot, with the cycle of their beat 0
+  typedef struct {
+    longint start;
+    int xing;
+  } slot_frame_t;
+  slot_frame_t slot_frames[LATBUF_XINGS][$];
 
   // Menu as seen by the frame builder model
   logic [15:0] model_menu_id = 16'd0;
@@ -538,6 +547,8 @@ module tb_readout;
   // added in the cycle its beat 9 is on trig_data, and a COUNTER_CLEAR access phase in the same
   // cycle wins
   int frames_checked = 0;
+  longint last_sof_cycle = 0;
+  int last_sof_xing = -1;
   int beat_of_frame = -1;
   int out_xing = -1;
   int accepts_received = 0;
@@ -583,6 +594,12 @@ module tb_readout;
             break;
           end
         end
+        slot_frames[out_xing % LATBUF_XINGS].push_back('{start: cycle, xing: out_xing});
+        if (slot_frames[out_xing % LATBUF_XINGS].size() > 2) begin
+          void'(slot_frames[out_xing % LATBUF_XINGS].pop_front());
+        end
+        last_sof_cycle = cycle;
+        last_sof_xing  = out_xing;
       end
       if (beat_of_frame < 0 || beat_of_frame >= FRAME_BEATS) begin
         fail("beat outside a frame");
@@ -676,11 +693,14 @@ module tb_readout;
   int   last_accept_xing = -1;
   logic pending_accept = 1'b0;
   int   pending_xing = 0;
+  longint pending_cycle = 0;
+  int   pending_slot = 0;
   logic drop_flag = 1'b0;
   typedef struct {
-    int   number;
-    int   xing;
-    logic dropped;
+    int     number;
+    int     slot;
+    longint accepted;
+    logic   dropped;
   } event_t;
   event_t expected_events[$];
   int events_checked = 0;
@@ -695,7 +715,8 @@ module tb_readout;
       take = occupancy < DERAND_EVENTS && pending_xing != last_accept_xing;
       last_accept_xing = pending_xing;
       ev.number = accepts_received;
-      ev.xing = pending_xing - l1_latency;
+      ev.slot = pending_slot;
+      ev.accepted = pending_cycle;
       ev.dropped = drop_flag;
       accepts_received++;
       if (take) begin
@@ -713,7 +734,22 @@ module tb_readout;
     end
     pending_accept = rst_n && l1a && running;
     pending_xing   = xing;
+    pending_cycle  = cycle;
+    pending_slot   = int'(7'(SEQ_W'(xing) + seq_shift - SEQ_W'(l1_latency)));
   end
+
+  // Give the crossing of the frame an event carries: the last frame of its slot whose beat 0
+  // leaves on trig_data by 4 cycles after the l1a, or -1 when there is none
+  function automatic int event_frame(input event_t ev);
+    int found;
+    found = -1;
+    for (int index = 0; index < slot_frames[ev.slot].size(); index++) begin
+      if (slot_frames[ev.slot][index].start <= ev.accepted + 4) begin
+        found = slot_frames[ev.slot][index].xing;
+      end
+    end
+    return found;
+  endfunction
 
   // Compare each event word as it leaves
   logic [AXIS_W-1:0] held_data;
@@ -733,19 +769,21 @@ module tb_readout;
         fail("stream word with no event expected");
       end else begin
         event_t ev;
+        int frame_xing;
         logic [AXIS_W-1:0] want;
         ev = expected_events[0];
+        frame_xing = event_frame(ev);
         if (word_index == 0) begin
           want = '0;
           want[31:0] = 32'(ev.number);
-          want[43:32] = ev.xing >= 0 ? 12'(ev.xing % ORBIT_LENGTH_RESET) : 12'd0;
+          want[43:32] = frame_xing >= 0 ? 12'(frame_xing % ORBIT_LENGTH_RESET) : 12'd0;
           want[46:44] = instance_id;
           want[47] = ev.dropped;
         end else begin
           int b;
           b = (word_index - 1) / 2;
-          if (ev.xing >= 0 && expected_frame.exists(ev.xing)) begin
-            want = expected_frame[ev.xing][b][64*((word_index-1)%2)+:64];
+          if (frame_xing >= 0 && expected_frame.exists(frame_xing)) begin
+            want = expected_frame[frame_xing][b][64*((word_index-1)%2)+:64];
           end else begin
             want = '0;
           end
@@ -1859,6 +1897,54 @@ module tb_readout;
     reg_check(REG_L1A_DROPPED, 32'(accepts_dropped));
   endtask
 
+  // Point an accept at a slot whose next frame starts lead cycles after the l1a, as after a
+  // resync while the frames of earlier crossings are still to come
+  task automatic accept_before_write(input int lead);
+    int target;
+    longint start;
+    target = last_sof_xing + 3;
+    start  = last_sof_cycle + 3 * XING_CYCLES;
+    $display("[%0t] accept %0d cycles before the frame of crossing %0d, slot %0d, %s", $time,
+             lead, target, target % LATBUF_XINGS,
+             target < LATBUF_XINGS ? "never written" : "written before");
+    while (cycle != start - lead) @(negedge clk);
+    seq_shift = SEQ_W'(target - xing + l1_latency);
+    l1a = 1'b1;
+    @(negedge clk);
+    l1a = 1'b0;
+    wait_xings(3);
+  endtask
+
+  // Hit slots while their first frame is written, then again once every slot holds a frame
+  task automatic test_accept_write();
+    $display("[%0t] accepts 1 to 12 cycles before their slot is written", $time);
+    for (int lead = 1; lead <= 8; lead++) begin
+      accept_before_write(lead);
+    end
+    while (last_sof_xing < LATBUF_XINGS + 2) @(negedge clk);
+    for (int lead = 1; lead <= 12; lead++) begin
+      accept_before_write(lead);
+    end
+    drain();
+    expect_equal("events of the write case", 128'(events_checked), 128'(accepts_taken));
+  endtask
+
+  // Send two accepts exactly 256 crossings apart, whose sequence numbers are the same
+  task automatic test_accept_wrap();
+    int first;
+    $display("[%0t] two accepts 256 crossings apart", $time);
+    drain();
+    send_l1a_at(3);
+    first = xing;
+    wait_cycles(4);
+    drain();
+    while (xing != first + 256) @(negedge clk);
+    send_l1a_at(3);
+    wait_cycles(4);
+    drain();
+    expect_equal("accepts dropped", 128'(accepts_dropped), 128'(0));
+  endtask
+
   initial begin
     int crossings;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -1920,6 +2006,12 @@ module tb_readout;
     end
     if (test_name == "all" || test_name == "lrjets") begin
       test_lrjets();
+    end
+    if (test_name == "accept_write") begin
+      test_accept_write();
+    end
+    if (test_name == "accept_wrap") begin
+      test_accept_wrap();
     end
     if (test_name == "lrj_missing") begin
       test_lrj_missing(crossings);
