@@ -800,13 +800,25 @@ An accept of a crossing whose frame was never written since reset (within ``L1_L
 crossings of the phase lock) sends an event whose frame words are zero, and so is the crossing
 ID in its word 0.
 
+The accepted crossing's frame is in slot ``m - L1_LATENCY`` modulo 128 of the buffer. A frame
+is written into the slot of its sequence number modulo 128 in the cycles in which its beats 0,
+2, 4, 6 and 8 are on ``trig_data``, and the buffer is read for events in every other cycle,
+called a copy cycle. Taken accepts are copied in accept order, each in 5 copy cycles. The copy
+of an accept whose ``l1a`` is in cycle ``a`` starts in the first copy cycle ``c`` that is no
+earlier than ``a + 4`` and follows the last copy cycle of the previous taken accept. The event
+carries the last frame of its slot whose beat 0 was on ``trig_data`` before cycle ``c``, whole,
+and that frame's own crossing ID in word 0. A frame of the slot that starts after ``c`` is
+never in the event. Where no frame of the slot started since reset, the frame words and the
+crossing ID are zero. When the previous taken accept was at least 10 cycles earlier, the event
+therefore carries the slot's frame whose beat 0 is on ``trig_data`` in cycle ``a + 4`` or
+earlier, and a frame that starts in ``a + 5`` or later is not in it.
+
 A resync restarts the sequence numbers but keeps the latency buffer, so an accept within
 ``L1_LATENCY`` crossings of a phase lock that follows a resync points before the first crossing
-of the new lock. Its event carries the frame that the buffer holds for that sequence number
-modulo 128, which was written before the resync, and that frame's own crossing ID in word 0
-(zero frame words where the slot was never written since reset). The readout system can
-discard such events by their crossing ID, or send no accept for ``L1_LATENCY`` crossings after
-a resync.
+of the new lock. Its slot can hold a frame from before the resync, or receive the frame of a
+crossing that started before the resync after the accept, and the event carries whichever the
+rule above gives. The readout system can discard such events by their crossing ID, or send no
+accept for ``L1_LATENCY`` crossings after a resync.
 
 Each accept is numbered: the event number is the value of ``L1A_COUNT`` before the accept
 counted itself. It is written into the derandomizer of ``DERAND_EVENTS`` = 8 events when the

@@ -166,11 +166,12 @@ Verification limits
        assertion after reset and by the ``BUSY`` bit of their ``STATUS`` reads. The ``readout_derand_full_counts`` run plays
        its vectors without the comparison.
    * - Accept after a resync
-     - An accept within ``L1_LATENCY`` crossings of a phase lock that follows a resync, not a
-       reset, points before the first crossing of the new lock. The *Interface specification*
-       defines its event (under "Level-1 accept and readout") as the frame held for that slot
-       before the resync, with that frame's crossing ID. The model refuses such scripts, so no
-       test checks that event.
+     - The top-level model refuses an accept that points before the phase lock, so no
+       top-level case checks the event of an accept within ``L1_LATENCY`` crossings of a
+       relock. The readout unit testbench checks such events against the rule of the
+       *Interface specification* ("Level-1 accept and readout") in ``readout_accept_write``,
+       with accepts 1 to 12 cycles before their slot is written, for slots written before
+       and for slots that receive their first frame.
    * - Limits of jet merging
      - With merging on, the large-radius reach is 8 columns in phi, inside an instance as across
        a boundary, so pairs 9 to 15 columns apart are never joined. Across a boundary whole
@@ -194,11 +195,6 @@ Verification limits
        that crossing, so its words carry no jets and only their headers are compared. The
        withheld jet word of two crossings 6 cycles apart or fewer is reached only in the merging
        unit testbench, which sends such pairs through its ring of six units.
-   * - Large-radius lists in the readout checker
-     - The readout checker matches each large-radius list to its crossing by the low 8 bits of
-       its sequence number. A crossing whose list never came stays owed until its number comes
-       round again, so a list that arrives 256 or more crossings late, or after a resync has
-       restarted the numbers, is taken as owed, and only the frame that it lands in is judged.
    * - ``OOT_REJECTED`` in the top-level cases
      - Only ``oot_counter_clear`` reads the counter, each read pinned to its cycle around the
        beat 9 that adds to it. A read under traffic that is not pinned races that addition, and
