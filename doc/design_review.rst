@@ -15,7 +15,8 @@ P5, and row P6 for its latency budget). Rows P7 and P8 were found while its spec
 written, by working the lag and a change of ``ADC_DELAY`` through it, and rows P9 to P12 by
 one reviewer who read the requirements and the specification of the preprocessor only, after
 its design. Row 22 is a case that a later reading of the tau path found
-untested. Each row gives the failing case, its severity, the fix or the reason for none, and
+untested. Rows R1 to R5 are faults of release 2.2 that were run at the ports of the block after
+its layout, and their fixes make release 2.3. Each row gives the failing case, its severity, the fix or the reason for none, and
 the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
 
@@ -509,3 +510,47 @@ unit tests by their line in a ``tests.txt``.
      - Low
      - A refused ``CTRL`` write starts none of its commands, as for the instance.
      - ``pre_ctrl_refused``
+   * - R1
+     - Alignment slots were shared by the crossings of different locks. After a resync, the
+       read of an old crossing (or the release of a crossing lost to a short lock) cleared the
+       slot that the new lock's crossing of the same sequence number modulo 8 had stored, so
+       good links were zeroed and flagged in the first crossings of the new lock.
+     - High
+     - A crossing whose read start follows a resync that came after its start is stale. It is
+       sent with every link bad, and its read releases no slot and reads no buffer. The link
+       checker numbers the frames written on each link and checks reads by that number.
+     - ``relock_slots``, ``relock_lost_crossing``, ``relock_read_short``,
+       ``relock_read_late``, ``link_rx_relock``, ``link_rx_relock_lost``,
+       ``link_rx_relock_reading``
+   * - R2
+     - The event of an accept soon after a resync was undefined while its slot's frame was
+       still to be written, and an accept just before a slot's first frame since reset gave
+       zero frame words although that frame was in the event's copy.
+     - Medium
+     - The event carries the last frame of its slot whose beat 0 left before the copy started,
+       whole (*Interface specification*, "Level-1 accept and readout"), and the copy decides
+       at its first line read whether the slot holds a frame.
+     - ``readout_resync_write``, ``readout_accept_write``
+   * - R3
+     - Each calibrated part was rounded to 1/32 GeV before the window sums, so a fraction that
+       is the same on every part adds up. With unit gain and an offset of half an LSB a 20 GeV
+       jet at N = 7 read 7 % high.
+     - High
+     - The calibrated stream carries each tower's residual, and the jet window sums and the
+       pileup density take the exact tower ET, rounded once (*Algorithm specification*,
+       "Calibration", "Window sums", "Pileup").
+     - ``cal_half_lsb_n7``, ``test_cal_accuracy.py``, ``win_pileup_seed1``
+   * - R4
+     - A reset of one cycle left the large-radius list and the raw stream's towers loaded while
+       their sideband was clear.
+     - Low
+     - Both clear in every reset cycle.
+     - ``lrm_reset_one_cycle``, ``lrmerge_short_reset``, ``link_rx_reset_short``
+   * - R5
+     - Three bound checkers named a crossing by its 8-bit sequence number, which a resync or a
+       wrap repeats while crossings are in flight, and fired on a correct design.
+     - Low
+     - The readout checker matches crossings by their order and counts crossing starts for the
+       accept rule, and the link checker numbers written frames.
+     - ``resync_monitor_counts``, ``accept_seq_wrap``, ``readout_accept_wrap``,
+       ``relock_read_short``
