@@ -928,9 +928,9 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00020200
+     - 0x00020300
      - Release of the block and its register map, major in bits 31:16 and minor in bits 15:8.
-       Release 2.2 has every feature of this specification.
+       Release 2.3 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO

@@ -17,7 +17,8 @@ LRJ_CASES = sorted(path.stem for path in CASES.glob("lrj_*.json"))
 ABSENT_LOW_BIT, ABSENT_HIGH_BIT = 96, 97
 KNOWN = {"lrm_ring_boundaries", "lrm_abc", "lrm_dropped_whole", "lrm_unassigned", "lrm_tie", "lrm_phi_7_8",
          "lrm_reach", "lrm_clips", "lrm_saturated_ring", "lrm_neighbour_reset", "lrm_align_mismatch",
-         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random", "lrm_short_lock", "lrm_reset_beats"}
+         "lrm_staggered_switch", "lrm_latency_skew", "lrm_random", "lrm_short_lock", "lrm_reset_beats",
+         "lrm_reset_one_cycle"}
 MIN_CROSSINGS = 8
 REG_LOW_ABSENT, REG_HIGH_ABSENT = 0x005C, 0x0060
 
