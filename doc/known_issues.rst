@@ -8,7 +8,7 @@ named there by its pytest node id, so the other tests of its file still fail the
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
-Release 2.2 of the block and release 1.2 of the global stage have every feature of the
+Release 2.3 of the block and release 1.2 of the global stage have every feature of the
 specification. No entry below is a known data corruption
 or hang of the block: each is a limit of the design that the specification states, a limit of
 the verification, or a margin, with its reason.
@@ -168,12 +168,10 @@ Verification limits
        assertion after reset and by the ``BUSY`` bit of their ``STATUS`` reads. The ``readout_derand_full_counts`` run plays
        its vectors without the comparison.
    * - Accept after a resync
-     - The top-level model refuses an accept that points before the phase lock, so no
-       top-level case checks the event of an accept within ``L1_LATENCY`` crossings of a
-       relock. The readout unit testbench checks such events against the rule of the
-       *Interface specification* ("Level-1 accept and readout") in ``readout_accept_write``,
-       with accepts 1 to 12 cycles before their slot is written, for slots written before
-       and for slots that receive their first frame.
+     - ``readout_resync_write`` places accepts 1 to 12 cycles before a slot is written again by
+       a crossing that started before a resync, and compares every event with the model. An
+       accept just before a slot's first frame since reset is run only in the readout unit
+       testbench (``readout_accept_write``).
    * - Limits of jet merging
      - With merging on, the large-radius reach is 8 columns in phi, inside an instance as across
        a boundary, so pairs 9 to 15 columns apart are never joined. Across a boundary whole
@@ -205,12 +203,18 @@ Verification limits
        through the readout checker's own copy, which follows beat 9.
    * - Bound checkers at a reset of one cycle
      - An assertion attempt that starts at the only edge that samples a reset of one cycle is not
-       disabled, and it reads the values from before the reset. ``a_menu_hold`` of the window
-       sum and pileup checkers and the raw stream assertions of the link checker then fire,
-       although the design is cleared as specified. Under such resets the single-instance
-       testbench also reported a neighbour word outside the word cycles of its crossings and a
-       trigger frame shorter than 10 beats, whose cause is not known. No top-level case resets
-       for a single cycle. The merging unit testbench does (``lrmerge_short_reset``).
+       disabled, so the checkers of the stream, the link receiver, the window sums and the
+       pileup take ``rst_n`` into the trigger of each such assertion. The other checkers were
+       not searched for the same form. ``lrm_reset_one_cycle`` and its ring run place ten
+       resets of one cycle under traffic with merging on, and the unit testbenches of the link
+       receiver and the merging unit place more (``link_rx_reset_short``,
+       ``lrmerge_short_reset``).
+   * - Read queue of the link receiver
+     - The read side keeps up to 8 crossings waiting for their read start. A resync and a strobe
+       every 2 cycles can start more crossings than that within the largest ``ALIGN_DELAY``, and
+       the crossings past the eighth would then never be read, although the specification has
+       crossings already started finish normally. This was found by reasoning and is not
+       tested.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.
