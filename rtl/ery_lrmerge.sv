@@ -437,7 +437,8 @@ module ery_lrmerge
     end
   end
 
-  // Clear the list in every reset cycle, since the stage before it is still valid in the first
+  // Clear the list in every reset cycle, because the stage before it can still be valid in the
+  // first cycle of a reset
   always_ff @(posedge clk) begin
     if (rst_n && sideband[STAGE_LIST-1].valid) begin
       lrjets.jets   <= list_next;
