@@ -739,8 +739,8 @@ both outputs in cycle ``F(n) - 10`` and the piece word in cycle ``F(n) - 4``. Bo
 every crossing that has a frame, whatever the menu. In every other cycle the outputs are zero.
 Crossings that have frames start at least 10 cycles apart, because a lock that starts less
 than 10 cycles after the start of the last crossing that was read (a lost crossing does not
-count) loses its first crossing (section *Defined
-outcomes where requests meet*), and a lost crossing sends no word. Should two crossings reach
+count) loses its first crossing (section *Defined outcomes where requests meet*), and a lost
+crossing sends no word. Should two crossings reach
 the merging stage 6 cycles apart or fewer, the piece word of the earlier crossing is sent and
 the jet word of the later one is not, so both neighbours treat the later crossing's side as
 absent. A reset between a crossing's word cycles and its frame cuts the frame but not a word
