@@ -183,7 +183,9 @@ one command on commit f04323a (``PNR_JOBS=3`` on 8 cores, from an empty build fo
 the three netlist tests passed in 2,065 s. ``build/impl`` peaked at 18,081 MB, taken while
 three of the large block units were in flight, the least free space of the disk during the run
 was 39,185 MB, and the folder held 8,776 MB at the end. One machine's free disk of 20 GB is
-therefore enough for the whole run.
+therefore enough for the whole run. The ``make pnr`` of commit 04b581f, with ``du -s`` of
+``build/impl`` sampled every 60 s, peaked at 11,934 MB and ended at 8,953 MB, and every top
+passed.
 
 Sorter instances
 ~~~~~~~~~~~~~~~~
@@ -850,7 +852,9 @@ which runs ``make synth``). The column of release 2.1 comes from the synthesis s
 9a2d7f6, which are the two targets of ``make synth``. For release 2.2 the synthesis step of the
 one ``make pnr`` on commit f04323a (see Layout) gave 966,924 cells, 151,767 registers,
 163,931 um2 and a worst setup slack of +2 ps by the layout estimate, on a path from the tower ET
-of ``ery_tau`` into the seed compare of ``ery_seed``.
+of ``ery_tau`` into the seed compare of ``ery_seed``. For release 2.3 the synthesis step of the
+one ``make pnr`` on commit 04b581f gave 989,167 cells, 155,093 registers, 167,168 um2 and +2 ps
+by the layout estimate on the same path (-242 ps with an ideal clock and unbuffered nets).
 
 .. list-table::
    :header-rows: 1
@@ -1223,13 +1227,12 @@ Layout
 
 The rows of the three blocks were measured by one ``make pnr`` over all 29 layout tops, the 18
 of the block, the 6 of the global stage and the 5 of the preprocessor (``PNR_JOBS=3`` on 8
-cores), on commit f04323a, the RTL of releases 2.2 and 1.2 and of release 1.0 of the
-preprocessor. The run took 2,065 s of wall time, with part of ``make coverage`` running beside
-it on the same cores. It also ran the three syntheses of ``make synth`` and the netlist tests
-of the three tops, which passed. Every top is routed with no unrouted net and no router DRC
-violation, meets setup and hold at both corners, and has its routed netlist proved equal to its
-RTL. The row of ``ery_gl_sums`` was measured again on the final RTL of release 1.2, whose sums
-unit resets its copy of the new-menu mark (see Global layout).
+cores), on commit 04b581f, the RTL of release 2.3 of the block, release 1.2 of the global
+stage and release 1.0 of the preprocessor. The run took 3,986 s of wall time, with ``make
+coverage`` running beside it on two of the cores. It also ran the three syntheses of ``make
+synth`` and the netlist tests of the three tops, which passed. Every top is routed with no
+unrouted net and no router DRC violation, meets setup and hold at both corners, and has its
+routed netlist proved equal to its RTL.
 
 WNS and TNS are in ps, taken from the routed and extracted layout at the slow (WC) and fast
 (BC) corners. The cells, area and registers are those of the synthesis of each top, and the
@@ -1264,7 +1267,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.2 / 0.0
      - 0
      - 0
-     - 365
+     - 736
      - pass
      - equivalent
    * - ery_sort
@@ -1278,7 +1281,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.5 / 0.0
      - 0
      - 0
-     - 460
+     - 945
      - pass
      - equivalent
    * - ery_egamma
@@ -1292,7 +1295,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.4 / 0.0
      - 0
      - 0
-     - 254
+     - 540
      - pass
      - equivalent
    * - ery_tau
@@ -1306,35 +1309,35 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.4 / 0.0
      - 0
      - 0
-     - 190
+     - 387
      - pass
      - equivalent
    * - ery_tower_cal
-     - 96783
-     - 13454
-     - 14579
-     - 112320
-     - 276.7 / 0.0
-     - 21.8 / 0.0
-     - 1132.7 / 0.0
-     - 13.0 / 0.0
+     - 97073
+     - 13687
+     - 15155
+     - 113315
+     - 237.2 / 0.0
+     - 16.5 / 0.0
+     - 1113.2 / 0.0
+     - 11.0 / 0.0
      - 0
      - 0
-     - 185
+     - 416
      - pass
      - equivalent
    * - ery_win_sum
-     - 59548
-     - 8082
-     - 6724
-     - 68789
-     - 517.7 / 0.0
-     - 19.4 / 0.0
-     - 1491.9 / 0.0
-     - 12.8 / 0.0
+     - 76336
+     - 10538
+     - 8164
+     - 87411
+     - 307.8 / 0.0
+     - 17.3 / 0.0
+     - 1408.8 / 0.0
+     - 13.2 / 0.0
      - 0
      - 0
-     - 116
+     - 275
      - pass
      - equivalent
    * - ery_win_sum_cone
@@ -1348,35 +1351,35 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.0 / 0.0
      - 0
      - 0
-     - 119
+     - 236
      - pass
      - equivalent
    * - ery_readout
-     - 53565
-     - 22248
-     - 13094
-     - 67138
-     - 444.0 / 0.0
-     - 25.8 / 0.0
-     - 1148.3 / 0.0
-     - 15.1 / 0.0
+     - 53526
+     - 22255
+     - 13101
+     - 68099
+     - 519.6 / 0.0
+     - 22.9 / 0.0
+     - 1162.3 / 0.0
+     - 14.8 / 0.0
      - 0
      - 0
-     - 170
+     - 356
      - pass
      - equivalent
    * - ery_link_rx
-     - 59663
-     - 14444
-     - 16627
-     - 74971
-     - 867.7 / 0.0
-     - 15.0 / 0.0
-     - 1349.3 / 0.0
-     - 10.1 / 0.0
+     - 59448
+     - 14437
+     - 16633
+     - 84618
+     - 795.5 / 0.0
+     - 33.7 / 0.0
+     - 1341.7 / 0.0
+     - 11.9 / 0.0
      - 0
      - 0
-     - 154
+     - 281
      - pass
      - equivalent
    * - ery_sort_eg
@@ -1390,7 +1393,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.2 / 0.0
      - 0
      - 0
-     - 232
+     - 437
      - pass
      - equivalent
    * - ery_sort_tau
@@ -1404,35 +1407,35 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.8 / 0.0
      - 0
      - 0
-     - 127
+     - 248
      - pass
      - equivalent
    * - ery_sums
-     - 32271
-     - 4942
+     - 32252
+     - 4940
      - 7363
-     - 37866
-     - 383.6 / 0.0
-     - 16.2 / 0.0
-     - 1230.6 / 0.0
-     - 13.1 / 0.0
+     - 37781
+     - 321.1 / 0.0
+     - 12.6 / 0.0
+     - 1262.9 / 0.0
+     - 13.5 / 0.0
      - 0
      - 0
-     - 110
+     - 187
      - pass
      - equivalent
    * - ery_pileup
-     - 21281
-     - 2912
-     - 2126
-     - 29095
-     - 215.0 / 0.0
-     - 33.3 / 0.0
-     - 1117.0 / 0.0
-     - 12.6 / 0.0
+     - 22959
+     - 3146
+     - 2142
+     - 30214
+     - 233.5 / 0.0
+     - 30.9 / 0.0
+     - 1123.0 / 0.0
+     - 12.3 / 0.0
      - 0
      - 0
-     - 99
+     - 176
      - pass
      - equivalent
    * - ery_olr
@@ -1446,7 +1449,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 10.4 / 0.0
      - 0
      - 0
-     - 83
+     - 152
      - pass
      - equivalent
    * - ery_lrjet
@@ -1460,60 +1463,59 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.6 / 0.0
      - 0
      - 0
-     - 118
+     - 209
      - pass
      - equivalent
    * - ery_lrmerge
-     - 148084
-     - 22440
+     - 148277
+     - 22447
      - 26710
-     - 183916
-     - 738.3 / 0.0
-     - 13.1 / 0.0
-     - 1351.3 / 0.0
-     - 11.1 / 0.0
+     - 183020
+     - 792.6 / 0.0
+     - 19.6 / 0.0
+     - 1370.3 / 0.0
+     - 11.8 / 0.0
      - 0
      - 0
-     - 372
+     - 790
      - pass
      - equivalent
    * - ery_line_buf
      - 21784
      - 3218
      - 8164
-     - 44413
-     - 1688.0 / 0.0
-     - 22.1 / 0.0
-     - 1802.0 / 0.0
-     - 11.4 / 0.0
+     - 46684
+     - 1645.8 / 0.0
+     - 24.1 / 0.0
+     - 1781.6 / 0.0
+     - 9.9 / 0.0
      - 0
      - 0
-     - 79
+     - 164
      - pass
      - equivalent
    * - ery_anomaly
-     - 29786
-     - 7400
+     - 29782
+     - 7398
      - 4919
-     - 35391
-     - 592.2 / 0.0
-     - 38.3 / 0.0
-     - 1534.9 / 0.0
-     - 12.4 / 0.0
+     - 35039
+     - 602.3 / 0.0
+     - 23.0 / 0.0
+     - 1446.4 / 0.0
+     - 13.7 / 0.0
      - 0
      - 0
-     - 87
+     - 185
      - pass
      - equivalent
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of the block synthesis of commit 9a2d7f6 was simulated by ``make gate-sim``, with
-the ASAP7 cell models and the RAM macro models in ``syn/sim`` (written to the behaviour that
-the RAM wrappers expect), without timing. Every register starts unknown. Both runs of ``make
-pnr`` of the release ran these tests and passed them (see Layout), and so did a run of ``make
--o synth-l1calo gate-sim`` on the netlist of the first.
+The netlist of the block synthesis of commit 04b581f (release 2.3) was simulated by ``make
+gate-sim``, with the ASAP7 cell models and the RAM macro models in ``syn/sim`` (written to the
+behaviour that the RAM wrappers expect), without timing. Every register starts unknown. The
+``make pnr`` of the release ran these tests and passed them (see Layout).
 
 .. list-table::
    :header-rows: 1
@@ -1685,10 +1687,9 @@ mass of ``ery_gl_decide``. Neither runs through a menu multiplexer or the frame 
 the latest path has moved between the CORDIC, the dijet mass and the path from the beat
 registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` from one synthesis to the
 next. The routed ``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see
-Global layout). For release 1.2 the synthesis step of the one ``make pnr`` on commit f04323a
-(see Layout) gave 288,943 cells, 46,074 registers, 41,603 um2 and +16 ps by the layout
-estimate, on the path from the beat registers of ``ery_gl_input`` into the pair sums of
-``ery_gl_sums``.
+Global layout). For release 1.2 the synthesis step of the one ``make pnr`` on commit 04b581f
+(see Layout) gave 289,118 cells, 46,074 registers, 41,633 um2 and +10 ps by the layout
+estimate, on a step of the MHT CORDIC of ``ery_gl_sums``.
 
 .. list-table::
    :header-rows: 1
@@ -1758,11 +1759,8 @@ synth-l1calo`` does for the block.
 Global layout
 ~~~~~~~~~~~~~
 
-The rows come from the one ``make pnr`` over all 29 tops (see Layout), except that of
-``ery_gl_sums``, which comes from ``make pnr PNR_UNITS=ery_gl_sums`` on commit 1fb8393, the final
-RTL of release 1.2, whose sums unit resets its copy of the new-menu mark. That run also
-synthesized the three tops again and passed their netlist tests. The columns are those of the
-Layout table.
+The rows come from the one ``make pnr`` over all 29 tops on commit 04b581f, the final RTL of
+release 1.2 (see Layout). The columns are those of the Layout table.
 
 .. list-table::
    :header-rows: 1
@@ -1792,7 +1790,7 @@ Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 345
+     - 651
      - pass
      - equivalent
    * - ery_gl_sort
@@ -1806,7 +1804,7 @@ Layout table.
      - 12.1 / 0.0
      - 0
      - 0
-     - 301
+     - 589
      - pass
      - equivalent
    * - ery_gl_sums
@@ -1820,7 +1818,7 @@ Layout table.
      - 12.9 / 0.0
      - 0
      - 0
-     - 120
+     - 244
      - pass
      - equivalent
    * - ery_gl_frame
@@ -1834,7 +1832,7 @@ Layout table.
      - 14.8 / 0.0
      - 0
      - 0
-     - 127
+     - 193
      - pass
      - equivalent
    * - ery_gl_regs
@@ -1848,7 +1846,7 @@ Layout table.
      - 10.9 / 0.0
      - 0
      - 0
-     - 171
+     - 266
      - pass
      - equivalent
    * - ery_gl_input
@@ -1862,18 +1860,17 @@ Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 88
+     - 147
      - pass
      - equivalent
 
 Global netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-global`` of commit 9a2d7f6 was simulated by ``make
+The netlist of ``make synth-global`` of commit 04b581f (release 1.2) was simulated by ``make
 gate-sim-global`` with the ASAP7 cell models, without timing. Every register starts unknown,
-the frame entries that have no reset included. The second run of ``make pnr`` of the release
-ran these tests and passed them (see Global layout), and so did a run of ``make -o
-synth-global gate-sim-global`` on the netlist of the first.
+the frame entries that have no reset included. The ``make pnr`` of that commit ran these tests
+and passed them (see Layout).
 
 .. list-table::
    :header-rows: 1
@@ -1970,8 +1967,8 @@ release, 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256`` and 3 ``fakeram7_64x25
 Preprocessor synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-pre``, run by the whole ``make pnr`` on commit f04323a
-(see Disk use). An earlier run on commit f9e884a, before the input unit kept one waiting frame
+The figures come from ``make synth-pre``, run by the whole ``make pnr`` on commit 04b581f
+(see Layout), whose preprocessor RTL is that of release 1.0. An earlier run on commit f9e884a, before the input unit kept one waiting frame
 and took the decision's crossing ID with the orbit length of its count, gave 103,188 cells,
 22,007 registers and 53 ps. The whole preprocessor meets the clock by 13 ps by the layout
 estimate. The latest path runs from the launch register of ``ery_pre_frame``
@@ -2026,7 +2023,7 @@ lanes.
 Preprocessor layout
 ~~~~~~~~~~~~~~~~~~~
 
-Each row comes from the whole ``make pnr`` on commit f04323a (see Disk use), which laid out the
+Each row comes from the whole ``make pnr`` on commit 04b581f (see Layout), which laid out the
 29 tops of the three blocks and passed them all. The columns are those of the Layout table. The
 dies of the lane, the register file and the frame unit are sized for their pins, 4,648, 4,773
 and 4,937 port bits, most of them the settings interface. Their cores (17,898, 18,991 and
@@ -2060,7 +2057,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 12.0 / 0.0
      - 0
      - 0
-     - 121
+     - 197
      - pass
      - equivalent
    * - ery_pre_lane_zero
@@ -2074,7 +2071,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 13.7 / 0.0
      - 0
      - 0
-     - 59
+     - 89
      - pass
      - equivalent
    * - ery_pre_frame
@@ -2088,7 +2085,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 14.8 / 0.0
      - 0
      - 0
-     - 54
+     - 81
      - pass
      - equivalent
    * - ery_pre_input
@@ -2102,7 +2099,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 13.1 / 0.0
      - 0
      - 0
-     - 40
+     - 62
      - pass
      - equivalent
    * - ery_pre_spy
@@ -2116,7 +2113,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 11.5 / 0.0
      - 0
      - 0
-     - 43
+     - 74
      - pass
      - equivalent
 
@@ -2125,8 +2122,8 @@ The area of ``ery_pre_spy`` includes its two macros, 688 um2 by their Liberty ar
 Preprocessor netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-pre`` of commit f9e884a was simulated by ``make gate-sim-pre``
-with the ASAP7 cell models and the macro model of ``syn/sim``, without timing. Every register
+The netlist of ``make synth-pre`` of commit 04b581f (release 1.0) was simulated by ``make
+gate-sim-pre`` with the ASAP7 cell models and the macro model of ``syn/sim``, without timing. Every register
 starts unknown, and so does every word of the spy RAM.
 
 .. list-table::
@@ -2146,7 +2143,7 @@ starts unknown, and so does every word of the spy RAM.
        compared word by word, 198 APB writes, 71 reads, 15 reset cycles checked)
      - Passed
    * - ``tb_l1pre`` with the case ``pre_spy``, by ``make -o synth-pre gate-sim-pre
-       PRE_GATE_CASE=pre_spy`` on the same netlist (1,500 crossings, 2 captures, 1,713 core and
+       PRE_GATE_CASE=pre_spy`` on the netlist of commit f9e884a, before the input unit kept one waiting frame (1,500 crossings, 2 captures, 1,713 core and
        1,710 halo frames, 202 APB writes, 1,164 reads, 18 of them during a later capture)
      - Passed
 
@@ -2164,27 +2161,24 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block has 965,430 cells, so it is laid out unit by unit. Paths between
-       units are covered only by the port budgets of the constraints. The tightest path of
-       the block synthesis, the one-stage compare of ``ery_seed``, meets the layout estimate
-       by 5 ps.
+     - Not run. The block of release 2.3 has 989,167 cells, so it is laid out unit by unit.
+       Paths between units are covered only by the port budgets of the constraints. The
+       tightest path of its synthesis (commit 04b581f), from the tower ET of ``ery_tau`` into the
+       seed compare of ``ery_seed``, meets the layout estimate by 2 ps.
    * - Layout of the whole global stage
-     - Not run. ``ery_l1global`` has over 280,000 cells, so it is laid out unit by unit, and
-       paths between its units are covered only by the port budgets of the constraints. The
-       tightest path of its synthesis, a step of the MET CORDIC, meets the layout estimate by
-       6 ps.
+     - Not run. ``ery_l1global`` of release 1.2 has 289,118 cells, so it is laid out unit by
+       unit, and paths between its units are covered only by the port budgets of the
+       constraints. The tightest path of its synthesis (commit 04b581f), a step of the MHT
+       CORDIC, meets the layout estimate by 10 ps.
    * - Layout of the whole preprocessor
-     - Not run. ``ery_l1pre`` has 103,188 cells, so it is laid out unit by unit, and paths
-       between its units are covered only by the port budgets of the constraints. The tightest
-       path of its synthesis, from the launch register of ``ery_pre_frame`` into the CRC,
-       meets the layout estimate by 53 ps.
+     - Not run. ``ery_l1pre`` of release 1.0 has 102,842 cells, so it is laid out unit by unit,
+       and paths between its units are covered only by the port budgets of the constraints. The
+       tightest path of its synthesis (commit 04b581f), from the launch register of
+       ``ery_pre_frame`` into the CRC, meets the layout estimate by 13 ps.
    * - Lanes 1 to 7
      - Not laid out. Lane 0 stands for them, since they differ only in ``LANE``.
-   * - ``make pnr`` with the preprocessor
-     - Not run as one command. Its five preprocessor tops were run one by one with ``make
-       pnr-<unit>`` and its netlist tests with ``make gate-sim-pre``.
    * - Other cases on the netlists
      - Not run. The block netlist runs only the case ``basic_n3``, the global netlist only
        ``gl_basic`` and the preprocessor netlist only ``pre_basic``, each beside its start from
-       unknown state. ``pre_spy`` was also run once on the preprocessor netlist, outside ``make
-       pnr``.
+       unknown state. ``pre_spy`` was also run once on an earlier preprocessor netlist
+       (commit f9e884a), outside ``make pnr``.

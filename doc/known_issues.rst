@@ -31,25 +31,25 @@ Implementation
    * - Item
      - Reason
    * - Layout of the whole block
-     - The block has about 965,000 cells, so it is laid out unit by unit
+     - The block has 989,167 cells, so it is laid out unit by unit
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
    * - Margin of the block synthesis
      - The block synthesis meets the clock by 2 ps by the layout estimate, on a path from the
        tower ET of ``ery_tau`` into the seed compare of ``ery_seed`` (``make synth``, target
-       ``synth-l1calo``, run by the ``make pnr`` of release 2.2). The latest path has moved
+       ``synth-l1calo``, run by the ``make pnr`` of release 2.3). The latest path has moved
        between this compare and the isolation product of ``ery_tau`` as the block grew.
        The routed units meet the clock by 230.9 ps (``ery_seed``) and 194.5 ps (``ery_tau``)
        at the slow corner (``make pnr``). Registering the side maxima of the seed finder would
        give more margin for about 5,400 registers.
    * - Layout of the whole global stage
-     - ``ery_l1global`` has about 289,000 cells, so it is laid out unit by unit
+     - ``ery_l1global`` has 289,118 cells, so it is laid out unit by unit
        (``doc/implementation.rst``, Global stage). Paths between its units are covered only by
        the port budgets of the one constraint file.
    * - Margin of the global synthesis
-     - The synthesis of the global stage meets the clock by 16 ps by the layout estimate, on a
-       path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``
-       (``make synth``, target ``synth-global``, run by the ``make pnr`` of release 1.2).
+     - The synthesis of the global stage meets the clock by 10 ps by the layout estimate, on a
+       step of the MHT CORDIC of ``ery_gl_sums`` (``make synth``, target ``synth-global``, run by
+       the ``make pnr`` of commit 04b581f, release 1.2).
        The latest path has moved between the CORDIC, the dijet mass of ``ery_gl_decide`` and a
        path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
@@ -127,15 +127,16 @@ Verification limits
        that way, one task once ended with no status, because the other had removed the
        database. The global merge proof has not been seen to fail so, but the same race can
        give it a task with no status, which ``make formal`` counts as a failure.
-   * - Figures of releases 2.2 and 1.2
-     - The figures of the README and of the implementation and mutant documents were measured
-       on releases 2.1 and 1.1. Releases 2.2 and 1.2 change the APB port unit and the
-       new-menu mark of the global sums unit. For them ``make lint``, ``make elab``, the model
-       tests, the APB and reset cases of the single-instance testbench, every global case, and
-       the unit testbenches of the RAM access, the readout and the global sums were run.
-       ``make coverage`` was run again on them (``doc/coverage.rst``), and ``make mutants`` on
-       the six rows of the changed lines. Synthesis, layout, a whole ``make mutants`` and a whole
-       ``make test`` were not run again.
+   * - Figures of release 2.3
+     - The synthesis, layout, equivalence and netlist figures of the README and the
+       implementation document come from one ``make pnr`` over the 29 tops on commit 04b581f,
+       the RTL of release 2.3 of the block, 1.2 of the global stage and 1.0 of the
+       preprocessor. Later commits change documents and one comment of the RTL only. The
+       accuracy, test and coverage figures are of release 2.3. ``make test-long`` and the
+       equivalence proofs of ``make mutant-proofs`` were not run on release 2.3, and the proofs
+       of M03, M28 and M57 read units that release 2.3 changes (``ery_link_read``,
+       ``ery_ro_latbuf`` and ``ery_pileup``), so those three rows rest on proofs of release 2.2
+       (``doc/mutants.rst``).
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
