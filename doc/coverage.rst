@@ -554,11 +554,12 @@ modules check the results against a reference.
 Measured figures
 ----------------
 
-These figures were measured with ``make coverage JOBS=3`` (``python3 scripts/coverage.py
---jobs 3``) on the RTL of releases 2.2 and 1.2 and release 1.0 of the preprocessor (commit
-1fb8393), with 213 instance tests, 67 global tests and 52 preprocessor tests, every one of them
-passing and counted, in 1,741 s beside the layouts of ``make pnr`` on the same cores. The two
-chain cases were left out as described above.
+These figures were measured with ``python3 scripts/coverage.py --jobs 2`` (``make coverage``
+with two jobs) on the RTL of release 2.3 of the block, release 1.2 of the global stage and
+release 1.0 of the preprocessor (commit 04b581f), with 234 instance tests, 67 global tests and
+52 preprocessor tests, every one of them passing and counted, and every cover point hit, in
+4,317 s beside the layouts of ``make pnr`` on the same cores. The two chain cases were left out
+as described above.
 
 Instance
 ~~~~~~~~
@@ -595,8 +596,8 @@ Instance
      - 46 / 46 (100.0%)
      - 0 / 0
    * - ``ery_link_read.sv``
-     - 103 / 103 (100.0%)
-     - 36 / 36 (100.0%)
+     - 112 / 112 (100.0%)
+     - 40 / 40 (100.0%)
      - 0 / 0
    * - ``ery_link_timer.sv``
      - 52 / 52 (100.0%)
@@ -627,7 +628,7 @@ Instance
      - 14 / 14 (100.0%)
      - 0 / 0
    * - ``ery_pileup.sv``
-     - 85 / 85 (100.0%)
+     - 95 / 95 (100.0%)
      - 22 / 22 (100.0%)
      - 6 / 0
    * - ``ery_ram_1p_model.sv``
@@ -663,7 +664,7 @@ Instance
      - 12 / 12 (100.0%)
      - 0 / 0
    * - ``ery_ro_latbuf.sv``
-     - 35 / 35 (100.0%)
+     - 36 / 36 (100.0%)
      - 14 / 14 (100.0%)
      - 0 / 0
    * - ``ery_ro_regfile.sv``
@@ -719,7 +720,7 @@ Instance
      - 22 / 22 (100.0%)
      - 0 / 0
    * - ``ery_tower_cal.sv``
-     - 150 / 150 (100.0%)
+     - 157 / 157 (100.0%)
      - 32 / 32 (100.0%)
      - 6 / 0
    * - ``ery_trig_rom.sv``
@@ -727,16 +728,16 @@ Instance
      - 0 / 0 (100.0%)
      - 0 / 0
    * - ``ery_win_sum.sv``
-     - 52 / 52 (100.0%)
-     - 18 / 18 (100.0%)
+     - 57 / 57 (100.0%)
+     - 20 / 20 (100.0%)
      - 0 / 0
    * - ``ery_wsum_csa.sv``
      - 1 / 1 (100.0%)
      - 0 / 0 (100.0%)
      - 14 / 0
    * - Total
-     - 3245 / 3248 (99.9%)
-     - 806 / 806 (100.0%)
+     - 3277 / 3280 (99.9%)
+     - 812 / 812 (100.0%)
      - 48 / 2
 
 All 105 cover points were hit. The long throughput cases of ``dv/tb/tests_long.txt`` and the
