@@ -132,11 +132,9 @@ Verification limits
        implementation document come from one ``make pnr`` over the 29 tops on commit 04b581f,
        the RTL of release 2.3 of the block, 1.2 of the global stage and 1.0 of the
        preprocessor. Later commits change documents and one comment of the RTL only. The
-       accuracy, test and coverage figures are of release 2.3. ``make test-long`` and the
-       equivalence proofs of ``make mutant-proofs`` were not run on release 2.3, and the proofs
-       of M03, M28 and M57 read units that release 2.3 changes (``ery_link_read``,
-       ``ery_ro_latbuf`` and ``ery_pileup``), so those three rows rest on proofs of release 2.2
-       (``doc/mutants.rst``).
+       accuracy, test and coverage figures are of release 2.3. ``make test-long`` was not run
+       on release 2.3. Of ``make mutant-proofs`` only M03, M28 and M57, whose proofs read units
+       that release 2.3 changes, were run on it, and they passed (``doc/mutants.rst``).
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5

@@ -522,6 +522,12 @@ reasons below, and both are now proved with eqy (Proofs of the global draw):
   results failed instead, because the stage's input valid is matched and so free at their
   border. The wrapper also left the active menu, its load and the new-menu marks undriven.
 
+Release 2.3 changes three units that proofs read: the read side of the link receiver (M03), the
+latency buffer (M28) and the pileup (M57). ``make mutant-proofs PROOFS="M28 M57 M03"`` with
+``ERY_PROOF_JOBS=2`` on the RTL of release 2.3, beside ``.ci/run`` on the same cores, proved M28
+in 270 s, M57 in 982 s (44 partitions) and M03 in 1,500 s (1027 partitions). The other proofs
+read no unit that release 2.3 changes and were not run again.
+
 Results
 -------
 
