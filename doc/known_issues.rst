@@ -59,9 +59,12 @@ Implementation
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
        formal`` at 315 s and ``make test`` at 321 s. With the tower preprocessor it passed in
        1,770 s on an idle machine (commit b756c64), 30 s within the target, with ``make
-       coverage`` at 994 s the longest step. Layouts or proofs run on the same cores take it
-       well past half an hour, and a further part of ``make test`` or ``make coverage`` would
-       take it past the target on 8 cores.
+       coverage`` at 994 s the longest step. For release 2.3 it passed in 3,727 s with two
+       mutant proofs on the same cores (commit f3c801c), and was not timed on an idle machine.
+       Release 2.3 adds the accuracy runs of ``test_cal_accuracy.py`` (about 170 s on one core)
+       and about 5 minutes of top-level cases to ``make test``, so it is expected to miss the
+       target on an idle machine of 8 cores too. Layouts or proofs run on the same cores take
+       it well past half an hour.
    * - Disk use of ``make pnr``
      - Each top keeps every stage database of the stock flow until its proof has passed, and a
        top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
