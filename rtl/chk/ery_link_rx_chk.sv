@@ -23,9 +23,7 @@ module ery_link_rx_chk
 );
 
   localparam logic [GROUP_W-1:0] FIRST_GROUP = '0;
-  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(NUM_GROUPS - 1);
   localparam logic [WORD_W-1:0] FIRST_WORD = '0;
-  localparam int MIN_IDLE = XING_CYCLES - NUM_GROUPS;
 
   // Count cycles since reset
   int unsigned settled;
@@ -40,39 +38,12 @@ module ery_link_rx_chk
     end
   end
 
-  // The disable condition reads rst_n as it is after the edge, so a reset of one cycle does not
-  // stop an attempt that starts at its edge. The antecedents below therefore sample rst_n too.
-
-  // Sideband order and idle gap
-  a_first_group :
-  assert property (@(posedge clk) disable iff (!rst_n) sb.valid && !$past(
-      sb.valid
-  ) |-> sb.group == FIRST_GROUP)
-  else $error("raw stream starts a crossing at group %0d", sb.group);
-
-  a_next_group :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && sb.valid && sb.group != LAST_GROUP |=> sb.valid && sb.group == $past(
-      sb.group
-  ) + 1'b1)
-  else $error("raw stream group sequence broken");
-
-  a_idle_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && sb.valid && sb.group == LAST_GROUP |=> !sb.valid [* MIN_IDLE])
-  else $error("raw stream gap after the last group is too short");
-
-  a_crossing_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && sb.valid && sb.group != LAST_GROUP
-    |=> $stable(
-      sb.bcid
-  ) && $stable(
-      sb.seq
-  ) && $stable(
-      sb.bad_links
-  ))
-  else $error("raw stream crossing fields change within a crossing");
+  // Check the raw stream's group order, idle gap and crossing fields
+  ery_stream_chk u_raw_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sb(sb)
+  );
 
   a_marker_group :
   assert property (@(posedge clk) disable iff (!rst_n)
