@@ -38,8 +38,10 @@ module ery_link_read
     ery_raw_if.src raw
 );
 
-  // At most 7 crossings wait for their read at the largest delay
-  localparam int QUEUE = 8;
+  // Size the queue for resyncs back to back. A resync blocks the crossing start in its own
+  // cycle, so starts are at least 2 cycles apart, and each waits ALIGN_DELAY_MAX - 2 cycles.
+  localparam int WAITING_MAX = (ALIGN_DELAY_MAX - 1) / 2;
+  localparam int QUEUE = 2 ** $clog2(WAITING_MAX);
   localparam int QUEUE_W = $clog2(QUEUE);
   localparam logic [ALIGN_DELAY_W-1:0] AGE_FIRST = ALIGN_DELAY_W'(2);
   localparam logic [ALIGN_DELAY_W-1:0] AGE_LAST = '1;

@@ -17,6 +17,7 @@ module ery_link_rx_chk
     input logic          [     NUM_LINKS-1:0]               ram_re,
     input logic          [        ADDR_W-1:0]               ram_raddr,
     input logic                                             read_word,
+    input logic                                             queue_taken,
     input sideband_t                                        sb,
     input raw_tower_t    [ROWS_PER_GROUP-1:0][NUM_COLS-1:0] rows,
     input group_timing_t                                    timing
@@ -65,6 +66,12 @@ module ery_link_rx_chk
       ram_raddr[WORD_W-1:0], LINK_RX_READ_DEPTH
   )) == sb.group)
   else $error("raw group %0d is not %0d cycles after its read", sb.group, LINK_RX_READ_DEPTH);
+
+  // Read queue
+  a_queue_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !queue_taken)
+  else $error("crossing start takes the queue entry of a crossing that waits for its read");
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     logic [WORD_W-1:0] write_word;
@@ -231,6 +238,8 @@ bind ery_link_rx ery_link_rx_chk u_link_rx_chk (
     .ram_re(ram_re),
     .ram_raddr(ram_raddr),
     .read_word(u_read.accept || u_read.reading_q),
+    .queue_taken(u_read.tm_start && u_read.entry_valid_q[u_read.alloc_q]
+                 && !u_read.match[u_read.alloc_q] && u_read.entry_age_q[u_read.alloc_q] != '1),
     .sb(raw.sb),
     .rows(raw.rows),
     .timing(raw.timing)
