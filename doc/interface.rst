@@ -819,8 +819,8 @@ earlier than ``a + 4`` and follows the last copy cycle of the previous taken acc
 carries the last frame of its slot whose beat 0 was on ``trig_data`` before cycle ``c``, whole,
 and that frame's own crossing ID in word 0. A frame of the slot that starts after ``c`` is
 never in the event. Where no frame of the slot started since reset, the frame words and the
-crossing ID are zero. When the previous taken accept was at least 10 cycles earlier, the event
-therefore carries the slot's frame whose beat 0 is on ``trig_data`` in cycle ``a + 4`` or
+crossing ID are zero. When no copy of an earlier accept runs in cycle ``a + 4`` or later, the
+event therefore carries the slot's frame whose beat 0 is on ``trig_data`` in cycle ``a + 4`` or
 earlier, and a frame that starts in ``a + 5`` or later is not in it.
 
 A resync restarts the sequence numbers but keeps the latency buffer, so an accept within
@@ -928,9 +928,9 @@ Register map
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00020300
+     - 0x00020400
      - Release of the block and its register map, major in bits 31:16 and minor in bits 15:8.
-       Release 2.3 has every feature of this specification.
+       Release 2.4 has every feature of this specification.
    * - 0x0008
      - ``CTRL``
      - WO

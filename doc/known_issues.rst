@@ -189,9 +189,9 @@ Verification limits
        ``ery_lrjet`` asserts the subjet count against the unit's own membership, and only the
        unit testbench's loop reference and the model judge the membership itself.
    * - Neighbour words after a resync
-     - A lock that starts fewer than 10 cycles after the last crossing start loses its first
-       crossing (*Interface specification*, "Neighbour ports"), so at the ports two crossings
-       with frames are never closer than 10 cycles.
+     - A lock that starts fewer than 10 cycles after the start of the last crossing that was
+       read loses its first crossing (*Interface specification*, "Neighbour ports"), so at the
+       ports two crossings with frames are never closer than 10 cycles.
        ``lrm_short_lock`` makes such locks in every instance of a ring with merging on, and the
        words of the crossing before each lock are compared, but the resync cuts every link of
        that crossing, so its words carry no jets and only their headers are compared. The
@@ -211,12 +211,6 @@ Verification limits
        resets of one cycle under traffic with merging on, and the unit testbenches of the link
        receiver and the merging unit place more (``link_rx_reset_short``,
        ``lrmerge_short_reset``).
-   * - Read queue of the link receiver
-     - The read side keeps up to 8 crossings waiting for their read start. A resync and a strobe
-       every 2 cycles can start more crossings than that within the largest ``ALIGN_DELAY``, and
-       the crossings past the eighth would then never be read, although the specification has
-       crossings already started finish normally. This was found by reasoning and is not
-       tested.
    * - Instance IDs 6 and 7
      - Not legal. The default arm of the trigonometric table, which only they reach, is not
        covered.

@@ -3,7 +3,7 @@
 package ery_regs_pkg;
 
   localparam logic [31:0] IDENT_VALUE = 32'h4552_5931;
-  localparam logic [31:0] VERSION_VALUE = 32'h0002_0300;
+  localparam logic [31:0] VERSION_VALUE = 32'h0002_0400;
 
   // Block registers
   localparam logic [15:0] REG_IDENT = 16'h0000;

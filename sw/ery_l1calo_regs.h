@@ -5,7 +5,7 @@
 
 /* Identification */
 #define ERY_IDENT_VALUE                 0x45525931u
-#define ERY_VERSION_VALUE               0x00020300u
+#define ERY_VERSION_VALUE               0x00020400u
 
 /* Block registers */
 #define ERY_REG_IDENT                   0x0000u

@@ -12,7 +12,7 @@ module tb_readout;
   localparam int MAX_TABLE_WAIT = 24;
   localparam int MAX_SPY_WAIT = 4;
   localparam int SUMS_LEAD_MAX = 3;
-  localparam logic [31:0] VERSION_SPEC = 32'h0002_0300;
+  localparam logic [31:0] VERSION_SPEC = 32'h0002_0400;
   localparam int MAX_WEIGHT_WAIT = 24;
   localparam logic [15:0] REG_SPY_TIMING_BASE = 16'h2600;
 
