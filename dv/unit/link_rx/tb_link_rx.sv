@@ -99,7 +99,7 @@ module tb_link_rx;
   int source_t0 = 0;
   int source_bunch0 = 0;
   int strobe_drop_xing = -1;
-  int extra_strobe_cycle = -1;
+  bit extra_strobe[int];
 
   // Link sources
   int offset[NUM_LINKS];
@@ -125,6 +125,19 @@ module tb_link_rx;
   int good_beats = 0;
   int markers_seen = 0;
   int first_checked = -1;
+
+  // Reads expected after a resync burst
+  typedef struct {
+    int cycle;
+    int seq;
+    int bcid;
+    bit bcid_locked;
+    bit all_bad;
+  } expected_read_t;
+  expected_read_t burst_reads[$];
+  int burst_watch_from = 0;
+  int burst_watch_to = -1;
+  int burst_reads_seen;
 
   function automatic int key(input int xing, input int link);
     return xing * NUM_LINKS + link;
@@ -293,7 +306,7 @@ module tb_link_rx;
     // Strobe and bc0
     relative = cycle + 1 - source_t0;
     xing = relative / XING_CYCLES;
-    if (cycle + 1 == extra_strobe_cycle) begin
+    if (extra_strobe.exists(cycle + 1)) begin
       bx_strobe <= 1'b1;
       bc0 <= 1'b0;
     end else if (source_on && relative >= 0 && relative % XING_CYCLES == 0 && xing != strobe_drop_xing) begin
@@ -325,6 +338,35 @@ module tb_link_rx;
     end
   end
 
+  // Check a read start against the burst's list
+  task automatic check_burst_read(input int read_cycle);
+    expected_read_t expected;
+    if (read_cycle <= burst_watch_from || read_cycle > burst_watch_to) return;
+    burst_reads_seen++;
+    while (burst_reads.size() > 0 && burst_reads[0].cycle < read_cycle) begin
+      errors++;
+      $error("burst: no read at cycle %0d", burst_reads.pop_front().cycle);
+    end
+    if (burst_reads.size() == 0 || burst_reads[0].cycle != read_cycle) begin
+      errors++;
+      $error("burst: read at cycle %0d, none expected", read_cycle);
+      return;
+    end
+    expected = burst_reads.pop_front();
+    if (raw.sb.seq !== SEQ_W'(expected.seq) || raw.sb.bcid !== BCID_W'(expected.bcid)
+        || raw.sb.bcid_locked !== expected.bcid_locked) begin
+      errors++;
+      $error("burst: read at cycle %0d seq %0d ID %0d locked %b, expected %0d %0d %0b",
+             read_cycle, raw.sb.seq, raw.sb.bcid, raw.sb.bcid_locked, SEQ_W'(expected.seq),
+             expected.bcid, expected.bcid_locked);
+    end
+    if (expected.all_bad && raw.sb.bad_links !== '1) begin
+      errors++;
+      $error("burst: old-lock read at cycle %0d has bad links %h, expected all bad", read_cycle,
+             raw.sb.bad_links);
+    end
+  endtask
+
   // Check the raw stream against the source's intent
   always @(posedge clk) begin
     int relative;
@@ -347,6 +389,11 @@ module tb_link_rx;
     end
     if (rst_n && raw.sb.valid === 1'b1 && raw.sb.bad_links != '1) begin
       good_beats++;
+    end
+
+    // Compare each read start after a burst with the expected list
+    if (raw.sb.valid === 1'b1 && raw.sb.group == '0) begin
+      check_burst_read(cycle - LINK_RX_READ_DEPTH);
     end
 
     if (intent_on && raw.sb.valid === 1'b1) begin
@@ -751,7 +798,7 @@ module tb_link_rx;
     intent_on = 1'b0;
     source_t0 = start0 + lock_at;
     source_bunch0 = 0;
-    if (extra_at >= 0) extra_strobe_cycle = start0 + extra_at;
+    if (extra_at >= 0) extra_strobe[start0 + extra_at] = 1'b1;
     if (resync2_at >= 0) begin
       wait_until(start0 + resync2_at - 1);
       resync_request = 1'b1;
@@ -777,6 +824,153 @@ module tb_link_rx;
     if (ctrl.link_locked != '1) begin
       errors++;
       $error("links locked %h after the relock", ctrl.link_locked);
+    end
+  endtask
+
+  // Resync count times after crossing x0, each resync followed by a strobe without bc0, and
+  // let the last lock run on with bc0 at its crossing bc0_at
+  task automatic resync_burst(input int x0, input int count, input int spacing,
+                              input int first_at, input int bc0_at, input int check_to);
+    int start0;
+    int first_resync;
+    int lock_cycle;
+    int last_read;
+    int strobe_cycle;
+    int oldest;
+
+    start0 = xing_cycle(x0);
+    first_resync = start0 + first_at;
+    lock_cycle = first_resync + spacing * (count - 1) + 1;
+    $display("crossing %0d starts at cycle %0d: %0d resyncs from +%0d, %0d apart, new lock at +%0d",
+             x0, start0, count, first_at, spacing, lock_cycle - start0);
+
+    // Expect the old crossings read after the first resync with every link bad
+    burst_reads.delete();
+    oldest = x0;
+    while (oldest > 0 && xing_cycle(oldest - 1) + delay > first_resync) oldest--;
+    for (int xing = oldest; xing <= x0; xing++) begin
+      burst_reads.push_back('{cycle: xing_cycle(xing) + delay, seq: xing, bcid: bunch_of(xing),
+                              bcid_locked: 1'b1, all_bad: 1'b1});
+    end
+
+    // Expect one crossing of each burst lock, lost when it starts less than 10 cycles after
+    // the last one read. Only the last lock is not cut by a resync before its read.
+    last_read = start0;
+    for (int index = 0; index < count; index++) begin
+      strobe_cycle = first_resync + spacing * index + 1;
+      if (strobe_cycle - last_read >= XING_CYCLES) begin
+        burst_reads.push_back('{cycle: strobe_cycle + delay, seq: 0, bcid: 0, bcid_locked: 1'b0,
+                                all_bad: index < count - 1});
+        last_read = strobe_cycle;
+      end
+    end
+    burst_watch_from = first_resync;
+    burst_watch_to = lock_cycle + delay + XING_CYCLES - 1;
+    $display("%0d reads expected from cycle %0d to %0d", burst_reads.size(), first_resync + 1,
+             burst_watch_to);
+
+    // Check the old lock up to the crossings read before the resync
+    wait_until(first_resync - 1);
+    if (intent_on && first_checked != intent_from) begin
+      errors++;
+      $error("first crossing of the lock checked on the raw stream is %0d, expected %0d",
+             first_checked, intent_from);
+    end
+    if (ctrl.link_locked != '1) begin
+      errors++;
+      $error("links locked %h before the burst", ctrl.link_locked);
+    end
+
+    // Move the source to the last lock's phase and give the others their strobes
+    resync_request = 1'b1;
+    intent_on = 1'b0;
+    source_t0 = lock_cycle;
+    source_bunch0 = orbit - bc0_at;
+    for (int index = 0; index < count - 1; index++) begin
+      extra_strobe[first_resync + spacing * index + 1] = 1'b1;
+    end
+    for (int index = 1; index < count; index++) begin
+      wait_until(first_resync + spacing * index - 1);
+      resync_request = 1'b1;
+    end
+
+    // Check the last lock from its bc0 crossing, once the burst's reads have left
+    wait_until(xing_cycle(bc0_at) + delay + LINK_RX_READ_DEPTH - 1);
+    while (burst_reads.size() > 0) begin
+      errors++;
+      $error("burst: no read at cycle %0d", burst_reads.pop_front().cycle);
+    end
+    burst_watch_to = -1;
+    first_checked = -1;
+    intent_on = 1'b1;
+    intent_from = bc0_at;
+    intent_to = check_to;
+  endtask
+
+  // Bursts of resyncs, with the settings not given drawn for each burst
+  task automatic run_resync_burst();
+    int bursts;
+    int count;
+    int spacing;
+    int first_at;
+    int bc0_at;
+    int x0;
+    int next_x0;
+    int burst_count;
+    int burst_spacing;
+    int burst_first_at;
+    int burst_bc0_at;
+
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 1;
+    if (!$value$plusargs("resyncs=%d", count)) count = -1;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = -1;
+    if (!$value$plusargs("burst_at=%d", first_at)) first_at = -1;
+    if (!$value$plusargs("bc0_at=%d", bc0_at)) bc0_at = -1;
+    if (bursts < 1 || count == 0 || (spacing >= 0 && spacing < 2) || first_at == 0
+        || first_at > XING_CYCLES || bc0_at == 0) begin
+      errors++;
+      $error("burst settings out of range: %0d bursts, %0d resyncs %0d apart from +%0d, bc0 at %0d",
+             bursts, count, spacing, first_at, bc0_at);
+      return;
+    end
+    if (spread < 0) begin
+      for (int link = 0; link < NUM_LINKS; link++) offset[link] = link % XING_CYCLES;
+    end else begin
+      random_offsets(spread);
+    end
+
+    start_run($urandom_range(9));
+    x0 = first_bc0_xing() + orbit + SLOTS + $urandom_range(SLOTS - 1);
+    intent_on = 1'b1;
+    intent_from = first_bc0_xing();
+    intent_to = x0 - SLOTS;
+    check_intent_errors = 1'b1;
+
+    for (int burst = 0; burst < bursts; burst++) begin
+      burst_count = count >= 0 ? count : 4 + $urandom_range(11);
+      burst_spacing = spacing >= 0 ? spacing : 2 + $urandom_range(3);
+      burst_first_at = first_at >= 0 ? first_at : 1 + $urandom_range(XING_CYCLES - 1);
+      burst_bc0_at = bc0_at >= 0 ? bc0_at : 1 + $urandom_range(3);
+      next_x0 = burst_bc0_at + 2 * SLOTS + $urandom_range(SLOTS - 1);
+      resync_burst(x0, burst_count, burst_spacing, burst_first_at, burst_bc0_at,
+                   burst == bursts - 1 ? xings - 10 : next_x0 - SLOTS);
+      x0 = next_x0;
+    end
+
+    wait_until(xing_cycle(xings));
+    if (first_checked != intent_from) begin
+      errors++;
+      $error("first crossing of the last lock on the raw stream is %0d, expected %0d",
+             first_checked, intent_from);
+    end
+    if (ctrl.link_locked != '1) begin
+      errors++;
+      $error("links locked %h after the bursts", ctrl.link_locked);
+    end
+    $display("%0d reads checked after the bursts", burst_reads_seen);
+    if (burst_reads_seen == 0) begin
+      errors++;
+      $error("no read was checked after a burst");
     end
   endtask
 
@@ -915,6 +1109,7 @@ module tb_link_rx;
       "reset_mid": run_reset_mid();
       "reset_short": run_reset_short();
       "relock": run_relock();
+      "resync_burst": run_resync_burst();
       "menu": run_menu();
       "enable": run_enable();
       "random": run_random();
