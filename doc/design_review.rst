@@ -16,8 +16,9 @@ written, by working the lag and a change of ``ADC_DELAY`` through it, and rows P
 one reviewer who read the requirements and the specification of the preprocessor only, after
 its design. Row 22 is a case that a later reading of the tau path found
 untested. Rows R1 to R5 are faults of release 2.2 that were run at the ports of the block after
-its layout, and their fixes make release 2.3. Each row gives the failing case, its severity, the fix or the reason for none, and
-the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
+its layout, and their fixes make release 2.3. Row R6 is a fault of release 2.3 that was found
+the same way, and its fix makes release 2.4. Each row gives the failing case, its severity,
+the fix or the reason for none, and the test that covers it. Top-level tests are named by their case file in ``dv/tests/cases``,
 unit tests by their line in a ``tests.txt``.
 
 .. list-table::
@@ -554,3 +555,14 @@ unit tests by their line in a ``tests.txt``.
        accept rule, and the link checker numbers written frames.
      - ``resync_monitor_counts``, ``accept_seq_wrap``, ``readout_accept_wrap``,
        ``relock_read_short``
+   * - R6
+     - The read side kept 8 crossings waiting for their read starts, which holds only while
+       crossings start 10 cycles apart. A resync every 2 cycles, each locking on the next strobe,
+       starts crossings 2 cycles apart, so at ``ALIGN_DELAY`` 63 new starts overwrote waiting
+       crossings. The old lock's last six crossings were never sent, and the lost first crossing
+       of the burst was sent with every link bad.
+     - High
+     - The queue holds 32 crossings, more than can wait at ``ALIGN_DELAY_MAX`` with starts 2
+       cycles apart, and the link checker asserts that no start takes a waiting entry.
+     - ``resync_burst``, ``resync_burst_random``, ``link_rx_resync_burst``,
+       ``link_rx_resync_burst_long``, ``link_rx_resync_burst_random_1``

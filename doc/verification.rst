@@ -835,6 +835,9 @@ the testbench from the specification.
        phase, phase steps, the menu marker and random faults. Every header carries random
        timing bits, which are checked in every row group, and flipped timing bits make a
        frame bad, also with every link at the smallest offset and the largest delay.
+       Relocks whose old reads follow the new lock's first frames, and bursts of 3 to 15
+       resyncs 2 to 5 cycles apart at the largest delay, each read after a burst checked
+       against the reads that the resync rules give.
    * - ``ery_win_sum``, ``ery_pileup``
      - ``dv/unit/win_pileup``
      - The jet windows and the pileup on one calibrated stream that the testbench drives, against
