@@ -16,6 +16,7 @@ DEFAULT_DPHI2 = [min(255, 2 * d * d) for d in range(spec.CORE_COLS)]
 DEFAULT_LRJ_DETA2 = [min(255, 2 * d * d) for d in range(spec.LRJ_DETA_ENTRIES)]
 REGISTER_OPS_PER_XING = 3
 TIMING_STREAM = 1
+BURST_STREAM = 2
 COUNTER_READS = (0x0040, 0x0044, 0x004C, 0x0050, 0x0054, 0x0020, 0x0030, 0x000C)
 
 
@@ -358,6 +359,39 @@ class Builder:
             self.pin(index, phase, op)
             phase += step
 
+    # Bursts of resyncs, each locking on a strobe before the next resync
+    def resync_bursts(self, rule):
+        rng = np.random.default_rng([self.case.get("seed", 1), BURST_STREAM])
+        low, high = rule["count"]
+        gap_low, gap_high = rule["spacing"]
+        if gap_low < 2:
+            raise system.CaseError("resyncs of a burst must be 2 or more cycles apart")
+        for index in rule["at"]:
+            count = int(rng.integers(low, high + 1))
+            access = [int(rng.integers(spec.XING_CYCLES))]
+            for _ in range(count - 1):
+                access.append(access[-1] + int(rng.integers(gap_low, gap_high + 1)))
+
+            # Draw each strobe between its resync and the next, and take a crossing start on the way
+            strobes = []
+            for number, at in enumerate(access):
+                last = access[number + 1] - 1 if number + 1 < count else at + gap_high - 1
+                strobe = int(rng.integers(at + 1, last + 1))
+                start = (at // spec.XING_CYCLES + 1) * spec.XING_CYCLES
+                strobes.append(min(strobe, start))
+            for at, strobe in zip(access, strobes):
+                self.pin(index, at - 1, Command("W", [system.REG_CTRL, 1, 0xF, None]))
+                if strobe % spec.XING_CYCLES:
+                    crossing, phase = divmod(strobe, spec.XING_CYCLES)
+                    self.at(index + crossing).append(Command("B", [None, phase, 0]))
+
+            # Bring the links onto the phase of the last lock
+            crossing, phase = divmod(strobes[-1], spec.XING_CYCLES)
+            if phase:
+                self.at(index + crossing + 1).append(Command("S", [phase]))
+            self.notes.append(f"resync burst at crossing {index}: {count} resyncs, access phases {access}, "
+                              f"strobes {strobes}")
+
     # Actions
     def apply_action(self, action):
         index = action["at"]
@@ -505,6 +539,8 @@ class Builder:
         self.current_menu = first_menu
         for action in case.get("actions", []):
             self.apply_action(action)
+        if "resync_bursts" in case:
+            self.resync_bursts(case["resync_bursts"])
         randoms = case.get("l1a_random", [])
         for spec_accepts in randoms if isinstance(randoms, list) else [randoms]:
             self.random_accepts(spec_accepts)
@@ -615,6 +651,7 @@ def conclude(case, builder, commands, fast, fast_view, slow):
     # Both plays saw the same transfers, so the fast one fills in the script
     for cmd, result in zip(commands, fast_view[-1]):
         cmd.result = list(result) if result is not None else None
+    fast.notes.extend(builder.notes)
     fast.notes.append(f"derandomizer holds at most {fast.occupancy_max} events with the fastest readout "
                       f"and {slow.occupancy_max} with the slowest")
     check_contrast(case, builder, fast)
