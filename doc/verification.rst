@@ -47,6 +47,10 @@ top-level case and compares the design's output with them, and its own tests
 * the intent of every large-radius case (``test_lrjet_cases.py``) and of every tau resync
   case (``test_tau_resync_cases.py``), each run through the model, which must show what the
   case claims;
+* the resync burst cases against the crossing timing rules (``test_resync_bursts.py``): the
+  resyncs and strobes of each script are played again by the rules of the specification, and
+  every crossing's start, sequence number and loss must match the model's, as must the bad-link
+  mask of 0xFFFFFF of every crossing read after a resync that followed its start;
 * the out-of-time rejection against a second implementation in plain loops written from the
   rule text (``test_oot_rule.py``), tower by tower and on the counts of beat 9, on 300 random
   crossings with random gains, offsets, hot masks, bad links, saturated parts, modes and
@@ -362,6 +366,16 @@ side (``dv/run_tests.py`` with 2 jobs).
        then a resync cutting that lock's crossing 1 and a lock with ``bc0`` 7 cycles after it. The
        third lock's crossing 1 has its out-of-time counts ready before beat 9 of the second lock's
        crossing 1 is sent
+   * - ``resync_burst``
+     - Three resyncs 2 cycles apart, from 2 cycles after a crossing start, each followed by a
+       strobe without link frames 1 cycle later, ``ALIGN_DELAY`` 63 and every link at lag 0. The
+       seven crossings read after the first resync are sent with every link bad, the three short
+       locks lose their crossings, and the last lock sends from sequence number 1
+   * - ``resync_burst_random``
+     - Seven bursts of 4 to 15 resyncs 2 to 5 cycles apart from random phases, each resync
+       followed by a strobe before the next one, under random traffic, ``ALIGN_DELAY`` 63 and
+       every link at lag 0. A phase step brings the links onto each burst's last lock, and the
+       links relock on the next ``bc0``
    * - ``saturated_inst0``
      - Every tower saturated for many crossings at instance 0, N = 9 then N = 3
    * - ``saturated_inst3``
