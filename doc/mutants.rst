@@ -528,6 +528,11 @@ latency buffer (M28) and the pileup (M57). ``make mutant-proofs PROOFS="M28 M57 
 in 270 s, M57 in 982 s (44 partitions) and M03 in 1,500 s (1027 partitions). The other proofs
 read no unit that release 2.3 changes and were not run again.
 
+Release 2.4 changes the read side of the link receiver again (its queue holds 32 crossings).
+``make mutant-proofs PROOFS="M03"`` with ``ERY_PROOF_JOBS=2`` on commit 33b029b (release 2.4),
+beside a layout of the link receiver, proved M03 in 429 s (1099 partitions). No other proof
+reads that unit, and the others were not run again.
+
 Results
 -------
 
