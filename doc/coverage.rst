@@ -554,12 +554,12 @@ modules check the results against a reference.
 Measured figures
 ----------------
 
-These figures were measured with ``python3 scripts/coverage.py --jobs 2`` (``make coverage``
-with two jobs) on the RTL of release 2.3 of the block, release 1.2 of the global stage and
-release 1.0 of the preprocessor (commit 04b581f), with 234 instance tests, 67 global tests and
-52 preprocessor tests, every one of them passing and counted, and every cover point hit, in
-4,317 s beside the layouts of ``make pnr`` on the same cores. The two chain cases were left out
-as described above.
+These figures were measured by the ``make coverage`` of ``.ci/run`` (8 jobs) on a clean clone
+of commit 3e63819, the RTL and checkers of release 2.4 of the block, release 1.2 of the global
+stage and release 1.0 of the preprocessor, with 240 instance tests, 67 global tests and 52
+preprocessor tests, every one of them passing and counted, and every cover point hit, in
+1,063 s beside ``make mutants`` and the layouts of ``make pnr`` on the same cores. The two
+chain cases were left out as described above.
 
 Instance
 ~~~~~~~~

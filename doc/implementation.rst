@@ -185,7 +185,8 @@ three of the large block units were in flight, the least free space of the disk 
 was 39,185 MB, and the folder held 8,776 MB at the end. One machine's free disk of 20 GB is
 therefore enough for the whole run. The ``make pnr`` of commit 04b581f, with ``du -s`` of
 ``build/impl`` sampled every 60 s, peaked at 11,934 MB and ended at 8,953 MB, and every top
-passed.
+passed. The ``make pnr`` of commit 33b029b was not sampled, and its ``build/impl`` held 8,972 MB
+at the end.
 
 Sorter instances
 ~~~~~~~~~~~~~~~~
@@ -854,7 +855,11 @@ one ``make pnr`` on commit f04323a (see Layout) gave 966,924 cells, 151,767 regi
 163,931 um2 and a worst setup slack of +2 ps by the layout estimate, on a path from the tower ET
 of ``ery_tau`` into the seed compare of ``ery_seed``. For release 2.3 the synthesis step of the
 one ``make pnr`` on commit 04b581f gave 989,167 cells, 155,093 registers, 167,168 um2 and +2 ps
-by the layout estimate on the same path (-242 ps with an ideal clock and unbuffered nets).
+by the layout estimate on the same path (-242 ps with an ideal clock and unbuffered nets). For
+release 2.4 the synthesis step of the one ``make pnr`` on commit 33b029b gave 992,505 cells,
+155,869 registers, 167,822 um2 and +28 ps by the layout estimate, on a path from a sideband
+register of ``ery_seed`` into the window sums of ``ery_win_sum`` (-203 ps with an ideal clock
+and unbuffered nets).
 
 .. list-table::
    :header-rows: 1
@@ -991,7 +996,8 @@ counted. The total is checked against the register count of synthesis. The count
 those of the block netlist and differ from the unit syntheses of ``make pnr-<unit>``
 (``ery_line_buf`` has 7,750 registers here and 8,164 when synthesized alone). Synthesis
 merges registers that hold the same value in two or more units. The tower ET registers of
-``ery_egamma``, ``ery_seed`` and ``ery_tau`` are such a group.
+``ery_egamma``, ``ery_seed`` and ``ery_tau`` are such a group. The last column is of release
+2.4, from the synthesis step of the ``make pnr`` on commit 33b029b.
 
 .. list-table::
    :header-rows: 1
@@ -1027,7 +1033,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 12,832
      - 14,547
      - 14,447
-     - 14,447
+     - 15,023
    * - ``u_jet_sort``
      - 11,858
      - 11,233
@@ -1035,7 +1041,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 11,746
      - 11,848
      - 11,603
-     - 11,594
+     - 11,637
    * - ``u_win_sum``
      - 9,774
      - 5,557
@@ -1043,7 +1049,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 5,557
      - 5,555
      - 6,420
-     - 6,421
+     - 7,893
    * - ``u_link_rx``
      - 8,851
      - 8,851
@@ -1051,7 +1057,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 8,851
      - 16,627
      - 16,627
-     - 16,627
+     - 17,334
    * - ``u_readout``
      - 8,019
      - 8,017
@@ -1059,7 +1065,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 9,178
      - 10,115
      - 12,316
-     - 13,082
+     - 13,090
    * - ``u_line_buf``
      - 7,748
      - 7,748
@@ -1083,7 +1089,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 6,474
      - 6,908
      - 6,011
-     - 5,947
+     - 6,843
    * - ``u_pileup``
      - 5,040
      - 1,925
@@ -1091,7 +1097,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 1,925
      - 1,925
      - 1,925
-     - 1,924
+     - 1,941
    * - ``u_olr``
      - 3,530
      - 3,746
@@ -1107,7 +1113,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 7,435
      - 7,615
      - 7,435
-     - 7,435
+     - 7,419
    * - ``u_tau_sort``
      -
      -
@@ -1115,7 +1121,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 4,958
      - 4,984
      - 5,048
-     - 5,102
+     - 5,086
    * - ``u_cone_sum``
      -
      -
@@ -1123,7 +1129,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 4,819
      - 4,821
      - 4,851
-     - 4,851
+     - 5,267
    * - ``u_lrjet``
      -
      -
@@ -1155,7 +1161,7 @@ merges registers that hold the same value in two or more units. The tower ET reg
      - 108,536
      - 119,406
      - 147,222
-     - 151,766
+     - 155,869
 
 Without taus the block has 48 % fewer registers than before. Three changes give most of it:
 
@@ -1227,9 +1233,9 @@ Layout
 
 The rows of the three blocks were measured by one ``make pnr`` over all 29 layout tops, the 18
 of the block, the 6 of the global stage and the 5 of the preprocessor (``PNR_JOBS=3`` on 8
-cores), on commit 04b581f, the RTL of release 2.3 of the block, release 1.2 of the global
-stage and release 1.0 of the preprocessor. The run took 3,986 s of wall time, with ``make
-coverage`` running beside it on two of the cores. It also ran the three syntheses of ``make
+cores), on commit 33b029b, the RTL of release 2.4 of the block, release 1.2 of the global
+stage and release 1.0 of the preprocessor. The run took 2,433 s of wall time, with ``.ci/run``
+starting beside it on the same cores 10 minutes in. It also ran the three syntheses of ``make
 synth`` and the netlist tests of the three tops, which passed. Every top is routed with no
 unrouted net and no router DRC violation, meets setup and hold at both corners, and has its
 routed netlist proved equal to its RTL.
@@ -1267,7 +1273,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.2 / 0.0
      - 0
      - 0
-     - 736
+     - 314
      - pass
      - equivalent
    * - ery_sort
@@ -1281,7 +1287,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.5 / 0.0
      - 0
      - 0
-     - 945
+     - 397
      - pass
      - equivalent
    * - ery_egamma
@@ -1295,7 +1301,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.4 / 0.0
      - 0
      - 0
-     - 540
+     - 246
      - pass
      - equivalent
    * - ery_tau
@@ -1309,7 +1315,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.4 / 0.0
      - 0
      - 0
-     - 387
+     - 155
      - pass
      - equivalent
    * - ery_tower_cal
@@ -1323,7 +1329,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.0 / 0.0
      - 0
      - 0
-     - 416
+     - 300
      - pass
      - equivalent
    * - ery_win_sum
@@ -1337,7 +1343,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.2 / 0.0
      - 0
      - 0
-     - 275
+     - 178
      - pass
      - equivalent
    * - ery_win_sum_cone
@@ -1351,35 +1357,35 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.0 / 0.0
      - 0
      - 0
-     - 236
+     - 226
      - pass
      - equivalent
    * - ery_readout
-     - 53526
-     - 22255
+     - 53581
+     - 22253
      - 13101
-     - 68099
-     - 519.6 / 0.0
-     - 22.9 / 0.0
-     - 1162.3 / 0.0
-     - 14.8 / 0.0
+     - 70446
+     - 427.3 / 0.0
+     - 20.4 / 0.0
+     - 1128.3 / 0.0
+     - 14.7 / 0.0
      - 0
      - 0
-     - 356
+     - 182
      - pass
      - equivalent
    * - ery_link_rx
-     - 59448
-     - 14437
-     - 16633
-     - 84618
-     - 795.5 / 0.0
-     - 33.7 / 0.0
-     - 1341.7 / 0.0
-     - 11.9 / 0.0
+     - 62483
+     - 14840
+     - 17331
+     - 76660
+     - 831.9 / 0.0
+     - 13.8 / 0.0
+     - 1344.2 / 0.0
+     - 11.8 / 0.0
      - 0
      - 0
-     - 281
+     - 134
      - pass
      - equivalent
    * - ery_sort_eg
@@ -1393,7 +1399,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.2 / 0.0
      - 0
      - 0
-     - 437
+     - 313
      - pass
      - equivalent
    * - ery_sort_tau
@@ -1407,7 +1413,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 14.8 / 0.0
      - 0
      - 0
-     - 248
+     - 241
      - pass
      - equivalent
    * - ery_sums
@@ -1421,7 +1427,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.5 / 0.0
      - 0
      - 0
-     - 187
+     - 208
      - pass
      - equivalent
    * - ery_pileup
@@ -1435,7 +1441,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 12.3 / 0.0
      - 0
      - 0
-     - 176
+     - 119
      - pass
      - equivalent
    * - ery_olr
@@ -1449,7 +1455,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 10.4 / 0.0
      - 0
      - 0
-     - 152
+     - 105
      - pass
      - equivalent
    * - ery_lrjet
@@ -1463,7 +1469,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.6 / 0.0
      - 0
      - 0
-     - 209
+     - 135
      - pass
      - equivalent
    * - ery_lrmerge
@@ -1477,7 +1483,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 11.8 / 0.0
      - 0
      - 0
-     - 790
+     - 499
      - pass
      - equivalent
    * - ery_line_buf
@@ -1491,7 +1497,7 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 9.9 / 0.0
      - 0
      - 0
-     - 164
+     - 120
      - pass
      - equivalent
    * - ery_anomaly
@@ -1505,14 +1511,14 @@ that of the stock flow on 2 cores, with other layouts and tests running beside i
      - 13.7 / 0.0
      - 0
      - 0
-     - 185
+     - 119
      - pass
      - equivalent
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of the block synthesis of commit 04b581f (release 2.3) was simulated by ``make
+The netlist of the block synthesis of commit 33b029b (release 2.4) was simulated by ``make
 gate-sim``, with the ASAP7 cell models and the RAM macro models in ``syn/sim`` (written to the
 behaviour that the RAM wrappers expect), without timing. Every register starts unknown. The
 ``make pnr`` of the release ran these tests and passed them (see Layout).
@@ -1687,7 +1693,7 @@ mass of ``ery_gl_decide``. Neither runs through a menu multiplexer or the frame 
 the latest path has moved between the CORDIC, the dijet mass and the path from the beat
 registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums`` from one synthesis to the
 next. The routed ``ery_gl_sums`` and ``ery_gl_decide`` meet the clock at both corners (see
-Global layout). For release 1.2 the synthesis step of the one ``make pnr`` on commit 04b581f
+Global layout). For release 1.2 the synthesis step of the one ``make pnr`` on commit 33b029b
 (see Layout) gave 289,118 cells, 46,074 registers, 41,633 um2 and +10 ps by the layout
 estimate, on a step of the MHT CORDIC of ``ery_gl_sums``.
 
@@ -1759,7 +1765,7 @@ synth-l1calo`` does for the block.
 Global layout
 ~~~~~~~~~~~~~
 
-The rows come from the one ``make pnr`` over all 29 tops on commit 04b581f, the final RTL of
+The rows come from the one ``make pnr`` over all 29 tops on commit 33b029b, the final RTL of
 release 1.2 (see Layout). The columns are those of the Layout table.
 
 .. list-table::
@@ -1790,7 +1796,7 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 651
+     - 403
      - pass
      - equivalent
    * - ery_gl_sort
@@ -1804,7 +1810,7 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 12.1 / 0.0
      - 0
      - 0
-     - 589
+     - 344
      - pass
      - equivalent
    * - ery_gl_sums
@@ -1818,7 +1824,7 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 12.9 / 0.0
      - 0
      - 0
-     - 244
+     - 94
      - pass
      - equivalent
    * - ery_gl_frame
@@ -1832,7 +1838,7 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 14.8 / 0.0
      - 0
      - 0
-     - 193
+     - 79
      - pass
      - equivalent
    * - ery_gl_regs
@@ -1846,7 +1852,7 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 10.9 / 0.0
      - 0
      - 0
-     - 266
+     - 126
      - pass
      - equivalent
    * - ery_gl_input
@@ -1860,14 +1866,14 @@ release 1.2 (see Layout). The columns are those of the Layout table.
      - 12.2 / 0.0
      - 0
      - 0
-     - 147
+     - 79
      - pass
      - equivalent
 
 Global netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-global`` of commit 04b581f (release 1.2) was simulated by ``make
+The netlist of ``make synth-global`` of commit 33b029b (release 1.2) was simulated by ``make
 gate-sim-global`` with the ASAP7 cell models, without timing. Every register starts unknown,
 the frame entries that have no reset included. The ``make pnr`` of that commit ran these tests
 and passed them (see Layout).
@@ -1967,7 +1973,7 @@ release, 52 ``fakeregfile_64x64``, 3 ``fakeram7_256x256`` and 3 ``fakeram7_64x25
 Preprocessor synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The figures come from ``make synth-pre``, run by the whole ``make pnr`` on commit 04b581f
+The figures come from ``make synth-pre``, run by the whole ``make pnr`` on commit 33b029b
 (see Layout), whose preprocessor RTL is that of release 1.0. An earlier run on commit f9e884a, before the input unit kept one waiting frame
 and took the decision's crossing ID with the orbit length of its count, gave 103,188 cells,
 22,007 registers and 53 ps. The whole preprocessor meets the clock by 13 ps by the layout
@@ -2023,7 +2029,7 @@ lanes.
 Preprocessor layout
 ~~~~~~~~~~~~~~~~~~~
 
-Each row comes from the whole ``make pnr`` on commit 04b581f (see Layout), which laid out the
+Each row comes from the whole ``make pnr`` on commit 33b029b (see Layout), which laid out the
 29 tops of the three blocks and passed them all. The columns are those of the Layout table. The
 dies of the lane, the register file and the frame unit are sized for their pins, 4,648, 4,773
 and 4,937 port bits, most of them the settings interface. Their cores (17,898, 18,991 and
@@ -2057,7 +2063,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 12.0 / 0.0
      - 0
      - 0
-     - 197
+     - 226
      - pass
      - equivalent
    * - ery_pre_lane_zero
@@ -2071,7 +2077,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 13.7 / 0.0
      - 0
      - 0
-     - 89
+     - 144
      - pass
      - equivalent
    * - ery_pre_frame
@@ -2085,7 +2091,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 14.8 / 0.0
      - 0
      - 0
-     - 81
+     - 139
      - pass
      - equivalent
    * - ery_pre_input
@@ -2099,7 +2105,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 13.1 / 0.0
      - 0
      - 0
-     - 62
+     - 120
      - pass
      - equivalent
    * - ery_pre_spy
@@ -2113,7 +2119,7 @@ and 4,937 port bits, most of them the settings interface. Their cores (17,898, 1
      - 11.5 / 0.0
      - 0
      - 0
-     - 74
+     - 123
      - pass
      - equivalent
 
@@ -2122,7 +2128,7 @@ The area of ``ery_pre_spy`` includes its two macros, 688 um2 by their Liberty ar
 Preprocessor netlist simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth-pre`` of commit 04b581f (release 1.0) was simulated by ``make
+The netlist of ``make synth-pre`` of commit 33b029b (release 1.0) was simulated by ``make
 gate-sim-pre`` with the ASAP7 cell models and the macro model of ``syn/sim``, without timing. Every register
 starts unknown, and so does every word of the spy RAM.
 
@@ -2161,19 +2167,19 @@ The following was not run, and it is not counted as passed.
    * - Item
      - State
    * - Layout of the whole block
-     - Not run. The block of release 2.3 has 989,167 cells, so it is laid out unit by unit.
+     - Not run. The block of release 2.4 has 992,505 cells, so it is laid out unit by unit.
        Paths between units are covered only by the port budgets of the constraints. The
-       tightest path of its synthesis (commit 04b581f), from the tower ET of ``ery_tau`` into the
-       seed compare of ``ery_seed``, meets the layout estimate by 2 ps.
+       tightest path of its synthesis (commit 33b029b), from a sideband register of ``ery_seed``
+       into the window sums of ``ery_win_sum``, meets the layout estimate by 28 ps.
    * - Layout of the whole global stage
      - Not run. ``ery_l1global`` of release 1.2 has 289,118 cells, so it is laid out unit by
        unit, and paths between its units are covered only by the port budgets of the
-       constraints. The tightest path of its synthesis (commit 04b581f), a step of the MHT
+       constraints. The tightest path of its synthesis (commit 33b029b), a step of the MHT
        CORDIC, meets the layout estimate by 10 ps.
    * - Layout of the whole preprocessor
      - Not run. ``ery_l1pre`` of release 1.0 has 102,842 cells, so it is laid out unit by unit,
        and paths between its units are covered only by the port budgets of the constraints. The
-       tightest path of its synthesis (commit 04b581f), from the launch register of
+       tightest path of its synthesis (commit 33b029b), from the launch register of
        ``ery_pre_frame`` into the CRC, meets the layout estimate by 13 ps.
    * - Lanes 1 to 7
      - Not laid out. Lane 0 stands for them, since they differ only in ``LANE``.

@@ -8,7 +8,7 @@ named there by its pytest node id, so the other tests of its file still fail the
 implementation are in ``doc/implementation.rst``, and this list repeats only what limits
 them.
 
-Release 2.3 of the block and release 1.2 of the global stage have every feature of the
+Release 2.4 of the block and release 1.2 of the global stage have every feature of the
 specification. No entry below is a known data corruption
 or hang of the block: each is a limit of the design that the specification states, a limit of
 the verification, or a margin, with its reason.
@@ -35,10 +35,11 @@ Implementation
        (``doc/implementation.rst``). Paths between units are covered only by the port budgets
        of the one constraint file.
    * - Margin of the block synthesis
-     - The block synthesis meets the clock by 2 ps by the layout estimate, on a path from the
-       tower ET of ``ery_tau`` into the seed compare of ``ery_seed`` (``make synth``, target
-       ``synth-l1calo``, run by the ``make pnr`` of release 2.3). The latest path has moved
-       between this compare and the isolation product of ``ery_tau`` as the block grew.
+     - The block synthesis meets the clock by 28 ps by the layout estimate, on a path from a
+       sideband register of ``ery_seed`` into the window sums of ``ery_win_sum`` (``make
+       synth``, target ``synth-l1calo``, run by the ``make pnr`` of release 2.4). The latest
+       path has moved between the seed compare of ``ery_seed``, the isolation product of
+       ``ery_tau`` and this path as the block grew.
        The routed units meet the clock by 230.9 ps (``ery_seed``) and 194.5 ps (``ery_tau``)
        at the slow corner (``make pnr``). Registering the side maxima of the seed finder would
        give more margin for about 5,400 registers.
@@ -49,7 +50,7 @@ Implementation
    * - Margin of the global synthesis
      - The synthesis of the global stage meets the clock by 10 ps by the layout estimate, on a
        step of the MHT CORDIC of ``ery_gl_sums`` (``make synth``, target ``synth-global``, run by
-       the ``make pnr`` of commit 04b581f, release 1.2).
+       the ``make pnr`` of commit 33b029b, release 1.2).
        The latest path has moved between the CORDIC, the dijet mass of ``ery_gl_decide`` and a
        path from the beat registers of ``ery_gl_input`` into the pair sums of ``ery_gl_sums``,
        which the unit layouts see only as a port budget. The routed ``ery_gl_sums`` meets the
@@ -59,12 +60,11 @@ Implementation
        machine of 8 cores, on a clean clone with an empty ``HOME``, in 1,454 s, with ``make
        formal`` at 315 s and ``make test`` at 321 s. With the tower preprocessor it passed in
        1,770 s on an idle machine (commit b756c64), 30 s within the target, with ``make
-       coverage`` at 994 s the longest step. For release 2.3 it passed in 3,727 s with two
-       mutant proofs on the same cores (commit f3c801c), and was not timed on an idle machine.
-       Release 2.3 adds the accuracy runs of ``test_cal_accuracy.py`` (about 170 s on one core)
-       and about 5 minutes of top-level cases to ``make test``, so it is expected to miss the
-       target on an idle machine of 8 cores too. Layouts or proofs run on the same cores take
-       it well past half an hour.
+       coverage`` at 994 s the longest step. For release 2.4 it passed in 1,858 s, 58 s over the
+       target, with ``make pnr`` on the same cores for its first 30 minutes (commit 3e63819),
+       and was not timed on an idle machine. Since release 2.3 ``make test`` holds the accuracy
+       runs of ``test_cal_accuracy.py`` (about 130 s on one core) and about 5 minutes more of
+       top-level cases, so it is expected to miss the target on an idle machine of 8 cores too.
    * - Disk use of ``make pnr``
      - Each top keeps every stage database of the stock flow until its proof has passed, and a
        top that fails keeps them for debugging, about 1.5 GB for a small top and about 5 GB for
@@ -130,14 +130,16 @@ Verification limits
        that way, one task once ended with no status, because the other had removed the
        database. The global merge proof has not been seen to fail so, but the same race can
        give it a task with no status, which ``make formal`` counts as a failure.
-   * - Figures of release 2.3
+   * - Figures of release 2.4
      - The synthesis, layout, equivalence and netlist figures of the README and the
-       implementation document come from one ``make pnr`` over the 29 tops on commit 04b581f,
-       the RTL of release 2.3 of the block, 1.2 of the global stage and 1.0 of the
-       preprocessor. Later commits change documents and one comment of the RTL only. The
-       accuracy, test and coverage figures are of release 2.3. ``make test-long`` was not run
-       on release 2.3. Of ``make mutant-proofs`` only M03, M28 and M57, whose proofs read units
-       that release 2.3 changes, were run on it, and they passed (``doc/mutants.rst``).
+       implementation document come from one ``make pnr`` over the 29 tops on commit 33b029b,
+       the RTL and bound checkers of release 2.4 of the block, 1.2 of the global stage and 1.0
+       of the preprocessor. The commits after it add top-level cases, unit tests of the link
+       receiver and a model test, and change no RTL and no checker. The test, coverage and
+       mutant figures come from one ``.ci/run`` on commit 3e63819, which holds those tests,
+       and ``make test-long`` passed on the same commit. Later commits change documents only.
+       Of ``make mutant-proofs`` only M03, whose proof reads the unit that release 2.4
+       changes, was run on it, and it passed (``doc/mutants.rst``).
    * - Sorter and readout proofs are bounded
      - ``make formal`` proves the sorter to 24 and 32 cycles from reset. It proves the readout
        path to 24 cycles from reset with any lock and frame timing, latencies of 1 to 5
