@@ -487,6 +487,31 @@ module tb_link_rx;
     end
   endtask
 
+  // Place link i at phase i mod 10, or at random offsets up to spread
+  task automatic relock_offsets();
+    if (spread < 0) begin
+      for (int link = 0; link < NUM_LINKS; link++) offset[link] = link % XING_CYCLES;
+    end else begin
+      random_offsets(spread);
+    end
+  endtask
+
+  // Check the first crossing of a lock seen on the raw stream, and that every link is locked
+  task automatic check_first_crossing(input int expected, input string lock);
+    if (first_checked != expected) begin
+      errors++;
+      $error("first crossing of %s on the raw stream is %0d, expected %0d", lock, first_checked,
+             expected);
+    end
+  endtask
+
+  task automatic check_links_locked(input string when);
+    if (ctrl.link_locked != '1) begin
+      errors++;
+      $error("links locked %h %s", ctrl.link_locked, when);
+    end
+  endtask
+
   // Inject faults on random links and crossings
   task automatic random_faults(input int count, input fault_e kind, input int from, input int to);
     int link;
@@ -773,11 +798,7 @@ module tb_link_rx;
     if (!$value$plusargs("lock_at=%d", lock_at)) lock_at = resync_at + 1 + $urandom_range(14);
     if (!$value$plusargs("extra_at=%d", extra_at)) extra_at = -1;
     if (!$value$plusargs("resync2_at=%d", resync2_at)) resync2_at = -1;
-    if (spread < 0) begin
-      for (int link = 0; link < NUM_LINKS; link++) offset[link] = link % XING_CYCLES;
-    end else begin
-      random_offsets(spread);
-    end
+    relock_offsets();
 
     // Run the old lock with checks up to a crossing whose sequence number is seq_mod mod 8
     start_run($urandom_range(9));
@@ -816,15 +837,8 @@ module tb_link_rx;
     intent_from = new_first;
     intent_to = xings - 10;
     wait_until(xing_cycle(xings));
-    if (first_checked != new_first) begin
-      errors++;
-      $error("first crossing of the new lock on the raw stream is %0d, expected %0d",
-             first_checked, new_first);
-    end
-    if (ctrl.link_locked != '1) begin
-      errors++;
-      $error("links locked %h after the relock", ctrl.link_locked);
-    end
+    check_first_crossing(new_first, "the new lock");
+    check_links_locked("after the relock");
   endtask
 
   // Resync count times after crossing x0, each resync followed by a strobe without bc0, and
@@ -871,15 +885,8 @@ module tb_link_rx;
 
     // Check the old lock up to the crossings read before the resync
     wait_until(first_resync - 1);
-    if (intent_on && first_checked != intent_from) begin
-      errors++;
-      $error("first crossing of the lock checked on the raw stream is %0d, expected %0d",
-             first_checked, intent_from);
-    end
-    if (ctrl.link_locked != '1) begin
-      errors++;
-      $error("links locked %h before the burst", ctrl.link_locked);
-    end
+    if (intent_on) check_first_crossing(intent_from, "the lock checked");
+    check_links_locked("before the burst");
 
     // Move the source to the last lock's phase and give the others their strobes
     resync_request = 1'b1;
@@ -933,11 +940,7 @@ module tb_link_rx;
              bursts, count, spacing, first_at, bc0_at);
       return;
     end
-    if (spread < 0) begin
-      for (int link = 0; link < NUM_LINKS; link++) offset[link] = link % XING_CYCLES;
-    end else begin
-      random_offsets(spread);
-    end
+    relock_offsets();
 
     start_run($urandom_range(9));
     x0 = first_bc0_xing() + orbit + SLOTS + $urandom_range(SLOTS - 1);
@@ -958,15 +961,8 @@ module tb_link_rx;
     end
 
     wait_until(xing_cycle(xings));
-    if (first_checked != intent_from) begin
-      errors++;
-      $error("first crossing of the last lock on the raw stream is %0d, expected %0d",
-             first_checked, intent_from);
-    end
-    if (ctrl.link_locked != '1) begin
-      errors++;
-      $error("links locked %h after the bursts", ctrl.link_locked);
-    end
+    check_first_crossing(intent_from, "the last lock");
+    check_links_locked("after the bursts");
     $display("%0d reads checked after the bursts", burst_reads_seen);
     if (burst_reads_seen == 0) begin
       errors++;
