@@ -1,5 +1,6 @@
 # Resync bursts against the crossing timing rules
 
+import functools
 import json
 from pathlib import Path
 
@@ -10,6 +11,13 @@ from model import cases, spec, system
 ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
 ALL_BAD = (1 << spec.NUM_LINKS) - 1
+
+
+@functools.cache
+def generated(name):
+    """The case, its script, the model's prediction and the builder, made once per case."""
+    case = json.loads((CASES / f"{name}.json").read_text())
+    return (case, *cases.generate(case))
 
 
 def script_times(commands):
@@ -42,13 +50,12 @@ def script_times(commands):
 
 def expected_crossings(resyncs, strobes, end):
     """Crossings by the rules of the specification: start, sequence number, lost, old lock."""
-    events = sorted([(t, 0) for t in resyncs] + [(t, 1) for t in strobes])
+    resync_cycles, strobe_cycles = set(resyncs), set(strobes)
     crossings = []
     locked, next_start, last_kept, seq = False, None, None, 0
     for t in range(end):
-        resync = (t, 0) in events
-        strobe = (t, 1) in events
-        if resync:
+        strobe = t in strobe_cycles
+        if t in resync_cycles:
             locked = False
             continue
         if locked and t == next_start:
@@ -71,8 +78,7 @@ def old_lock(crossing, resyncs, align_delay):
 
 @pytest.mark.parametrize("name", ["resync_burst", "resync_burst_random"])
 def test_burst_case_follows_the_resync_rules(name):
-    case = json.loads((CASES / f"{name}.json").read_text())
-    commands, prediction, builder = cases.generate(case)
+    _, commands, prediction, builder = generated(name)
     resyncs, strobes = script_times(commands)
     # Take the crossings from 10 before the first resync to 20 after the last
     low, high = min(resyncs) - 100, max(resyncs) + 200
@@ -99,8 +105,7 @@ def test_burst_case_follows_the_resync_rules(name):
 def test_burst_case_cycles():
     # Resyncs act in S0 + 2, 4 and 6 and each next strobe locks, so the seven crossings of S0 - 60
     # to S0 are read after the first resync and the three short locks lose their crossings
-    case = json.loads((CASES / "resync_burst.json").read_text())
-    commands, prediction, builder = cases.generate(case)
+    _, commands, prediction, _ = generated("resync_burst")
     resyncs, strobes = script_times(commands)
     s0 = resyncs[0] - 2
     assert resyncs == [s0 + 2, s0 + 4, s0 + 6]
@@ -111,9 +116,8 @@ def test_burst_case_cycles():
 
 
 def test_burst_draws_each_strobe_before_the_next_resync():
-    case = json.loads((CASES / "resync_burst_random.json").read_text())
+    case, commands, _, _ = generated("resync_burst_random")
     rule = case["resync_bursts"]
-    commands, _, _ = cases.generate(case)
     resyncs, strobes = script_times(commands)
     bursts, current = [], [resyncs[0]]
     for previous, at in zip(resyncs, resyncs[1:]):
