@@ -137,7 +137,9 @@ Verification limits
        of the preprocessor. The commits after it add top-level cases, unit tests of the link
        receiver and a model test, and change no RTL and no checker. The test, coverage and
        mutant figures come from one ``.ci/run`` on commit 3e63819, which holds those tests,
-       and ``make test-long`` passed on the same commit. Later commits change documents only.
+       and ``make test-long`` passed on the same commit. Later commits change documents, and
+       two of them share code within the link receiver testbench and the burst model test,
+       after which only those 41 unit tests and that model test were run again, and passed.
        Of ``make mutant-proofs`` only M03, whose proof reads the unit that release 2.4
        changes, was run on it, and it passed (``doc/mutants.rst``).
    * - Sorter and readout proofs are bounded
